@@ -1,0 +1,572 @@
+.. ============================================================================
+.. interface.rst
+.. Ports, packet format, formats and behaviour at the boundary
+.. ============================================================================
+
+==================================
+Kinsale-OFDM receiver: interface
+==================================
+
+1. Design
+=========
+
+Kinsale-OFDM (``ks_ofdm_rx``) is a packet OFDM receiver baseband. It takes four
+12-bit complex ADC samples per clock, detects and synchronizes packets,
+transforms each symbol with a run-time-size FFT, estimates the channel and the
+phase noise jointly on the full-pilot symbol, cancels the inter-carrier
+interference of every later symbol from its scattered pilots, and delivers
+6-bit LLRs, 32 per beat, to an external FEC block. The method is the one of
+*A Non-Iterative Technique for Phase Noise ICI Mitigation in Packet-Based OFDM
+Systems* (Rabiei, Namgoong, Al-Dhahir), Sections II and III. The algorithm, in
+the block's own conventions, is given in ``algorithm.rst``. The register map is
+given in ``registers.rst``.
+
+The block has one clock, ``clk``, nominally 96 MHz, so the sample rate is
+384 Msps. It has one active-low asynchronous reset, ``rst_n``, whose
+deassertion is synchronized inside the block.
+
+Two builds are shipped. They differ only in the trajectory rule of Section 6.5
+and in the latency of Section 9.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - Top module
+     - Trajectory
+   * - No-buffer
+     - ``ks_ofdm_rx_nobuf``
+     - previous and current CPE
+   * - Buffered
+     - ``ks_ofdm_rx_buf``
+     - previous, current and next CPE, one symbol later
+
+2. Ports
+========
+
+All ports are synchronous to ``clk``. The widths below are those of the
+shipped builds.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``test_mode``
+     - in
+     - 1
+     - Forces every clock gate open. Tie low in operation.
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - ADC beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Low in reset and until the third rising edge of ``clk`` after ``rst_n`` rises, high otherwise
+   * - ``s_axis_tdata``
+     - in
+     - 96
+     - Four complex samples, Section 3.1
+   * - ``rf_gain``
+     - out
+     - 6
+     - Receive gain word to the RF front end, 1 dB per LSB
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - LLR beat valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - LLR beat ready
+   * - ``m_axis_tdata``
+     - out
+     - 192
+     - 32 LLRs, Section 3.2
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``m_axis_tuser``
+     - out
+     - 25
+     - Symbol sideband, Section 3.2
+   * - ``m_axis_status_tvalid``
+     - out
+     - 1
+     - Status record valid
+   * - ``m_axis_status_tready``
+     - in
+     - 1
+     - Status record ready
+   * - ``m_axis_status_tdata``
+     - out
+     - 160
+     - Status record, Section 7
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 14
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error, Section 8
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+3. Stream formats
+=================
+
+3.1 Sample input
+----------------
+
+Each beat carries four consecutive samples. Lane 0 is the earliest. Lane ``l``
+occupies ``s_axis_tdata[24l+23:24l]``, with I in the low 12 bits and Q in the
+high 12 bits, both two's complement. ``s_axis_tready`` is high whenever the
+block is out of reset, because the ADC cannot be held. A low ``s_axis_tvalid``
+pauses the sample side. Samples are never dropped once accepted.
+
+3.2 LLR output
+--------------
+
+LLR ``i`` of a beat occupies ``m_axis_tdata[6i+5:6i]`` as a two's complement
+value from -31 to +31 (-32 is never sent). LLR 0 is the first coded bit of the
+beat. A positive LLR means that the coded bit is more likely a one.
+
+Beats never cross a symbol boundary. A symbol's ``Nd * m`` LLRs (``Nd`` data
+subcarriers, ``m`` bits per subcarrier) fill consecutive beats of 32, and the
+symbol's last beat may be partial, in which case its unused LLRs are zero.
+The header symbol is never sent on this port. The sideband is given below.
+
+.. list-table:: ``m_axis_tuser`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``first_of_symbol``
+     - First beat of a data symbol
+   * - 1
+     - ``last_of_symbol``
+     - Last beat of a data symbol
+   * - 7:2
+     - ``count``
+     - Valid LLRs in this beat, 1 to 32, 0 on an abort beat
+   * - 15:8
+     - ``symbol``
+     - Data-symbol index, 1 to ``nsym``
+   * - 23:16
+     - ``tag``
+     - Packet tag, Section 7
+   * - 24
+     - ``abort``
+     - Abort beat of an aborted packet
+
+``m_axis_tlast`` is set on the last beat of the packet's last data symbol, or
+on the abort beat. An aborted packet whose header passed ends its LLR stream
+with one abort beat (``count`` 0, ``abort`` 1, ``tlast`` 1, LLRs zero). A
+packet whose header did not pass sends no beat at all. The abort beat may
+follow a partial symbol.
+
+4. Packet format
+================
+
+4.1 Subcarriers and symbols
+---------------------------
+
+Subcarrier ``k`` (0 to ``N-1``) is bin ``k`` of the ``N``-point DFT, so bins
+``N/2`` and up are negative frequencies. An OFDM symbol with frequency-domain
+values ``X_k`` is transmitted as the cyclic prefix (the last ``C`` samples of
+the body) followed by the body
+``x_n = (1/sqrt(N)) * sum_k X_k exp(j 2 pi k n / N)``, ``n = 0..N-1``.
+Constellations have unit mean energy. The run-time settings and their ranges
+are listed below.
+
+.. list-table:: Run-time settings
+   :header-rows: 1
+
+   * - Setting
+     - Range
+     - Changes
+   * - ``N``
+     - 64, 128, 256, 512
+     - while disabled and idle
+   * - Prefix ``C``
+     - ``N/8`` or ``N/4``
+     - while disabled and idle
+   * - Timing back-off ``b``
+     - 0 to ``C - L``
+     - while disabled and idle
+   * - Scattered pilots ``P``
+     - 4 to 32
+     - while disabled and idle (tables)
+   * - ``Q``
+     - 0, 2, 4
+     - per packet
+   * - Channel length ``L``
+     - 1 to ``C - b``
+     - per packet
+   * - Full-pilot symbols
+     - 1 or 2
+     - per packet
+   * - Modulation
+     - BPSK, QPSK, 16-, 64-, 256-QAM
+     - per packet
+   * - Data symbols ``nsym``
+     - 1 to 255 (header field)
+     - per packet
+
+The occupied table marks each subcarrier of the header and data symbols as
+null, data or pilot, and gives each pilot its index. The pilot table lists
+the ``P`` pilot subcarriers in increasing order with their QPSK values. The two
+tables must agree. At least 48 subcarriers must be data.
+
+4.2 Sequence
+------------
+
+A packet is sent as the parts below, in this order.
+
+.. list-table:: Packet parts
+   :header-rows: 1
+
+   * - Part
+     - Samples
+     - Content
+   * - Short training
+     - 1024
+     - 64 repetitions of a 16-sample chirp (Section 4.3)
+   * - Full-pilot symbols
+     - ``(C + N)`` each, 1 or 2
+     - QPSK full-pilot table value on every subcarrier
+   * - Header symbol
+     - ``C + N``
+     - Pilots, BPSK header code on the data subcarriers
+   * - Data symbols
+     - ``(C + N)`` each, ``nsym``
+     - Pilots, Gray-mapped data on the data subcarriers
+   * - Gap
+     - at least 2048
+     - Nothing transmitted before the next packet's short training
+
+4.3 Short training
+------------------
+
+The short-training period is the 16-sample chirp
+``t_n = exp(-j pi n^2 / 16)``, ``n = 0..15``, repeated 64 times, with the same
+mean power as the symbols. The repetition count covers wake, gain settling,
+detection and a coarse CFO estimate over at least 512 settled samples.
+
+4.4 Full-pilot symbol
+---------------------
+
+Every subcarrier ``k``, DC and band edges included, carries the QPSK value of
+the full-pilot table. A QPSK code has bit 0 set for a negative real part and
+bit 1 set for a negative imaginary part, and the value is
+``(+-1 +-j)/sqrt(2)``. The synchronization reference (64 codes) is the sign
+pattern of the first 64 body samples of this symbol, in the same code, and is
+loaded by software with the tables.
+
+4.5 Header symbol
+-----------------
+
+The header carries 24 bits, sent in the order ``h0`` to ``h23``.
+
+.. list-table:: Header bits
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``h0`` to ``h7``
+     - ``nsym``, data-symbol count, least significant bit first
+   * - ``h8`` to ``h9``
+     - ``flags``, passed to the status record, bit 0 first
+   * - ``h10`` to ``h17``
+     - CRC-8 over ``h0`` to ``h9``, most significant bit first
+   * - ``h18`` to ``h23``
+     - zero tail
+
+The CRC has polynomial ``x^8 + x^2 + x + 1`` and initial value ``0xFF``. The
+bits ``h0`` to ``h9`` enter the register in order, no final inversion. The 24
+bits are coded by the rate-1/2, K=7 convolutional code with generators 133
+and 171 (octal), starting from the zero state. Input bit ``h_i`` gives the
+coded bits ``c_2i`` (generator 133) and ``c_2i+1`` (generator 171). The
+``j``-th data subcarrier in increasing subcarrier order carries
+``c_(j mod 48)`` in BPSK. The header symbol is not interleaved. A header is
+valid when its CRC matches, ``nsym`` is nonzero and ``nsym`` does not exceed
+the ``max_nsym`` setting.
+
+4.6 Data symbols and mapping
+----------------------------
+
+Pilot subcarriers carry the pilot table's QPSK values in the header and in
+every data symbol. Data subcarriers carry ``m`` coded bits each (BPSK 1,
+QPSK 2, 16-QAM 4, 64-QAM 6, 256-QAM 8). The first ``m/2`` bits of a group set
+the real part and the last ``m/2`` the imaginary part (BPSK: one bit, real
+part only). Each axis uses the Gray-coded PAM below, scaled by ``d`` for unit
+mean energy. Bits are listed first bit first.
+
+.. list-table:: Axis mapping
+   :header-rows: 1
+
+   * - Modulation
+     - ``d``
+     - Bits to level
+   * - BPSK
+     - 1
+     - 0: -1, 1: +1
+   * - QPSK
+     - ``1/sqrt(2)``
+     - 0: -1, 1: +1
+   * - 16-QAM
+     - ``1/sqrt(10)``
+     - 00: -3, 01: -1, 11: +1, 10: +3
+   * - 64-QAM
+     - ``1/sqrt(42)``
+     - 000: -7, 001: -5, 011: -3, 010: -1, 110: +1, 111: +3, 101: +5, 100: +7
+   * - 256-QAM
+     - ``1/sqrt(170)``
+     - the reflected Gray code of the level index, levels -15 to +15 in
+       steps of 2, first bit most significant
+
+4.7 Interleaver
+---------------
+
+The interleaver works on one symbol of ``Nd * m`` coded bits. Let
+``k_0, k_1, ...`` be the data subcarriers in the order of increasing
+``bitrev(k)``, the bit reversal of ``k`` over ``log2 N`` bits. Coded-bit
+group ``j`` (bits ``j*m`` to ``j*m + m - 1`` of the symbol) is sent on
+subcarrier ``k_j`` after a left rotation by ``j mod m`` positions, so the
+subcarrier's first bit is the group's bit ``(j mod m)``. The receiver
+delivers LLRs in coded-bit order.
+
+5. Synchronization and framing
+==============================
+
+Detection starts on the lag-16 autocorrelation of the short training and is
+confirmed by a cross-correlation peak against the synchronization reference
+within the search window. Only a confirmed detection is a packet: it gets a
+packet tag and exactly one status record. The CFO is estimated from the lag-16
+autocorrelation summed over at least 512 settled short-training samples and
+refined by the cross-correlation. The acquisition range is
+``|CFO| <= 5 MHz``. The symbol timing is the start of the ``L``-sample window
+of greatest cross-correlation energy, so that a strong late path does not move
+the window past the first path.
+
+The FFT window of each symbol starts ``b`` samples before the end of its
+prefix. The NCO phase is zero at the first sample of the first full-pilot
+FFT window and advances by the CFO word every sample, prefixes included.
+
+6. Numerical formats
+====================
+
+The formats at the unit boundaries are listed below. Internal formats are the
+units' own and are described in their design notes.
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Front-end output sample
+     - 14-bit signed, ADC LSB
+   * - FFT bin
+     - 16-bit signed I and Q, ``Y_k = 2^(e-S) sum_n y_n exp(-j 2 pi k n / N)``,
+       ``S`` = 3, 4, 4, 5 for ``N`` = 64, 128, 256, 512
+   * - Block exponent ``e``
+     - 0 to 3, largest with ``peak * 2^e <= 2047`` over the symbol's input
+   * - CFO word
+     - 32-bit signed, ``2^32`` is one cycle per sample
+   * - Angle
+     - 16-bit binary angle, ``2^16`` is ``2 pi``
+   * - Pilot coefficient ``conj(H_k x_k)``
+     - 16-bit signed I and Q, FFT units of the full-pilot symbol
+   * - ``1/H_k``
+     - 16-bit signed I and Q mantissa ``M`` and 5-bit shift ``s``,
+       ``1/H_k = M * 2^-(14+s)`` per FFT unit
+   * - CSI weight
+     - 16-bit unsigned Q4.12, ``|H_k|^2`` over the mean channel power
+   * - Trajectory component ``P_q``
+     - 16-bit signed I and Q, Q1.14
+   * - Equalized value ``z_k``
+     - 16-bit signed I and Q, Q4.12, unit-energy constellation
+   * - LLR
+     - 6-bit signed, -31 to +31
+
+6.1 LLRs
+--------
+
+For each axis value ``y = z / d`` (constellation levels at the odd integers)
+and each bit, the max-log metric is
+``D = min over levels with bit 0 of (y - a)^2 - min over levels with bit 1 of (y - a)^2``,
+positive towards one. The delivered LLR is
+``sat31(round(llr_scale * w_k * D / 64))``, where ``w_k`` is the CSI weight as
+a real number and ``llr_scale`` the packet setting. The slicer decision of a
+bit is the sign of ``D``. A delivered LLR is never of opposite sign to
+``D``.
+
+7. Status records
+=================
+
+Every confirmed detection gives exactly one status record, in confirmation
+order. A detection is confirmed only while a status-FIFO entry can be
+reserved for it. Otherwise it is counted as missed and nothing else happens.
+The record layout is given below.
+
+.. list-table:: Status record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``tag``
+     - Packet tag, counting confirmed detections from 0 after reset
+   * - 10:8
+     - ``outcome``
+     - 0 ok, 1 header error, 2 overflow, 3 timeout, 4 truncated, 5 dropped,
+       6 disabled
+   * - 12:11
+     - ``flags``
+     - Header flags (0 when the header did not pass)
+   * - 20:13
+     - ``nsym``
+     - Header ``nsym`` (0 when the header did not pass)
+   * - 28:21
+     - ``delivered``
+     - Data symbols whose LLRs were sent in full
+   * - 60:29
+     - ``cfo``
+     - CFO word applied to the packet
+   * - 92:61
+     - ``timing``
+     - Sample count of the first full-pilot body sample, from reset
+   * - 98:93
+     - ``gain``
+     - ``rf_gain`` at confirmation
+   * - 114:99
+     - ``snr``
+     - Pilot SNR estimate, Q8.8 dB
+   * - 130:115
+     - ``evm``
+     - Pilot error power over pilot power, Q0.16, saturating
+   * - 159:131
+     - reserved
+     - zero
+
+The fields ``tag``, ``outcome``, ``flags``, ``nsym``, ``delivered`` and
+``gain`` are exact. The others are measurements with the tolerances of the
+test plan.
+
+8. Errors, contention and reset
+===============================
+
+Each error case and its action is listed below.
+
+.. list-table:: Error cases
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - Autocorrelation trigger without a confirming peak in the search
+       window, or a power step during the search
+     - False alarm. Counter incremented, gain released, search resumes, no
+       record.
+   * - Header CRC failure, ``nsym`` zero or above ``max_nsym``
+     - Packet aborted before any LLR leaves. Record with header error.
+   * - No free store slot or pilot entry for the next symbol
+     - Packet aborted, queued symbols discarded, abort beat if the header
+       passed, record with overflow.
+   * - Output stalled, or no progress, for ``timeout`` cycles
+     - As for overflow, record with timeout.
+   * - New confirmation or power step while the header is pending
+     - Framing ends and acquisition restarts. If the header then shows a
+       longer packet, abort with truncated.
+   * - Both contexts busy, or the estimator busy, at a confirmation
+     - Record with dropped, packet not processed.
+   * - Reception disabled
+     - Packets in flight aborted with disabled, datapath flushed.
+   * - No status entry free at a detection
+     - Not confirmed, missed counter incremented, no record.
+
+Where requests meet on one register, table or resource, the outcome is as
+follows.
+
+.. list-table:: Contention
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Table or static-setting write while enabled or not idle
+     - Refused with ``pslverr``, no effect
+   * - Packet-setting write in the cycle of a confirmation
+     - The confirmed packet takes the old value
+   * - W1C of an interrupt bit in the cycle of a new event of that bit
+     - The bit stays set
+   * - Counter clear in the cycle of an event of that counter
+     - The counter reads 1
+   * - Status FIFO full
+     - No confirmation, missed counter (above)
+
+A reset returns every register, counter, context and buffer pointer to its
+reset value and discards every packet in flight without a record. While
+``rst_n`` is low and until the third rising edge of ``clk`` after it rises,
+``s_axis_tready`` is low,
+``m_axis_tvalid`` and ``m_axis_status_tvalid`` are low and APB accesses are not
+accepted (``pready`` low). The first APB access and the first sample beat in
+the cycle after that are handled normally.
+
+9. Timing targets
+=================
+
+The targets are listed below. Measured figures are in the README with the
+make target that measured them.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Figure
+   * - Clock
+     - 96 MHz, IHP SG13G2 slow corner
+   * - Latency, no-buffer build, ``N`` = 512, ``C`` = 64, no backpressure
+     - last LLR of a symbol within 640 cycles of its last input sample
+   * - Latency, buffered build, same settings
+     - within 784 cycles
+   * - Throughput
+     - back-to-back packets at the minimum gap, no sample dropped
+   * - Accuracy at 64-QAM, ``N`` = 512, ``C`` = 64, 16 pilots, ``Q`` = 2,
+       20 kHz Wiener phase noise, 30 dB SNR, 200 packets
+     - post-equalizer SINR within 0.5 dB of the double-precision model
+   * - Idle-listen power
+     - at most 15 % of active 64-QAM receive power
