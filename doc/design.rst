@@ -1,0 +1,192 @@
+.. ============================================================================
+.. design.rst
+.. Units and the interfaces between them
+.. ============================================================================
+
+=================================
+Kinsale-OFDM receiver: design
+=================================
+
+1. Structure
+============
+
+The top level ``ks_ofdm_rx`` holds eleven units and the shared modules. Every
+type named below is defined in ``ks_pkg``. The units are listed below with
+their clock.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Clock
+   * - Registers and power control
+     - ``ks_regs``
+     - ``clk``
+   * - Front end
+     - ``ks_front_end``
+     - ``clk``
+   * - Synchronizer
+     - ``ks_sync``
+     - ``clk``
+   * - Derotator and framer
+     - ``ks_derot_framer``
+     - ``clk`` for the delay line and start capture, ``clk_back`` otherwise
+   * - FFT
+     - ``ks_fft``
+     - ``clk_back``
+   * - Joint estimator
+     - ``ks_joint_est``
+     - ``clk_est``
+   * - CPE and interpolator
+     - ``ks_cpe_interp``
+     - ``clk_back``
+   * - Phase-noise equalizer
+     - ``ks_pn_eq``
+     - ``clk_back``
+   * - Demapper
+     - ``ks_demapper``
+     - ``clk_back``
+   * - Header decoder
+     - ``ks_header_dec``
+     - ``clk_back``
+   * - Sequencer
+     - ``ks_sequencer``
+     - ``clk``
+
+``clk_back`` and ``clk_est`` come from clock-gate wrappers enabled by
+``en_back`` and ``en_est``. The enables are combinational from the
+sequencer's registered ``back_needed`` and ``est_needed`` (or the software
+overrides), so a gated unit sees the edge after the one that raised its
+enable. The sequencer raises ``back_needed`` no later than the cycle in which
+it first drives a pulse to a gated unit, and holds it while any context is
+active, the framer is framing or a gated unit reports busy. It raises
+``est_needed`` at a context's allocation and holds it until the estimator has
+written that context's last channel entry and is no longer busy. Signals from
+the sequencer to gated units are otherwise levels (``ctx_state``).
+
+2. Stream conventions
+=====================
+
+The sample side (front end to store write) is valid-only and never stalls.
+From the store onward, streams are valid-ready: a beat moves when both are
+high, and a valid beat holds its data until it moves. Pulses are one cycle.
+
+3. Interfaces
+=============
+
+3.1 Front end to synchronizer and framer
+----------------------------------------
+
+``fe_valid`` and ``fe_beat`` follow each accepted ``s_axis`` beat after a
+fixed latency. ``fe_beat.time_stamp`` is the sample count of lane 0 since
+reset, so it advances by four per beat. ``energy_wake`` is a level,
+``power_step`` a pulse.
+
+3.2 Synchronizer to sequencer
+-----------------------------
+
+``det_valid`` pulses once per confirmed cross-correlation peak with ``det``:
+``start`` is the time stamp of the first body sample of the first full-pilot
+symbol, ``cfo`` the CFO word, ``metric`` the peak metric. The pulse comes no
+later than the cycle in which the front end's time stamp passes
+``det.start + 192``, which leaves the framer its delay-line margin.
+``false_alarm`` pulses once per rejected trigger. After a detection the
+synchronizer resumes searching at once; it does not re-detect the same
+packet.
+
+3.3 Sequencer to framer
+-----------------------
+
+``frame_start`` pulses with ``frame_ctx``, ``frame_det`` and
+``frame_two_fp``. The framer opens the first full-pilot FFT window at
+``frame_det.start - b`` and then one window every ``N + C`` samples: one or
+two full-pilot symbols (``SYM_FULL_PILOT``, index 0 and 1), the header
+(``SYM_HEADER``, index 0) and data symbols (``SYM_DATA``, index 1 upward).
+``frame_nsym_valid`` pulses with the header's ``nsym``: framing ends after data
+symbol ``nsym``, or at once if that symbol is already framed. ``frame_stop``
+pulses to end framing now. A symbol whose window has started is always
+completed, so the FFT always receives whole symbols. ``framing`` is high while
+a packet is being framed. A ``frame_start`` while framing ends the current
+packet first.
+
+3.4 Framer to FFT, estimator and sequencer
+------------------------------------------
+
+``frame_valid`` and ``frame_beat`` carry N/4 beats per symbol, sample
+``4j + l`` of the window on lane ``l`` of beat ``j``, derotated, with ``sop``,
+``eop`` and the descriptor on every beat. The sequencer counts header and
+data symbols at ``eop``.
+
+3.5 FFT to equalizer and estimator
+----------------------------------
+
+``fft_valid`` and ``fft_beat``: beat ``j`` carries bins ``bitrev(4j + l)`` on
+lane ``l``, with ``sop``, ``eop``, the block exponent and the descriptor. The
+equalizer stores header and data symbols and ignores full-pilot symbols. The
+estimator captures the last full-pilot symbol of a context (index
+``two_fp``) and ignores the rest.
+
+3.6 Estimator to equalizer and sequencer
+----------------------------------------
+
+For one context, the estimator first writes ``P`` pilot coefficients
+(``coef_valid``, ``coef_wr``, one per cycle at most, pilot index order not
+required, ``last`` on the final one), then ``N/4`` beats of ``1/H`` and CSI in
+natural order (``inv_valid``, ``inv_wr``, beat ``j`` holding subcarriers
+``4j + l``, ``last`` on beat ``N/4 - 1``). Entries of null subcarriers are
+written with zero. The writes are valid-only and are always accepted. The
+sequencer sets ``coef_ready`` and ``chan_ready`` of the context on the
+``last`` writes. ``busy`` is high from the capture's first beat to the last
+write.
+
+3.7 Equalizer and CPE
+---------------------
+
+When a header or data symbol is completely in its store slot and its pilots
+are in its pilot-buffer entry, the equalizer offers ``avail`` (valid-ready,
+in arrival order). The CPE reads pilots with ``pilot_req`` (valid-only, one
+group of four pilots per cycle, response ``pilot_rsp`` exactly two cycles
+later with the pilots and the context's pilot coefficients), frees the entry
+with ``release_valid`` and returns one ``traj`` per symbol (valid-ready, in
+the same order). The CPE waits for ``coef_ready`` of the symbol's context.
+The trajectory of a data symbol in the buffered build waits until the
+context's header is decoded or the context is aborted. The header symbol
+always takes the no-buffer rule, because the count is not known before it is
+decoded. An aborted context's symbols take the no-buffer rule at once.
+
+3.8 Equalizer to demapper and sequencer
+---------------------------------------
+
+The equalizer pass of a symbol starts when its ``traj`` has arrived and the
+context's ``1/H`` has been written up to the beat it reads. It reads the slot
+in natural order, four bins per cycle, and sends ``eq_beat`` (valid-ready)
+for every beat holding at least one occupied subcarrier, with ``sop`` on the
+first and ``eop`` on the last sent beat. The slot is freed when the pass has
+read it. A symbol that finds no free slot or no free pilot entry at its first
+FFT beat is not stored, and ``overflow_valid`` pulses once with its context.
+``quality_valid`` pulses once per symbol with its descriptor and the pilot
+error measures.
+
+3.9 Demapper, header decoder and sequencer
+------------------------------------------
+
+The demapper sends header-symbol LLRs of data subcarriers, in natural order,
+to the header decoder (``hdr_llr``, valid-only, mask per lane, ``sop`` and
+``eop``), which returns one ``hdr_result`` per header. Data symbols are held
+until the context's header is decoded. A symbol of a context that is aborted,
+whose header failed, or whose index exceeds ``nsym`` is consumed without
+output. Each header or data symbol consumed gives one ``sym_done_valid``
+pulse with its descriptor and ``sym_done_sent`` set when its LLRs were sent
+in full. When a context is aborted after its header passed, the demapper
+sends the abort beat at the next symbol boundary of its output.
+
+3.10 Sequencer
+--------------
+
+The sequencer allocates a context at a detection when a status entry can be
+reserved, a context is free and the estimator is idle. A context's packet is
+complete when framing has ended, every framed header and data symbol has been
+consumed (``sym_done``) or lost (``overflow``), and its channel writes are
+done. The record is then written and the context freed. ``ctx_state`` carries
+each context's settings and progress to the units.
