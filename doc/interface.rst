@@ -362,13 +362,22 @@ mean energy. Bits are listed first bit first.
 4.7 Interleaver
 ---------------
 
-The interleaver works on one symbol of ``Nd * m`` coded bits. Let
-``k_0, k_1, ...`` be the data subcarriers in the order of increasing
-``bitrev(k)``, the bit reversal of ``k`` over ``log2 N`` bits. Coded-bit
+The interleaver works on one symbol of ``Nd * m`` coded bits and treats the
+two halves of the band one after the other, so that a receiver can deliver
+the first half of a symbol's bits before the second half is equalized. Let
+``h = log2 N - 1`` and let ``k_0, k_1, ...`` be the data subcarriers below
+``N/2`` in the order of increasing ``bitrev_h(k)``, followed by the data
+subcarriers from ``N/2`` up in the order of increasing
+``bitrev_h(k - N/2)``, where ``bitrev_h`` reverses ``h`` bits. Coded-bit
 group ``j`` (bits ``j*m`` to ``j*m + m - 1`` of the symbol) is sent on
 subcarrier ``k_j`` after a left rotation by ``j mod m`` positions, so the
 subcarrier's first bit is the group's bit ``(j mod m)``. The receiver
 delivers LLRs in coded-bit order.
+
+For ``N`` of 256 and 512 the receiver decodes the header from the data
+subcarriers below ``N/2`` only, which carry every coded bit at least twice
+when the lower half holds at least 96 data subcarriers. The header is still
+transmitted over the whole band.
 
 5. Synchronization and framing
 ==============================
