@@ -150,10 +150,11 @@ group of four pilots per cycle, response ``pilot_rsp`` exactly two cycles
 later with the pilots and the context's pilot coefficients), frees the entry
 with ``release_valid`` and returns one ``traj`` per symbol (valid-ready, in
 the same order). The CPE waits for ``coef_ready`` of the symbol's context.
-The trajectory of a data symbol in the buffered build waits until the
-context's header is decoded or the context is aborted. The header symbol
-always takes the no-buffer rule, because the count is not known before it is
-decoded. An aborted context's symbols take the no-buffer rule at once.
+In the buffered build the header interpolates towards data symbol 1, whose
+CPE always follows unless framing ended after the header. The trajectory of a
+data symbol waits until the context's header is decoded or the context is
+aborted. A symbol that is the last one framed once framing has ended, and
+every symbol of an aborted context, takes the no-buffer rule.
 
 3.8 Equalizer to demapper and sequencer
 ---------------------------------------
