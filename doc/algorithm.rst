@@ -368,10 +368,22 @@ The parameters are listed below.
    * - ``|P|``
      - Number of scattered pilots
 
-The post-equalizer SINR of a packet is the energy of the sent data values
-over the energy of ``xhat_k - X_k``, both summed over the data subcarriers of
-its data symbols. A figure over several packets is the mean of the per-packet
-values in dB.
+Note that (22) overstates the gain of interpolation. Under Wiener phase
+noise, the exact second-order residual of the linear trajectory through
+window-mean CPEs is about twice the interpolation term of equation (38).
+For the settings checked (``N`` from 64 to 512, both prefixes, 4 to 32
+pilots), that exact figure lies 2.6 to 3.1 dB below (22), and the model's
+buffered build agrees with it rather than with (22). The no-buffer build and
+a CPE-only receiver land within a few tenths of a dB of (18).
+
+The post-equalizer SINR of a packet is measured over the data subcarriers of
+its data symbols, with every subcarrier weighted by its CSI weight::
+
+    SINR = sum w_k |X_k|^2 / sum w_k |xhat_k - X_k|^2
+
+The weight keeps a few deep fades, which the demapper discounts in the same
+way, from setting the figure. On a flat channel it is the plain ratio. A
+figure over several packets is the mean of the per-packet values in dB.
 
 7. Dynamic range
 ================
