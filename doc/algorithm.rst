@@ -148,7 +148,8 @@ the inverse DFT of each product, evaluated only on that window::
 ----------
 
 The ``(Q+1) x (Q+1)`` Hermitian matrix is the out-of-window energy of
-equation (6), indexed by ``a, b`` from ``-Q/2`` to ``Q/2``::
+equation (6), indexed by ``a, b`` from ``-Q/2`` to ``Q/2`` (in this section
+``b`` is an index, not the back-off)::
 
     M_ab = sum_k conj(s_a(k)) s_b(k)  -  N sum_(t<L') conj(V_a(t)) V_b(t)
 
@@ -187,7 +188,7 @@ Hermitian system of the off-centre components::
 
 ``M_rr`` is ``M`` without the centre row and column, and ``m_r0`` is the
 centre column without its centre entry. The unknowns are the conjugated
-components, which are exactly what Sections 3.6 and 5 use. The solution
+components, which is the form the channel taps of Section 3.6 use. The solution
 equals Proposition 2.1's, since both are real multiples of ``M^-1 u_0`` and
 the constraint fixes the multiple. The reduced form never divides by the
 centre diagonal ``M_00``, which falls to the noise floor at high SNR with
