@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+dv/common/ram_1p_check.sv
+dv/common/ram_2p_check.sv
+dv/common/sram_model_check.sv
+dv/common/tb_ram.sv
