@@ -215,7 +215,7 @@ def pooled_sinr(settings, seeds, modes):
     return {mode: 10.0 * np.log10(signal / error) for mode, (signal, error) in totals.items()}
 
 
-def test_asymptotic(checker):
+def test_asymptotic(checker, buffered_only=False):
     settings = ASYMPTOTIC
     measured = pooled_sinr(settings, ASYMPTOTIC_SEEDS, ("cpe", "nobuf", "buf"))
     conventional = model.sinr_conventional_db(settings)
@@ -225,15 +225,20 @@ def test_asymptotic(checker):
           f"{len(ASYMPTOTIC_SEEDS)} packets of {settings.nsym} data symbols")
     print(f"     (18) {conventional:.2f} dB, (22) {buffered:.2f} dB")
 
-    for mode, label, reference, equation in (("cpe", "CPE-only receiver", conventional, "(18)"),
-                                             ("nobuf", "no-buffer build", conventional, "(18)"),
-                                             ("buf", "buffered build", buffered, "(22)")):
+    comparisons = (("cpe", "CPE-only receiver", conventional, "(18)"),
+                   ("nobuf", "no-buffer build", conventional, "(18)"),
+                   ("buf", "buffered build", buffered, "(22)"))
+    for mode, label, reference, equation in comparisons:
+        if buffered_only != (mode == "buf"):
+            continue
         difference = measured[mode] - reference
         checker.check(f"A {label} within {ASYMPTOTIC_MARGIN_DB:g} dB of {equation}",
                       abs(difference) <= ASYMPTOTIC_MARGIN_DB,
                       f"{measured[mode]:.2f} dB against {reference:.2f} dB "
                       f"({difference:+.2f} dB)")
 
+    if buffered_only:
+        return
     for mode, label in (("cpe", "CPE-only receiver"), ("nobuf", "no-buffer build"),
                         ("buf", "buffered build")):
         expected = model.sinr_second_order_db(settings, mode)
@@ -284,6 +289,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--accuracy", action="store_true",
                         help="run the 200-packet accuracy-target set only")
+    parser.add_argument("--buffered-asymptotic", action="store_true",
+                        help="run only the buffered build against (22)")
     parser.add_argument("--out", help="folder for the summary file")
     arguments = parser.parse_args()
 
@@ -298,7 +305,10 @@ def main():
             checker.check(f"{test.__name__} ran to completion", False, repr(error))
             return None
 
-    if arguments.accuracy:
+    if arguments.buffered_asymptotic:
+        print("---- test A: buffered build against (22)")
+        guarded(test_asymptotic, True)
+    elif arguments.accuracy:
         means = guarded(target_run, ACCURACY_SEEDS, "200 packets") or {}
         summary.append("accuracy " + " ".join(f"{mode}={value:.3f}" for mode, value in means.items()))
     else:

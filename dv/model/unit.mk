@@ -3,7 +3,7 @@
 # Receiver model checks
 # =============================================================================
 
-TESTS += model
+TESTS += model model-buffered-asymptotic
 
 MODEL_DIR    := dv/model
 MODEL_BUILD  := $(BUILD)/model
@@ -17,6 +17,12 @@ test-model:
 	@$(MODEL_NUMPY)
 	@mkdir -p $(MODEL_BUILD)
 	@$(MODEL_PYTHON) $(MODEL_DIR)/test_model.py --out $(MODEL_BUILD)
+
+# The buffered build against (22) alone, a listed known issue
+test-model-buffered-asymptotic:
+	@$(MODEL_NUMPY)
+	@mkdir -p $(MODEL_BUILD)
+	@$(MODEL_PYTHON) $(MODEL_DIR)/test_model.py --buffered-asymptotic
 
 # 200 packets at the accuracy-target settings, outside the test target
 model-accuracy:
