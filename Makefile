@@ -11,8 +11,145 @@ include tools/tools.mk
 TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all test $(addprefix test-,$(TESTS))
+VERILATOR      ?= verilator
+SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON         ?= python3
+
+CLOCK_GATE   := ks_clock_gate
+SRAM_MACROS   = $(basename $(notdir $(wildcard rtl/common/ks_sram_models/RM_IHPSG13_*.sv)))
+KNOWN_ISSUES := dv/known_issues.txt
+RESULTS      := $(BUILD)/results
+
+# Empty runs the tests at the parallelism of the calling make
+TEST_JOBS ?=
+
+filelist = rtl/ks_ofdm_rx_$(1).f
+toplevel = ks_ofdm_rx_$(1)
+
+LINT_STEPS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+ELAB_STEPS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \
+        $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+
+.DEFAULT_GOAL := all
 
 all: test
 
-test: $(addprefix test-,$(TESTS))
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+# $(call require,COMMAND): stop unless the command is on PATH
+require = command -v $(1) > /dev/null 2>&1 || { echo "FAIL $(1) not found on PATH"; exit 1; }
+
+# $(call check_list,FILELIST): stop unless the list and every list it names exist
+check_list = missing=""; \
+  for list in $(1) $$(sed -n 's/^-[fF][[:space:]]\+//p' $(1) 2> /dev/null); do \
+    [ -f "$$list" ] || missing="$$missing $$list"; \
+  done; \
+  if [ -n "$$missing" ]; then echo "FAIL missing file list:$$missing"; exit 1; fi
+
+# $(call run_steps,LABEL,TARGETS): make every target, then fail if any failed
+run_steps = failed=""; \
+  for step in $(2); do $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; done; \
+  if [ -n "$$failed" ]; then echo "$(1) failed:$$failed"; exit 1; fi; \
+  echo "$(1) passed"
+
+check-tools:
+	@for tool in $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(PYTHON); do \
+	  $(call require,$$tool); \
+	done; \
+	echo "tools found"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	@$(call run_steps,lint,$(LINT_STEPS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@$(call require,$(VERILATOR))
+	@$(call check_list,$(call filelist,$*))
+	$(VERILATOR) --lint-only --quiet -Wall --top-module $(call toplevel,$*) \
+	  lint/verilator.vlt -f $(call filelist,$*)
+	@echo "PASS $@"
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@$(call require,$(SLANG))
+	@$(call check_list,$(call filelist,$*))
+	$(SLANG) --quiet --top $(call toplevel,$*) -Wextra -Werror \
+	  -f lint/slang.f -f $(call filelist,$*)
+	@echo "PASS $@"
+
+# -----------------------------------------------------------------------------
+# Elaboration for synthesis
+# -----------------------------------------------------------------------------
+# The SRAM models hold no logic under synthesis, so the macros stay instances
+# as the clock gate does.
+elab:
+	@$(call run_steps,elab,$(ELAB_STEPS))
+
+$(ELAB_STEPS): elab-%:
+	@$(call require,$(SYNTH))
+	@$(call require,$(PYTHON))
+	@$(call check_list,$(call filelist,$*))
+	@$(call run_elab,$*,$(call filelist,$*),$(call toplevel,$*),$(CLOCK_GATE) $(SRAM_MACROS))
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Every test runs, and its result is read back for the summary. A failure
+# listed in the known-issues file is reported apart and does not fail the
+# target.
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory \
+	  $(if $(TEST_JOBS),-j$(TEST_JOBS) --output-sync=target) $(addprefix result-,$(TESTS)),true)
+	@passed=0; failed=0; failures=""; known=""; fixed=""; \
+	for name in $(TESTS); do \
+	  result=$$(cat $(RESULTS)/$$name 2> /dev/null || echo fail); \
+	  listed=$$(awk -v name="$$name" '{ key = $$1; sub(/:$$/, "", key); sub(/^test-/, "", key) } \
+	    key == name && NF > 1' $(KNOWN_ISSUES) 2> /dev/null); \
+	  if [ "$$result" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ -n "$$listed" ]; then fixed="$$fixed $$name"; fi; \
+	  elif [ -n "$$listed" ]; then \
+	    known="$$known $$name"; \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$name"; \
+	  fi; \
+	done; \
+	if [ -n "$$failures" ]; then echo "Failed:$$failures"; fi; \
+	if [ -n "$$fixed" ]; then echo "Passing but listed in $(KNOWN_ISSUES):$$fixed"; fi; \
+	if [ -n "$$known" ]; then echo "Known failures, listed in $(KNOWN_ISSUES):$$known"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(addprefix result-,$(TESTS)): result-%:
+	@if $(MAKE) --no-print-directory test-$*; then \
+	  echo pass > $(RESULTS)/$*; \
+	else \
+	  echo fail > $(RESULTS)/$*; \
+	fi
+
+# -----------------------------------------------------------------------------
+# Formatting report, not part of CI
+# -----------------------------------------------------------------------------
+FORMAT_SOURCES = $(sort $(shell find rtl dv -name '*.sv' 2> /dev/null))
+FORMAT_FLAGS   := --flagfile=.verible-format
+
+format:
+	@$(call require,$(VERIBLE_FORMAT))
+	@differ=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  if ! message=$$($(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify $$file 2>&1); then \
+	    differ=$$((differ + 1)); \
+	    case "$$message" in \
+	      *"Needs formatting"*) echo "differs:         $$file" ;; \
+	      *) echo "cannot format:   $$file" ;; \
+	    esac; \
+	  fi; \
+	done; \
+	echo "$$differ of $(words $(FORMAT_SOURCES)) files differ from the formatter's output"
