@@ -1,0 +1,396 @@
+// =============================================================================
+// tb_front_end.sv
+// Front-end testbench against an integer model
+// =============================================================================
+module tb_front_end;
+  import ks_pkg::*;
+
+  localparam int LATENCY = 5;
+  localparam int ENERGY_LATENCY = 5;
+  localparam int WINDOW_BEATS = 16;
+  localparam int RANDOM_BEATS = 20000;
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          in_valid;
+  logic      [LANES*2*ADC_W-1:0] in_data;
+  fe_set_t                       fe_set;
+  sync_set_t                     sync_set;
+  logic                          out_valid;
+  fe_beat_t                      out_beat;
+  logic                          energy_wake;
+  logic                          power_step;
+
+  ks_front_end #(
+    .CFG(CFG_NOBUF)
+  ) u_dut (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_data    (in_data),
+    .fe_set     (fe_set),
+    .sync_set   (sync_set),
+    .locked     (1'b0),
+    .out_valid  (out_valid),
+    .out_beat   (out_beat),
+    .energy_wake(energy_wake),
+    .power_step (power_step)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Correction model
+  // ---------------------------------------------------------------------------
+  // Q' = round((iq_gain * Q'' + iq_phase * I' / 2) / 2^14), half away from zero
+  function automatic int corrected_q(int i_in, int q_in, int dc_i, int dc_q, int gain, int phase);
+    longint numerator;
+    longint magnitude;
+    longint rounded;
+    numerator = 2 * longint'(gain) * longint'(q_in - dc_q) + longint'(phase) * longint'(i_in - dc_i);
+    magnitude = numerator < 0 ? -numerator : numerator;
+    rounded = (magnitude + (longint'(1) << 14)) >> 15;
+    if (numerator < 0) rounded = -rounded;
+    if (rounded > 8191) rounded = 8191;
+    if (rounded < -8192) rounded = -8192;
+    return int'(rounded);
+  endfunction
+
+  typedef struct {
+    int     i[LANES];
+    int     q[LANES];
+    longint stamp;
+  } beat_t;
+
+  beat_t  expected_beats[$];
+  longint accepted;
+  int     errors;
+  int     beats_checked;
+  int     saturated;
+
+  // ---------------------------------------------------------------------------
+  // Energy model
+  // ---------------------------------------------------------------------------
+  longint beat_powers   [$];
+  longint window_power;
+  longint block_recent;
+  longint block_older;
+  int     window_beats;
+  bit     step_level;
+  int     wake_count;
+  int     step_count;
+
+  typedef struct {
+    bit     wake;
+    bit     step;
+    longint cycle;
+  } energy_t;
+
+  energy_t expected_energy[$];
+  longint  cycle;
+
+  function automatic void energy_model(beat_t b);
+    longint  power;
+    longint  reference;
+    bit      wake;
+    bit      level;
+    energy_t e;
+
+    power = 0;
+    for (int l = 0; l < LANES; l++) power += longint'(b.i[l]) * b.i[l] + longint'(b.q[l]) * b.q[l];
+    beat_powers.push_back(power);
+    window_power += power;
+    if (beat_powers.size() > WINDOW_BEATS) window_power -= beat_powers.pop_front();
+
+    // Reference: the complete block before the newest complete one
+    reference = block_older;
+    wake      = window_power > longint'(sync_set.energy_thresh) * 64;
+    level     = wake && window_power * 256 > longint'(sync_set.step_thresh) * reference;
+    e.wake    = wake;
+    e.step    = level && !step_level;
+    e.cycle   = cycle + ENERGY_LATENCY;
+    expected_energy.push_back(e);
+    step_level = level;
+
+    window_beats++;
+    if (window_beats % WINDOW_BEATS == 0) begin
+      block_older  = block_recent;
+      block_recent = window_power;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    beat_t   want;
+    energy_t e;
+
+    if (rst_n && out_valid) begin
+      if (expected_beats.size() == 0) begin
+        $error("front end: beat with none expected");
+        errors++;
+      end else begin
+        want = expected_beats.pop_front();
+        for (int l = 0; l < LANES; l++) begin
+          if (int'(out_beat.lane[l].i) != want.i[l] || int'(out_beat.lane[l].q) != want.q[l]) begin
+            $error("front end: stamp %0d lane %0d gave (%0d, %0d), want (%0d, %0d)", want.stamp, l,
+                   out_beat.lane[l].i, out_beat.lane[l].q, want.i[l], want.q[l]);
+            errors++;
+          end
+          if (want.q[l] == 8191 || want.q[l] == -8192) saturated++;
+        end
+        if (out_beat.time_stamp != TIME_W'(want.stamp)) begin
+          $error("front end: stamp %0d, want %0d", out_beat.time_stamp, want.stamp);
+          errors++;
+        end
+        beats_checked++;
+        energy_model(want);
+      end
+    end
+
+    if (rst_n && expected_energy.size() != 0 && expected_energy[0].cycle == cycle) begin
+      e = expected_energy.pop_front();
+      if (energy_wake !== e.wake || power_step !== e.step) begin
+        $error("energy: beat %0d gave wake %b step %b, want %b %b", window_beats, energy_wake,
+               power_step, e.wake, e.step);
+        errors++;
+      end
+      if (e.wake) wake_count++;
+      if (e.step) step_count++;
+    end else if (rst_n && power_step) begin
+      $error("energy: power step outside a checked beat");
+      errors++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int dc_i;
+  int dc_q;
+  int iq_gain;
+  int iq_phase;
+
+  task automatic apply_settings(int new_dc_i, int new_dc_q, int new_gain, int new_phase);
+    // Settings change only with the pipeline empty, so the model has one value per beat
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (LATENCY + 1) @(negedge clk);
+    dc_i            = new_dc_i;
+    dc_q            = new_dc_q;
+    iq_gain         = new_gain;
+    iq_phase        = new_phase;
+    fe_set.dc_i     = ADC_W'(new_dc_i);
+    fe_set.dc_q     = ADC_W'(new_dc_q);
+    fe_set.iq_gain  = 16'(new_gain);
+    fe_set.iq_phase = 16'(new_phase);
+  endtask
+
+  task automatic drive(int i_in[LANES], int q_in[LANES]);
+    beat_t want;
+    @(negedge clk);
+    in_valid = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      in_data[l*2*ADC_W+:ADC_W] = ADC_W'(i_in[l]);
+      in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(q_in[l]);
+      want.i[l] = i_in[l] - dc_i;
+      want.q[l] = corrected_q(i_in[l], q_in[l], dc_i, dc_q, iq_gain, iq_phase);
+    end
+    want.stamp = accepted;
+    accepted += LANES;
+    expected_beats.push_back(want);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      in_valid = 1'b0;
+      in_data  = 'x;
+    end
+  endtask
+
+  function automatic int random_adc();
+    return int'($urandom_range(4095)) - 2048;
+  endfunction
+
+  // Complex Gaussian-like sample of the given RMS per component, clipped to the ADC
+  function automatic int noise(real rms);
+    real sum;
+    int  value;
+    sum = 0.0;
+    for (int k = 0; k < 12; k++) sum += real'($urandom_range(1000000)) / 1000000.0;
+    value = int'((sum - 6.0) * rms);
+    if (value > 2047) value = 2047;
+    if (value < -2048) value = -2048;
+    return value;
+  endfunction
+
+  task automatic drive_level(real rms, int beats);
+    int i_in[LANES];
+    int q_in[LANES];
+    repeat (beats) begin
+      for (int l = 0; l < LANES; l++) begin
+        i_in[l] = noise(rms);
+        q_in[l] = noise(rms);
+      end
+      drive(i_in, q_in);
+    end
+  endtask
+
+  int corner[    6] = '{-2048, -2047, -1, 0, 1, 2047};
+  int i_in  [LANES];
+  int q_in  [LANES];
+
+  initial begin
+    errors                 = 0;
+    beats_checked          = 0;
+    saturated              = 0;
+    accepted               = 0;
+    cycle                  = 0;
+    window_power           = 0;
+    block_recent           = 0;
+    block_older            = 0;
+    window_beats           = 0;
+    step_level             = 1'b0;
+    wake_count             = 0;
+    step_count             = 0;
+    in_valid               = 1'b0;
+    in_data                = '0;
+    fe_set                 = '0;
+    sync_set               = '0;
+    fe_set.iq_gain         = 16'd16384;
+    dc_i                   = 0;
+    dc_q                   = 0;
+    iq_gain                = 16384;
+    iq_phase               = 0;
+    sync_set.energy_thresh = 16'd400;
+    sync_set.step_thresh   = 16'd1024;
+    rst_n                  = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+
+    // Identity settings pass the ADC values through
+    for (int n = 0; n < 64; n++) begin
+      for (int l = 0; l < LANES; l++) begin
+        i_in[l] = random_adc();
+        q_in[l] = random_adc();
+      end
+      drive(i_in, q_in);
+    end
+
+    // Corners of every setting, which reach both saturation limits
+    foreach (corner[a]) begin
+      apply_settings(corner[a], corner[5-a], (a % 2 == 0) ? -32768 : 32767,
+                     (a < 3) ? 32767 : -32768);
+      foreach (corner[b]) begin
+        foreach (corner[c]) begin
+          for (int l = 0; l < LANES; l++) begin
+            i_in[l] = corner[b];
+            q_in[l] = corner[(c+l)%6];
+          end
+          drive(i_in, q_in);
+        end
+      end
+    end
+
+    // Rounding ties: one half in units of 2^14 either side of zero
+    apply_settings(0, 0, 8192, 0);
+    for (int v = -8; v <= 8; v++) begin
+      for (int l = 0; l < LANES; l++) begin
+        i_in[l] = v;
+        q_in[l] = v + l;
+      end
+      drive(i_in, q_in);
+    end
+    apply_settings(0, 0, 0, 16384);
+    for (int v = -8; v <= 8; v++) begin
+      for (int l = 0; l < LANES; l++) begin
+        i_in[l] = v * 4 + l;
+        q_in[l] = 0;
+      end
+      drive(i_in, q_in);
+    end
+
+    // Random samples and settings, with gaps in the input
+    for (int segment = 0; segment < 20; segment++) begin
+      apply_settings(int'($urandom_range(511)) - 256, int'($urandom_range(511)) - 256,
+                     int'($urandom_range(65535)) - 32768, int'($urandom_range(65535)) - 32768);
+      for (int n = 0; n < RANDOM_BEATS / 20; n++) begin
+        for (int l = 0; l < LANES; l++) begin
+          i_in[l] = random_adc();
+          q_in[l] = random_adc();
+        end
+        drive(i_in, q_in);
+        if ($urandom_range(7) == 0) idle($urandom_range(3, 1));
+      end
+    end
+
+    // Energy: quiet noise, then bursts below, near and above the step ratio
+    apply_settings(0, 0, 16384, 0);
+    drive_level(4.0, 200);
+    drive_level(40.0, 120);
+    drive_level(4.0, 200);
+    drive_level(9.0, 120);
+    drive_level(30.0, 120);
+    drive_level(90.0, 160);
+    idle(3);
+    drive_level(90.0, 100);
+    drive_level(20.0, 150);
+    for (int burst = 0; burst < 12; burst++) begin
+      drive_level(real'($urandom_range(60, 2)), $urandom_range(120, 10));
+      if ($urandom_range(3) == 0) idle($urandom_range(4, 1));
+    end
+    sync_set.step_thresh = 16'd300;
+    idle(LATENCY + ENERGY_LATENCY);
+    drive_level(10.0, 100);
+    drive_level(14.0, 100);
+    drive_level(10.0, 100);
+    idle(LATENCY + ENERGY_LATENCY + 2);
+
+    // Reset in mid-traffic, then a beat in the first cycle after it
+    drive_level(50.0, 40);
+    @(negedge clk);
+    rst_n    = 1'b0;
+    in_valid = 1'b0;
+    expected_beats.delete();
+    expected_energy.delete();
+    beat_powers.delete();
+    accepted     = 0;
+    window_power = 0;
+    block_recent = 0;
+    block_older  = 0;
+    window_beats = 0;
+    step_level   = 1'b0;
+    repeat (2) @(posedge clk);
+    if (out_valid || energy_wake || power_step) begin
+      $error("front end: outputs active in reset");
+      errors++;
+    end
+    @(negedge clk) rst_n = 1'b1;
+    drive_level(50.0, 60);
+    idle(LATENCY + ENERGY_LATENCY + 2);
+
+    if (expected_beats.size() != 0 || expected_energy.size() != 0) begin
+      $error("front end: %0d beats and %0d energy checks left", expected_beats.size(),
+             expected_energy.size());
+      errors++;
+    end
+    if (saturated == 0 || wake_count == 0 || step_count < 4) begin
+      $error("front end: saturation %0d, wake %0d, steps %0d too few to cover the rules",
+             saturated, wake_count, step_count);
+      errors++;
+    end
+    $display("front end: %0d beats, %0d saturated lanes, %0d wake beats, %0d steps", beats_checked,
+             saturated, wake_count, step_count);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+// =============================================================================
+// ks_front_end_energy.sv
+// Windowed power, wake level and power steps
+// =============================================================================
+module ks_front_end_energy
+  import ks_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                in_valid,
+  input  sample_t [LANES-1:0] in_lanes,
+  input  logic    [     15:0] energy_thresh,
+  input  logic    [     15:0] step_thresh,
+  output logic                energy_wake,
+  output logic                power_step
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int WINDOW_BEATS = 16;
+  localparam int SQUARE_W = 2 * SAMPLE_W - 1;
+  localparam int HALF_W = SQUARE_W + 2;
+  localparam int BEAT_POWER_W = HALF_W + 1;
+  localparam int WINDOW_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
+  localparam int THRESH_W = 16;
+  localparam int REF_W = WINDOW_W + THRESH_W;
+  localparam int MEAN_SHIFT = 6;
+  localparam int STEP_FRAC = 8;
+  localparam int BLOCK_W = $clog2(WINDOW_BEATS);
+
+  typedef logic [SQUARE_W-1:0] square_t;
+  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [BEAT_POWER_W-1:0] beat_power_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [REF_W-1:0] reference_t;
+
+  function automatic square_t square(logic signed [SAMPLE_W-1:0] value);
+    logic signed [SQUARE_W:0] extended;
+    extended = (SQUARE_W + 1)'(value);
+    return square_t'(extended * extended);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Squares
+  // ---------------------------------------------------------------------------
+  square_t [LANES-1:0] square_i_q;
+  square_t [LANES-1:0] square_q_q;
+  logic                valid_square_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_i_q     <= '0;
+      square_q_q     <= '0;
+      valid_square_q <= 1'b0;
+    end else begin
+      valid_square_q <= in_valid;
+      if (in_valid) begin
+        for (int l = 0; l < LANES; l++) begin
+          square_i_q[l] <= square(in_lanes[l].i);
+          square_q_q[l] <= square(in_lanes[l].q);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat power
+  // ---------------------------------------------------------------------------
+  half_t       [1:0] half_q;
+  logic              valid_half_q;
+  beat_power_t       beat_power_q;
+  logic              valid_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q       <= '0;
+      valid_half_q <= 1'b0;
+      beat_power_q <= '0;
+      valid_beat_q <= 1'b0;
+    end else begin
+      valid_half_q <= valid_square_q;
+      valid_beat_q <= valid_half_q;
+      if (valid_square_q) begin
+        for (int h = 0; h < 2; h++) begin
+          half_q[h] <= half_t'(square_i_q[2*h]) + half_t'(square_q_q[2*h])
+                     + half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);
+        end
+      end
+      if (valid_half_q) beat_power_q <= beat_power_t'(half_q[0]) + beat_power_t'(half_q[1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Moving window and block history
+  // ---------------------------------------------------------------------------
+  beat_power_t [WINDOW_BEATS-1:0] history_q;
+  window_t                        window_q;
+  logic        [     BLOCK_W-1:0] block_beat_q;
+  logic                           block_end_q;
+  logic                           valid_window_q;
+  window_t                        block_recent_q;
+  reference_t                     step_reference_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q        <= '0;
+      window_q         <= '0;
+      block_beat_q     <= '0;
+      block_end_q      <= 1'b0;
+      valid_window_q   <= 1'b0;
+      block_recent_q   <= '0;
+      step_reference_q <= '0;
+    end else begin
+      valid_window_q <= valid_beat_q;
+      if (valid_beat_q) begin
+        history_q    <= {history_q[WINDOW_BEATS-2:0], beat_power_q};
+        window_q     <= window_q + window_t'(beat_power_q) - window_t'(history_q[WINDOW_BEATS-1]);
+        block_beat_q <= block_beat_q + 1'b1;
+        block_end_q  <= &block_beat_q;
+      end
+
+      // The reference moves to the block before the newest one, so the
+      // product is formed from the newest block before it is replaced.
+      if (valid_window_q && block_end_q) begin
+        block_recent_q   <= window_q;
+        step_reference_q <= reference_t'(step_thresh) * reference_t'(block_recent_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wake level and step pulse
+  // ---------------------------------------------------------------------------
+  logic    wake;
+  logic    step_level;
+  logic    step_level_q;
+  logic    energy_wake_q;
+  logic    power_step_q;
+  window_t wake_level;
+
+  assign wake_level = window_t'(energy_thresh) << MEAN_SHIFT;
+  assign wake       = window_q > wake_level;
+  assign step_level = wake && ((reference_t'(window_q) << STEP_FRAC) > step_reference_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_wake_q <= 1'b0;
+      step_level_q  <= 1'b0;
+      power_step_q  <= 1'b0;
+    end else begin
+      power_step_q <= 1'b0;
+      if (valid_window_q) begin
+        energy_wake_q <= wake;
+        step_level_q  <= step_level;
+        power_step_q  <= step_level && !step_level_q;
+      end
+    end
+  end
+
+  assign energy_wake = energy_wake_q;
+  assign power_step  = power_step_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_step_is_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+    power_step |=> !power_step);
+
+  a_step_needs_wake : assert property (@(posedge clk) disable iff (!rst_n)
+    power_step |-> energy_wake);
+
+  a_window_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    window_q <= window_t'(WINDOW_BEATS) * window_t'({BEAT_POWER_W{1'b1}}));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule
