@@ -9,8 +9,10 @@ module tb_recip;
   localparam int LATENCY = 6;
   localparam int SAMPLES = 30000;
 
-  // Relative error limit of the result
+  // Relative error limit and mantissa range of the result
   localparam real LIMIT = 2.0 ** (-(OUT_W - 2));
+  localparam int MANT_LOW = 1 << (OUT_W - 2);
+  localparam int MANT_HIGH = 1 << (OUT_W - 1);
 
   logic             clk;
   logic             rst_n;
@@ -83,7 +85,7 @@ module tb_recip;
         relative = (result - exact) / exact;
         if (relative < 0.0) relative = -relative;
         if (relative > worst) worst = relative;
-        if (relative >= LIMIT || out_mant <= (1 << (OUT_W - 2)) || out_mant > (1 << (OUT_W - 1))) begin
+        if (relative >= LIMIT || out_mant <= MANT_LOW || out_mant > MANT_HIGH) begin
           $error("recip: 1/%0d gave %0d * 2^-%0d, relative error %g", s.value, out_mant,
                  out_exp + OUT_W - 1, relative);
           errors++;

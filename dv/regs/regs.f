@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+dv/regs/ks_regs_map_pkg.sv
+dv/regs/tb_regs.sv

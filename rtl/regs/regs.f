@@ -1,0 +1,1 @@
+rtl/regs/ks_regs.sv
