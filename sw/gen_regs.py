@@ -339,6 +339,7 @@ def write_package(spec):
             lines.append(f"  localparam int unsigned {name}_SHIFT = {field['shift']};")
     lines.append("")
 
+    lines.append("  // verilog_format: off")
     lines.append("  const register_t REGISTER_MAP[REGISTERS] = '{")
     entries = []
     for register in registers:
@@ -359,6 +360,7 @@ def write_package(spec):
                        f"32'h{table_word_mask(table):08X}}}")
     lines.append(",\n".join(entries))
     lines.append("  };")
+    lines.append("  // verilog_format: on")
     lines.append("")
     lines.append("endpackage")
     return "\n".join(lines) + "\n"

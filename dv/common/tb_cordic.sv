@@ -2,11 +2,12 @@
 // tb_cordic.sv
 // CORDIC testbench against real-valued math
 // =============================================================================
-module tb_cordic;
+module tb_cordic #(
+  parameter int XY_W   = 16,
+  parameter int Z_W    = 16,
+  parameter int STAGES = 14
+);
 
-  localparam int XY_W = 16;
-  localparam int Z_W = 16;
-  localparam int STAGES = 14;
   localparam int LATENCY = STAGES + 2;
   localparam int SAMPLES = 20000;
   localparam real PI = 3.14159265358979323846;

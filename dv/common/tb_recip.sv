@@ -2,10 +2,11 @@
 // tb_recip.sv
 // Reciprocal testbench against exact math
 // =============================================================================
-module tb_recip;
+module tb_recip #(
+  parameter int IN_W  = 32,
+  parameter int OUT_W = 16
+);
 
-  localparam int IN_W = 32;
-  localparam int OUT_W = 16;
   localparam int LATENCY = 6;
   localparam int SAMPLES = 30000;
 

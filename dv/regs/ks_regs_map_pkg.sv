@@ -79,6 +79,7 @@ package ks_regs_map_pkg;
   localparam int unsigned FE_IQ_IQ_PHASE_SHIFT = 16;
   localparam int unsigned FE_GAIN_GAIN_SHIFT = 0;
 
+  // verilog_format: off
   const register_t REGISTER_MAP[REGISTERS] = '{
     '{"CTRL", 'h0, 32'h00000000, 32'hFFFFFFFF, 32'h00000007, 32'h00000000, 32'h00000000, 1'b0},
     '{"STATUS", 'h4, 32'h00000000, 32'hFFFFFFF8, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},
@@ -102,5 +103,6 @@ package ks_regs_map_pkg;
     '{"PILOT_TABLE", 'h1400, 32, 32'h000301FF},
     '{"SYNC_REF", 'h1600, 4, 32'hFFFFFFFF}
   };
+  // verilog_format: on
 
 endpackage

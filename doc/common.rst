@@ -1,0 +1,365 @@
+.. ============================================================================
+.. common.rst
+.. Shared modules: ports, latency and formats
+.. ============================================================================
+
+=======================================
+Kinsale-OFDM receiver: shared modules
+=======================================
+
+1. Design
+=========
+
+The units share the modules listed below. They live in ``rtl/common`` and
+are listed, with the SRAM simulation models, in ``rtl/common/common.f``. Every
+module ends with its concurrent assertions, and control state has an
+active-low asynchronous reset.
+
+.. list-table:: Shared modules
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ks_reset_sync``
+     - Reset synchronizer, asynchronous assertion and two-flop release
+   * - ``ks_clock_gate``
+     - Latch-based clock gate
+   * - ``ks_fifo``
+     - Valid-ready FIFO in flops
+   * - ``ks_ram_1p``
+     - One-port RAM, flops or SRAM macros
+   * - ``ks_ram_2p``
+     - One write and one read port RAM, flops or SRAM macros
+   * - ``ks_cordic``
+     - Pipelined CORDIC in rotation or vectoring mode
+   * - ``ks_recip``
+     - Pipelined unsigned reciprocal
+
+2. Reset synchronizer
+=====================
+
+``ks_reset_sync`` has the ports below.
+
+.. list-table:: ks_reset_sync ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``
+     - in
+     - Clock of the reset domain
+   * - ``rst_ni``
+     - in
+     - Asynchronous reset, active low
+   * - ``rst_no``
+     - out
+     - Reset of the domain, active low
+
+``rst_no`` falls with ``rst_ni`` without a clock, and rises after the second
+rising edge of ``clk`` at which ``rst_ni`` is high.
+
+3. Clock gate
+=============
+
+``ks_clock_gate`` has the ports below. It is the behavioural model of an
+integrated clock gate and is the one module that synthesis lint treats as a
+black box.
+
+.. list-table:: ks_clock_gate ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``
+     - in
+     - Free-running clock
+   * - ``en_i``
+     - in
+     - Enable
+   * - ``test_i``
+     - in
+     - Forces the gate open
+   * - ``clk_o``
+     - out
+     - Gated clock
+
+The enable (``en_i`` or ``test_i``) is latched while ``clk_i`` is low, so a
+rising edge of ``clk_i`` passes when the enable was high just before it.
+The enable must be known at every rising edge, so it must come from state
+that is reset before the clock starts.
+
+4. FIFO
+=======
+
+``ks_fifo`` has the parameters and ports below.
+
+.. list-table:: ks_fifo parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Function
+   * - ``T``
+     - type
+     - Entry type, default ``logic [31:0]``
+   * - ``DEPTH``
+     - int
+     - Entries, default 4
+   * - ``in_valid``, ``in_ready``, ``in_data``
+     - in, out, in
+     - Write side
+   * - ``out_valid``, ``out_ready``, ``out_data``
+     - out, in, out
+     - Read side
+   * - ``count``
+     - out
+     - Entries held, ``$clog2(DEPTH+1)`` bits
+
+A beat moves when valid and ready are both high. An entry written at a rising
+edge is offered on ``out_data`` from that edge on, so the FIFO adds one cycle.
+``in_ready`` is a register. It is low in reset and in the cycle after reset
+ends, and high whenever the FIFO is not full, so it has no path from
+``out_ready`` and a full FIFO does not accept a beat in the cycle it is read.
+With a depth of two or more the FIFO moves one beat per cycle. The
+assertions check that no beat is accepted when full, that ``count`` stays
+within ``DEPTH`` and follows the handshakes, and that a valid beat that is not
+taken holds its data on either side.
+
+5. RAM wrappers
+===============
+
+5.1 Ports and timing
+--------------------
+
+The two wrappers have the ports below. Both take ``WIDTH`` (default 32) and
+``DEPTH`` (default 256) and have an address of ``$clog2(DEPTH)`` bits.
+
+.. list-table:: RAM wrapper ports
+   :header-rows: 1
+
+   * - Wrapper
+     - Port
+     - Function
+   * - ``ks_ram_1p``
+     - ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
+     - Access enable, write (else read), address, write data, read data
+   * - ``ks_ram_2p``
+     - ``we``, ``waddr``, ``wdata``
+     - Write port
+   * - ``ks_ram_2p``
+     - ``re``, ``raddr``, ``rdata``
+     - Read port
+
+A read returns its word on ``rdata`` in the cycle after the read, and
+``rdata`` holds that word until the next read. A write does not change
+``rdata``. In ``ks_ram_2p`` a read and a write of the same address in one
+cycle are not allowed, and an assertion catches them. A read of another
+address in the cycle of a write returns the stored word. Addresses at or
+above ``DEPTH`` are not allowed either. The array has no reset.
+
+5.2 Mapping
+-----------
+
+Arrays of up to 4,096 bits (``WIDTH * DEPTH``) are flops. Larger arrays are
+built from the SRAM macros of the SG13G2 PDK, one-port macros for
+``ks_ram_1p`` and two-port macros for ``ks_ram_2p``. The wrapper picks the
+macro that needs the fewest instances when tiled in width and depth, and of
+those the one with the fewest bits. Where the depth exceeds the macro,
+the upper address bits select a row of macros, and a registered row number
+steers the read data. Only the addressed row is enabled, and no macro is
+enabled in a cycle without an access. Bit masks are tied to all ones and
+the BIST ports are parked.
+
+The macros that can be chosen are listed below, as words by bits.
+
+.. list-table:: SRAM macros
+   :header-rows: 1
+
+   * - Port type
+     - Sizes
+   * - One-port
+     - 64x64, 256x8, 256x16, 256x32, 256x48, 256x64, 512x8, 512x16,
+       512x32, 512x64, 1024x8, 1024x16, 1024x32, 1024x64, 2048x64, 4096x8,
+       4096x16, 8192x32
+   * - Two-port
+     - 64x22, 64x32, 256x8, 256x16, 256x32, 512x8, 512x16, 512x32,
+       1024x16, 1024x32
+
+Read data comes straight from the macro outputs, whose clock-to-output delay
+is up to 6.6 ns at the slow corner. Logic after ``rdata`` should therefore be
+registered before anything deep.
+
+5.3 Simulation models
+---------------------
+
+``rtl/common/ks_sram_models`` holds a behavioural model of every macro, under
+the macro's own name and with its pins. A read has one cycle of latency and
+the output holds until the next read. A write with the read enable also set
+shows the written word. The two ports of a two-port macro have no collision
+logic, so a read of the word that the other port writes on the same edge
+returns x, as do two writes of one word. An unknown enable or address spoils
+the output and the words it could reach. Under ``SYNTHESIS`` the models are
+empty, so the macros remain instances for synthesis and lint.
+
+6. CORDIC
+=========
+
+6.1 Ports and latency
+---------------------
+
+``ks_cordic`` has the parameters and ports below.
+
+.. list-table:: ks_cordic parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Function
+   * - ``XY_W``
+     - int
+     - Coordinate width, default 16
+   * - ``Z_W``
+     - int
+     - Angle width, default 16
+   * - ``STAGES``
+     - int
+     - Micro-rotations, default 14
+   * - ``VECTORING``
+     - bit
+     - 0 for rotation, 1 for vectoring
+   * - ``in_valid``, ``in_x``, ``in_y``, ``in_z``
+     - in
+     - Input, signed ``x`` and ``y``, binary angle ``z``
+   * - ``out_valid``, ``out_x``, ``out_y``, ``out_z``
+     - out
+     - Result
+
+The unit accepts one input per cycle and returns it ``STAGES + 2`` cycles
+later. Angles are binary angles, ``2^Z_W`` is one turn and they wrap in two's
+complement. In rotation mode the output is the input vector turned by
+``+in_z`` at unit gain, and ``out_z`` is the residual angle. In vectoring mode
+``out_x`` is the magnitude at unit gain, ``out_y`` is the residual near zero,
+and ``out_z`` is ``in_z + atan2(in_y, in_x)`` over the full circle.
+
+6.2 Arithmetic
+--------------
+
+The first stage multiplies both coordinates by the inverse CORDIC gain, a
+constant for the given ``STAGES``. The second turns the vector by a quarter
+turn where needed (rotation angles beyond a quarter turn, vectoring inputs
+with negative ``x``), and the micro-rotations follow. Coordinates carry two
+integer guard bits and ``$clog2(STAGES) + 2`` fraction bits, and angles carry
+the same number of fraction bits, so a full-scale corner such as
+``(-2^(XY_W-1), -2^(XY_W-1))`` does not overflow. The outputs are rounded, and
+``out_x`` and ``out_y`` saturate at the coordinate range.
+
+6.3 Accuracy
+------------
+
+The error bounds below are in output LSBs. ``|v|`` is the input magnitude,
+and ``r = 2^-(STAGES-1)`` bounds the residual angle in radians after the last
+micro-rotation.
+
+.. list-table:: CORDIC error bounds
+   :header-rows: 1
+
+   * - Output
+     - Bound
+     - Measured, default parameters
+   * - Rotation, ``out_x`` and ``out_y``
+     - ``1.5 + |v| r``
+     - 5.0 (0.6 above ``|v| r``)
+   * - Rotation, ``out_z``
+     - ``1.5 + 2^Z_W r / (2 pi)``
+     - within bound
+   * - Vectoring, ``out_x``
+     - 2.5
+     - 0.64
+   * - Vectoring, ``out_y``
+     - ``1.5 + |v| r``
+     - within bound
+   * - Vectoring, ``out_z``, ``|v|`` of 64 or more
+     - ``1.5 + 2^Z_W (r + 2/|v|) / (2 pi)``
+     - 1.8 for ``|v|`` above a quarter of full scale
+
+The references are the exact rotation, magnitude and ``atan2`` of the input
+in double precision, with the reference coordinates saturated as the outputs
+are.
+
+7. Reciprocal
+=============
+
+``ks_recip`` has the parameters and ports below.
+
+.. list-table:: ks_recip parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Function
+   * - ``IN_W``
+     - int
+     - Input width, up to 64, default 32
+   * - ``OUT_W``
+     - int
+     - Mantissa width, 9 to 16, default 16
+   * - ``in_valid``, ``in_value``
+     - in
+     - Unsigned input
+   * - ``out_valid``, ``out_mant``, ``out_exp``
+     - out
+     - Mantissa and 6-bit exponent
+
+The result stands for ``1/in_value = out_mant * 2^-(OUT_W-1) * 2^-out_exp``,
+with ``out_mant`` in ``(2^(OUT_W-2), 2^(OUT_W-1)]``, a mantissa in
+``(0.5, 1]``. The unit accepts one input per cycle and returns it six cycles
+later. It finds the leading one, normalizes the input to ``f`` in ``[1, 2)``,
+takes a 10-bit seed from a 128-entry table indexed by the seven bits of ``f``
+after the leading one, and makes one Newton-Raphson step. Each seed is the
+reciprocal of its interval's midpoint.
+
+The relative error is below ``2^-(OUT_W-2)``. It comes closest to that bound
+just below a power of two, where the exact mantissa lies just above
+``2^(OUT_W-2)`` and the result is the next value, ``2^(OUT_W-2) + 1``.
+Elsewhere, at the default widths, it stays below ``2^-14.7``.
+
+An input of zero is a defined case, not an error. It returns ``out_mant``
+all ones and ``out_exp`` zero, the largest value the format holds, and users
+that can meet a zero must test for it.
+
+8. Verification
+===============
+
+Each module has a self-checking testbench in ``dv/common``, run by the
+targets below. Every test prints ``TEST PASSED`` only when it found no
+error, and the assertions of the modules are active throughout.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Checks
+   * - ``test-fifo``
+     - Depths 4 and 3 with word and struct entries against a queue, under
+       random valid and ready, one beat per cycle at full rate, ready low in
+       reset and a reset in mid-traffic
+   * - ``test-cordic``
+     - Both modes at the default parameters against double-precision math,
+       with corners, axes and 20,000 random inputs at random scales, back to
+       back and with gaps, and the latency of every result
+   * - ``test-cordic_wide``
+     - The same at 18-bit coordinates, 20-bit angles and 18 stages
+   * - ``test-recip``
+     - Zero, every power of two with its neighbours, every value below 2^17
+       and 30,000 random values against exact reciprocals, and the latency
+   * - ``test-recip_narrow``
+     - The same at a 20-bit input and a 12-bit mantissa
+   * - ``test-ram``
+     - Random reads and writes with read-latency and hold checks on flop
+       sizes and on macro sizes tiled in depth, in width and with a depth that
+       is not a power of two, the macro counts chosen, and directed checks of
+       the models' write-through, bit masks and port collision
