@@ -13,6 +13,7 @@ a summary, and exits with 1 on any failure.
 
 import sys
 from collections import OrderedDict
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
@@ -33,6 +34,11 @@ def bit_reverse(value, bits):
     return result
 
 
+@lru_cache(maxsize=None)
+def output_order(log2n):
+    return np.array([bit_reverse(k, log2n) for k in range(1 << log2n)])
+
+
 def block_exponent(samples):
     peak = int(max(np.max(np.abs(samples.real)), np.max(np.abs(samples.imag))))
     exponent = 0
@@ -43,11 +49,9 @@ def block_exponent(samples):
 
 def expected_bins(samples, log2n):
     """Exact bins before rounding, the rounded and saturated bins, and e."""
-    size = 1 << log2n
     exponent = block_exponent(samples)
     exact = np.fft.fft(samples) * 2.0 ** (exponent - SCALE_SHIFT[log2n])
-    order = np.array([bit_reverse(k, log2n) for k in range(size)])
-    exact = exact[order]
+    exact = exact[output_order(log2n)]
     rounded = np.floor(exact.real + 0.5) + 1j * np.floor(exact.imag + 0.5)
     saturated = np.clip(rounded.real, BIN_MIN, BIN_MAX) + 1j * np.clip(rounded.imag, BIN_MIN, BIN_MAX)
     return exact, saturated, exponent

@@ -328,7 +328,11 @@ module tb_fft;
       $fwrite(out_file, "beat %0d %0d %0d %0d %0d %0d", cycle, out_beat.beat, out_beat.sop,
               out_beat.eop, out_beat.exponent, out_beat.desc);
       for (int l = 0; l < LANES; l++) begin
-        $fwrite(out_file, " %0d %0d", $signed(out_beat.lane[l].i), $signed(out_beat.lane[l].q));
+        int bin_i;
+        int bin_q;
+        bin_i = out_beat.lane[l].i;
+        bin_q = out_beat.lane[l].q;
+        $fwrite(out_file, " %0d %0d", bin_i, bin_q);
       end
       $fwrite(out_file, "\n");
       if (!busy) begin
@@ -466,6 +470,23 @@ module tb_fft;
     end
   endtask
 
+  // A tone on every bin at four levels, back to back
+  task automatic run_tone_sweep(int unsigned log2n);
+    real levels[] = '{2047.0, 511.0, 255.0, 140.0};
+    fft_symbol burst[$];
+    wait_idle();
+    set_size(log2n);
+    burst = {};
+    foreach (levels[v]) begin
+      for (int k = 0; k < (1 << log2n); k++) begin
+        burst.push_back(
+          source.tone(
+          log2n, k, levels[v], $sformatf("n%0d_tone_sweep_%0d", 1 << log2n, $rtoi(levels[v]))));
+      end
+    end
+    send_burst(burst, GAP_NONE);
+  endtask
+
   // Reset in mid-traffic, then a symbol from the first cycle after reset
   task automatic run_reset();
     fft_symbol burst   [$];
@@ -538,6 +559,7 @@ module tb_fft;
     run_size(7);
     run_size(8);
     run_mixed();
+    for (int unsigned log2n = 6; log2n <= 9; log2n++) run_tone_sweep(log2n);
     run_reset();
     wait_idle();
 
