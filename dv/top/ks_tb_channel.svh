@@ -1,0 +1,154 @@
+// =============================================================================
+// ks_tb_channel.svh
+// Air stream with multipath, CFO, phase noise and noise
+// =============================================================================
+
+localparam real SAMPLE_RATE = 384.0e6;
+
+// =============================================================================
+// Channel
+// =============================================================================
+class ks_tb_channel;
+
+  ks_rng rng;
+  real   noise_rms;
+
+  // Air samples at the antenna, in ADC LSB at the nominal gain
+  cplx_t air[$];
+  real   step_variance[$];
+  bit    finished;
+  int    cursor;
+
+  // Phase noise and level of the next segments
+  real   pn_bandwidth;
+  real   level_db;
+
+  function new(ks_rng rng, real noise_rms = 2.0);
+    this.rng          = rng;
+    this.noise_rms    = noise_rms;
+    this.finished     = 1'b0;
+    this.cursor       = 0;
+    this.pn_bandwidth = 0.0;
+    this.level_db     = 0.0;
+  endfunction
+
+  function int length();
+    return cursor;
+  endfunction
+
+  // Exponential power profile over L taps, Rayleigh, unit total power
+  function cplx_array_t draw_taps(int count, real decay, bit flat);
+    cplx_t taps[];
+    real total = 0.0;
+    if (flat) begin
+      taps = new[1];
+      taps[0] = cexpj(rng.range(-PI, PI));
+      return taps;
+    end
+    taps = new[count];
+    for (int t = 0; t < count; t++) total += $exp(-t / decay);
+    for (int t = 0; t < count; t++) taps[t] = rng.cgauss($exp(-t / decay) / total);
+    return taps;
+  endfunction
+
+  function void extend_to(int size);
+    real variance = 2.0 * PI * pn_bandwidth / SAMPLE_RATE;
+    while (air.size() < size) begin
+      air.push_back(cx(0.0));
+      step_variance.push_back(variance);
+    end
+  endfunction
+
+  function void append_silence(int count);
+    cursor += count;
+    extend_to(cursor);
+  endfunction
+
+  // Signal of one packet through the multipath, with its own CFO. The
+  // multipath tail runs into the following gap.
+  function void append_packet(ks_tb_packet packet);
+    ks_tb_pkt_cfg pkt = packet.pkt;
+    cplx_t taps[] = draw_taps(pkt.chan_len, pkt.decay, pkt.flat);
+    real amplitude = noise_rms * from_db20(pkt.snr_db) * from_db20(pkt.level_db);
+    real cfo = pkt.cfo_hz / SAMPLE_RATE;
+    real start_phase = rng.range(-PI, PI);
+    int start = cursor;
+
+    pn_bandwidth = pkt.pn_bandwidth;
+    extend_to(start + packet.samples.size() + taps.size() - 1);
+    foreach (packet.samples[i]) begin
+      cplx_t rotation = cscale(cexpj(start_phase + 2.0 * PI * cfo * i), amplitude);
+      cplx_t sample = cmul(packet.samples[i], rotation);
+      foreach (taps[t]) air[start + i + t] = cadd(air[start + i + t], cmul(sample, taps[t]));
+    end
+    packet.air_start   = start;
+    packet.air_fp_body = start + packet.fp_body;
+    packet.taps_count  = taps.size();
+    cursor = start + packet.samples.size();
+  endfunction
+
+  // Repeated chirps with no full-pilot symbol, which trigger the autocorrelation only
+  function void append_false_trigger(int count, real snr_db);
+    real amplitude = noise_rms * from_db20(snr_db);
+    int start = cursor;
+    append_silence(count);
+    for (int i = 0; i < count; i++) begin
+      int t = i % SHORT_PERIOD;
+      air[start + i] = cadd(air[start + i], cscale(cexpj(-PI * t * t / SHORT_PERIOD), amplitude));
+    end
+  endfunction
+
+  // Phase noise and thermal noise over the whole stream
+  function void finish();
+    real theta = rng.range(-PI, PI);
+    foreach (air[i]) begin
+      theta += $sqrt(step_variance[i]) * rng.gauss();
+      air[i] = cadd(cmul(air[i], cexpj(theta)), rng.cgauss(noise_rms * noise_rms));
+    end
+    finished = 1'b1;
+  endfunction
+
+endclass
+
+// =============================================================================
+// RF front end behind the gain word
+// =============================================================================
+class ks_tb_rf;
+
+  real iq_gain;
+  real iq_phase;
+  real dc_i;
+  real dc_q;
+
+  function new();
+    iq_gain  = 0.0;
+    iq_phase = 0.0;
+    dc_i     = 0.0;
+    dc_q     = 0.0;
+  endfunction
+
+  static function int clip12(real value);
+    int rounded = round_int(value);
+    if (rounded > SAMPLE_PEAK) return SAMPLE_PEAK;
+    if (rounded < -SAMPLE_PEAK - 1) return -SAMPLE_PEAK - 1;
+    return rounded;
+  endfunction
+
+  static function real gain_factor(int gain_word);
+    return from_db20(gain_word - GAIN_NOMINAL);
+  endfunction
+
+  // ADC codes with the front-end impairments, and without them
+  function void convert(cplx_t sample, int gain_word, output int i_code, output int q_code,
+                        output int clean_i, output int clean_q);
+    cplx_t scaled = cscale(sample, gain_factor(gain_word));
+    real i_value = (1.0 + iq_gain / 2.0) * scaled.re + dc_i;
+    real q_value = (1.0 - iq_gain / 2.0) * (scaled.im * $cos(iq_phase) - scaled.re * $sin(iq_phase))
+                 + dc_q;
+    i_code  = clip12(i_value);
+    q_code  = clip12(q_value);
+    clean_i = clip12(scaled.re);
+    clean_q = clip12(scaled.im);
+  endfunction
+
+endclass

@@ -1,0 +1,284 @@
+// =============================================================================
+// ks_tb_config.svh
+// Static settings, tables and per-packet settings
+// =============================================================================
+
+localparam int SHORT_PERIOD     = 16;
+localparam int SHORT_REPEATS    = 64;
+localparam int SHORT_LENGTH     = SHORT_PERIOD * SHORT_REPEATS;
+localparam int MIN_GAP          = 2048;
+localparam int GAIN_NOMINAL     = 32;
+localparam int HEADER_BITS      = 24;
+localparam int HEADER_FIELD     = 10;
+localparam int SAMPLE_PEAK      = 2047;
+localparam int EXPONENT_MAX     = 3;
+localparam int LLR_MAX          = 31;
+localparam int BUILD_LATENCY[2] = '{640, 784};
+
+typedef enum int {
+  HEADER_GOOD,
+  HEADER_BAD_CRC,
+  HEADER_NSYM_ZERO,
+  HEADER_NSYM_OVER
+} header_fault_e;
+
+function automatic int bits_per_subcarrier(int modulation);
+  case (modulation)
+    MOD_BPSK:  return 1;
+    MOD_QPSK:  return 2;
+    MOD_QAM16: return 4;
+    MOD_QAM64: return 6;
+    default:   return 8;
+  endcase
+endfunction
+
+// Axis scale d of the unit-energy constellation
+function automatic real axis_scale(int modulation);
+  int levels;
+  if (modulation == MOD_BPSK) return 1.0;
+  levels = 1 << (bits_per_subcarrier(modulation) / 2);
+  return 1.0 / $sqrt(2.0 * (levels * levels - 1) / 3.0);
+endfunction
+
+function automatic string modulation_name(int modulation);
+  case (modulation)
+    MOD_BPSK:  return "BPSK";
+    MOD_QPSK:  return "QPSK";
+    MOD_QAM16: return "16-QAM";
+    MOD_QAM64: return "64-QAM";
+    default:   return "256-QAM";
+  endcase
+endfunction
+
+function automatic int fft_shift(int n);
+  case (n)
+    64:      return 3;
+    128:     return 4;
+    256:     return 4;
+    default: return 5;
+  endcase
+endfunction
+
+// QPSK table code: bit 0 set for negative I, bit 1 for negative Q
+function automatic cplx_t qpsk_value(int code);
+  real scale = 1.0 / $sqrt(2.0);
+  return cx(code[0] ? -scale : scale, code[1] ? -scale : scale);
+endfunction
+
+function automatic int qpsk_code(cplx_t value);
+  return (value.re < 0.0 ? 1 : 0) | (value.im < 0.0 ? 2 : 0);
+endfunction
+
+// =============================================================================
+// Static settings and tables
+// =============================================================================
+class ks_tb_static_cfg;
+
+  int n;
+  int log2n;
+  int prefix;
+  int backoff;
+  int pilots;
+  int max_nsym;
+  int timeout;
+
+  // Occupied table, pilot table, full-pilot table and sync reference
+  int sc_kind[];
+  int pilot_of[];
+  int pilot_pos[];
+  int pilot_code[];
+  int fp_code[];
+  int sync_ref[SYNC_REF_LEN];
+
+  // Derived orders
+  int data_pos[];
+  int order[];
+
+  function new(int n = 64, int prefix = 16, int backoff = 2, int pilots = 4);
+    this.n        = n;
+    this.log2n    = log2_int(n);
+    this.prefix   = prefix;
+    this.backoff  = backoff;
+    this.pilots   = pilots;
+    this.max_nsym = 255;
+    this.timeout  = 16'hFFFF;
+  endfunction
+
+  function int period();
+    return n + prefix;
+  endfunction
+
+  function int data_count();
+    return data_pos.size();
+  endfunction
+
+  function string describe();
+    return $sformatf("N=%0d C=%0d b=%0d P=%0d data=%0d", n, prefix, backoff, pilots,
+                     data_count());
+  endfunction
+
+  // DC null, a guard of nulls each side of N/2, pilots spread over the
+  // occupied band in frequency order from a random offset
+  function void build_tables(ks_rng rng, int guard, bit dc_null = 1'b1);
+    int occupied[$];
+    real spacing;
+    real offset;
+
+    sc_kind  = new[n];
+    pilot_of = new[n];
+    fp_code  = new[n];
+    foreach (sc_kind[k]) begin
+      sc_kind[k]  = SC_DATA;
+      pilot_of[k] = 0;
+      fp_code[k]  = rng.integer_in(0, 3);
+    end
+    if (dc_null) sc_kind[0] = SC_NULL;
+    for (int k = n / 2 - guard; k < n / 2 + guard; k++) sc_kind[k] = SC_NULL;
+
+    for (int f = 0; f < n; f++) begin
+      int k = (f + n / 2) % n;
+      if (sc_kind[k] != SC_NULL) occupied.push_back(k);
+    end
+    spacing = real'(occupied.size()) / pilots;
+    offset  = rng.range(0.0, spacing);
+    for (int p = 0; p < pilots; p++) begin
+      sc_kind[occupied[$rtoi(offset + p * spacing) % occupied.size()]] = SC_PILOT;
+    end
+
+    pilot_pos  = new[pilots];
+    pilot_code = new[pilots];
+    begin
+      int index = 0;
+      for (int k = 0; k < n; k++) begin
+        if (sc_kind[k] == SC_PILOT) begin
+          pilot_pos[index]  = k;
+          pilot_code[index] = rng.integer_in(0, 3);
+          pilot_of[k]       = index;
+          index++;
+        end
+      end
+    end
+    derive();
+  endfunction
+
+  // Data positions, interleaver order and sync reference
+  function void derive();
+    int data[$];
+    int lower[$];
+    int upper[$];
+    int half_bits = log2n - 1;
+    cplx_t spectrum[];
+    cplx_t body[];
+
+    for (int k = 0; k < n; k++) if (sc_kind[k] == SC_DATA) data.push_back(k);
+    data_pos = new[data.size()];
+    foreach (data[i]) data_pos[i] = data[i];
+
+    for (int r = 0; r < n / 2; r++) begin
+      int k = bit_reverse(r, half_bits);
+      if (sc_kind[k] == SC_DATA) lower.push_back(k);
+      if (sc_kind[k + n / 2] == SC_DATA) upper.push_back(k + n / 2);
+    end
+    order = new[lower.size() + upper.size()];
+    foreach (lower[i]) order[i] = lower[i];
+    foreach (upper[i]) order[lower.size() + i] = upper[i];
+
+    spectrum = new[n];
+    foreach (spectrum[k]) spectrum[k] = qpsk_value(fp_code[k]);
+    body = ks_fft::inverse(spectrum);
+    for (int i = 0; i < SYNC_REF_LEN; i++) sync_ref[i] = qpsk_code(body[i]);
+  endfunction
+
+  function int lower_data_count();
+    int count = 0;
+    foreach (data_pos[i]) if (data_pos[i] < n / 2) count++;
+    return count;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Per-packet settings and link conditions
+// =============================================================================
+class ks_tb_pkt_cfg;
+
+  // Limits taken from the static settings before randomize
+  int prefix;
+  int backoff;
+  int nsym_limit;
+
+  rand int unsigned   modulation;
+  rand int unsigned   q;
+  rand int unsigned   chan_len;
+  rand bit            two_fp;
+  rand int unsigned   nsym;
+  rand bit [1:0]      flags;
+  rand int unsigned   llr_scale;
+
+  // Link
+  real           snr_db;
+  real           pn_bandwidth;
+  real           cfo_hz;
+  real           decay;
+  bit            flat;
+  real           level_db;
+  int            gap;
+  header_fault_e fault;
+
+  constraint c_modulation {modulation inside {[MOD_BPSK : MOD_QAM256]};}
+  constraint c_q {q inside {0, 2, 4};}
+  constraint c_length {
+    chan_len >= 1;
+    chan_len + backoff <= prefix;
+  }
+  constraint c_nsym {nsym inside {[1 : nsym_limit]};}
+  constraint c_scale {llr_scale inside {[16 : 255]};}
+
+  function new(int prefix = 16, int backoff = 2, int nsym_limit = 255);
+    this.prefix       = prefix;
+    this.backoff      = backoff;
+    this.nsym_limit   = nsym_limit;
+    this.modulation   = MOD_QPSK;
+    this.q            = 0;
+    this.chan_len     = 1;
+    this.two_fp       = 1'b0;
+    this.nsym         = 2;
+    this.flags        = 2'd0;
+    this.llr_scale    = 64;
+    this.snr_db       = 45.0;
+    this.pn_bandwidth = 0.0;
+    this.cfo_hz       = 0.0;
+    this.decay        = 4.0;
+    this.flat         = 1'b1;
+    this.level_db     = 0.0;
+    this.gap          = MIN_GAP;
+    this.fault        = HEADER_GOOD;
+  endfunction
+
+  function int fp_count();
+    return two_fp ? 2 : 1;
+  endfunction
+
+  function int bits();
+    return bits_per_subcarrier(modulation);
+  endfunction
+
+  function pkt_set_t packet_set();
+    pkt_set_t value;
+    value.modulation = mod_e'(modulation);
+    value.q_half     = q / 2;
+    value.chan_len   = chan_len;
+    value.two_fp     = two_fp;
+    value.llr_scale  = llr_scale;
+    return value;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "%s Q=%0d L=%0d fp=%0d nsym=%0d flags=%0d scale=%0d SNR=%0.1f dB PN=%0.1f kHz CFO=%0.1f kHz %s gap=%0d",
+        modulation_name(modulation), q, chan_len, fp_count(), nsym, flags, llr_scale, snr_db,
+        pn_bandwidth / 1.0e3, cfo_hz / 1.0e3, flat ? "flat" : $sformatf("decay=%0.1f", decay),
+        gap);
+  endfunction
+
+endclass

@@ -1,0 +1,16 @@
+// =============================================================================
+// ks_tb_pkg.sv
+// Agents, scoreboard, environment and tests
+// =============================================================================
+package ks_tb_pkg;
+
+  import ks_pkg::*;
+  import ks_tb_model_pkg::*;
+
+  `include "ks_tb_regs.svh"
+  `include "ks_tb_agents.svh"
+  `include "ks_tb_scoreboard.svh"
+  `include "ks_tb_env.svh"
+  `include "ks_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,366 @@
+// =============================================================================
+// ks_tb_ref_rx.svh
+// Floating-point reference receiver
+// =============================================================================
+
+// =============================================================================
+// Result of one packet
+// =============================================================================
+class ks_tb_reception;
+
+  ks_tb_static_cfg cfg;
+  ks_tb_pkt_cfg    pkt;
+  bit              buffered;
+
+  int              exponents[];
+  cplx_t           comps_est[];
+  cplx_t           taps[];
+  cplx_t           response[];
+  real             csi[];
+  real             tap_energy;
+  real             cpe[];
+  cplx_t           comps[][];
+  cplx_t           equalized[][];
+
+  // Header
+  int              header_bits[];
+  bit              crc_ok;
+  bit              header_valid;
+  int              nsym;
+  int              flags;
+
+  // Pilot error over header and data symbols
+  real             pilot_error;
+  real             pilot_power;
+
+  // Equalized data symbol i (1 upward), subcarrier k
+  function cplx_t data_value(int i, int k);
+    return equalized[i][k];
+  endfunction
+
+  // Axis value y = z / d of a coded bit
+  function real axis_value(int i, bit_place_t place);
+    cplx_t value = equalized[i][place.subcarrier];
+    return (place.imaginary ? value.im : value.re) / axis_scale(pkt.modulation);
+  endfunction
+
+  // Unrounded LLR of coded bit c of data symbol i
+  function real llr_exact(int i, int c);
+    bit_place_t place = coded_bit_place(cfg, pkt.modulation, c);
+    real y = axis_value(i, place);
+    return pkt.llr_scale * csi[place.subcarrier] * axis_metric(y, place.count, place.position) / 64.0;
+  endfunction
+
+  static function int saturate(real value);
+    int rounded = round_int(value);
+    if (rounded > LLR_MAX) return LLR_MAX;
+    if (rounded < -LLR_MAX) return -LLR_MAX;
+    return rounded;
+  endfunction
+
+  function int llr(int i, int c);
+    return saturate(llr_exact(i, c));
+  endfunction
+
+  // Range of the unrounded LLR when the equalized value moves by up to
+  // eps / sqrt(w) on each axis and the weight by the relative amount given
+  function void llr_range(int i, int c, real eps, real weight_error, output real low,
+                          output real high);
+    bit_place_t place = coded_bit_place(cfg, pkt.modulation, c);
+    real y = axis_value(i, place);
+    real weight = csi[place.subcarrier];
+    real spread = eps / $sqrt(weight > 1.0e-3 ? weight : 1.0e-3) / axis_scale(pkt.modulation);
+    real points[$];
+    points.push_back(y - spread);
+    points.push_back(y + spread);
+    points.push_back(y);
+    for (int boundary = 2 * $rtoi($floor((y - spread) / 2.0)); boundary <= y + spread; boundary += 2) begin
+      if (boundary > y - spread) points.push_back(boundary);
+    end
+    low  = 1.0e30;
+    high = -1.0e30;
+    foreach (points[p]) begin
+      real metric = axis_metric(points[p], place.count, place.position);
+      for (int side = -1; side <= 1; side += 2) begin
+        real value = pkt.llr_scale * weight * (1.0 + side * weight_error) * metric / 64.0;
+        if (value < low) low = value;
+        if (value > high) high = value;
+      end
+    end
+  endfunction
+
+  function real evm();
+    return pilot_power > 0.0 ? pilot_error / pilot_power : 0.0;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Receiver
+// =============================================================================
+class ks_tb_ref_rx;
+
+  ks_tb_static_cfg cfg;
+  bit              buffered;
+
+  function new(ks_tb_static_cfg cfg, bit buffered);
+    this.cfg      = cfg;
+    this.buffered = buffered;
+  endfunction
+
+  // Lag-16 autocorrelation over the last 512 settled training samples
+  function real estimate_cfo(cplx_t samples[], int fp_body);
+    cplx_t sum = cx(0.0);
+    int last = fp_body - cfg.prefix - SHORT_PERIOD;
+    for (int n = last - 512; n < last; n++) begin
+      sum = cadd(sum, cmul(cconj(samples[n]), samples[n + SHORT_PERIOD]));
+    end
+    return carg(sum) / (2.0 * PI * SHORT_PERIOD);
+  endfunction
+
+  // Bins of symbol s (0 is the first full-pilot symbol) in the FFT's scaling
+  function cplx_array_t symbol_bins(cplx_t samples[], int fp_body, real cfo, int s,
+                                    output int exponent);
+    int n = cfg.n;
+    int origin = fp_body - cfg.backoff;
+    int start = origin + s * cfg.period();
+    cplx_t window[] = new[n];
+    real peak = 0.0;
+    real gain;
+
+    for (int i = 0; i < n; i++) begin
+      window[i] = cmul(samples[start + i], cexpj(-2.0 * PI * cfo * (start + i - origin)));
+      if (abs_real(window[i].re) > peak) peak = abs_real(window[i].re);
+      if (abs_real(window[i].im) > peak) peak = abs_real(window[i].im);
+    end
+    exponent = 0;
+    while (exponent < EXPONENT_MAX && peak * (2.0 ** (exponent + 1)) <= SAMPLE_PEAK) exponent++;
+    gain = 2.0 ** (exponent - fft_shift(n));
+    ks_fft::transform(window, 1'b0);
+    foreach (window[k]) window[k] = cscale(window[k], gain);
+    return window;
+  endfunction
+
+  // Joint estimate on the last full-pilot symbol
+  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result);
+    int n = cfg.n;
+    int q_count = pkt.q + 1;
+    int half = pkt.q / 2;
+    int window = pkt.chan_len + cfg.backoff;
+    cplx_t products[][];
+    cplx_t proj[][];
+    cplx_t matrix[][];
+    cplx_t pbar[];
+
+    // Shifted pilot products and projections
+    products = new[q_count];
+    proj     = new[q_count];
+    for (int a = 0; a < q_count; a++) begin
+      int shift = a - half;
+      cplx_t full[];
+      products[a] = new[n];
+      for (int k = 0; k < n; k++) begin
+        products[a][k] = cmul(cconj(qpsk_value(cfg.fp_code[k])), freq[(k + shift + n) % n]);
+      end
+      full = ks_fft::inverse(products[a]);
+      proj[a] = new[window];
+      for (int t = 0; t < window; t++) proj[a][t] = full[t];
+    end
+
+    // Out-of-window energy matrix
+    matrix = new[q_count];
+    for (int a = 0; a < q_count; a++) begin
+      matrix[a] = new[q_count];
+      for (int b = 0; b < q_count; b++) begin
+        cplx_t full_band = cx(0.0);
+        cplx_t in_window = cx(0.0);
+        for (int k = 0; k < n; k++) full_band = cadd(full_band, cmul(cconj(products[a][k]), products[b][k]));
+        for (int t = 0; t < window; t++) in_window = cadd(in_window, cmul(cconj(proj[a][t]), proj[b][t]));
+        matrix[a][b] = csub(full_band, cscale(in_window, n));
+      end
+    end
+
+    // Reduced solve with the centre fixed at one
+    pbar = new[q_count];
+    foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
+    if (pkt.q > 0) begin
+      cplx_t reduced[][] = new[pkt.q];
+      cplx_t rhs[] = new[pkt.q];
+      cplx_t solution[];
+      int rows[$];
+      for (int a = 0; a < q_count; a++) if (a != half) rows.push_back(a);
+      foreach (rows[r]) begin
+        reduced[r] = new[pkt.q];
+        foreach (rows[c]) reduced[r][c] = matrix[rows[r]][rows[c]];
+        rhs[r] = cscale(matrix[rows[r]][half], -1.0);
+      end
+      solution = solve_complex(reduced, rhs);
+      foreach (rows[r]) pbar[rows[r]] = solution[r];
+    end
+    result.comps_est = new[q_count];
+    foreach (pbar[a]) result.comps_est[a] = cconj(pbar[a]);
+
+    // Channel taps, response and weights
+    result.taps = new[window];
+    result.tap_energy = 0.0;
+    for (int t = 0; t < window; t++) begin
+      result.taps[t] = cx(0.0);
+      for (int a = 0; a < q_count; a++) result.taps[t] = cadd(result.taps[t], cmul(pbar[a], proj[a][t]));
+      result.tap_energy += cabs2(result.taps[t]);
+    end
+    result.response = new[n];
+    foreach (result.response[k]) result.response[k] = cx(0.0);
+    for (int t = 0; t < window; t++) result.response[t] = result.taps[t];
+    ks_fft::transform(result.response, 1'b0);
+    result.csi = new[n];
+    foreach (result.csi[k]) result.csi[k] = cabs2(result.response[k]) / result.tap_energy;
+  endfunction
+
+  // Dirichlet kernel as a product of cosines
+  function real dirichlet(real w);
+    real value = 1.0;
+    for (int level = 0; level < cfg.log2n - 1; level++) value *= $cos(w * (2.0 ** (level - 1)));
+    return value;
+  endfunction
+
+  // Trajectory components of one symbol
+  function cplx_array_t components(int q, real phi, real first, real second);
+    int n = cfg.n;
+    cplx_t result[] = new[q + 1];
+    real centre[2];
+    real phase[2];
+    real slope[2];
+    centre[0] = n / 4.0 - 0.5;
+    centre[1] = 3.0 * n / 4.0 - 0.5;
+    phase[0]  = phi - first * (n / 4.0 + 0.5);
+    phase[1]  = phi + second * (n / 4.0 - 0.5);
+    slope[0]  = first;
+    slope[1]  = second;
+    for (int a = 0; a <= q; a++) begin
+      int shift = a - q / 2;
+      result[a] = cx(0.0);
+      for (int segment = 0; segment < 2; segment++) begin
+        real w = slope[segment] - 2.0 * PI * shift / n;
+        real psi = phase[segment] - 2.0 * PI * shift * centre[segment] / n;
+        result[a] = cadd(result[a], cscale(cexpj(psi), 0.5 * dirichlet(w)));
+      end
+    end
+    return result;
+  endfunction
+
+  // Header from the header symbol's equalized data subcarriers
+  function void decode_header(ks_tb_reception result, int row);
+    real metric[] = new[HDR_CODED];
+    int j = 0;
+    foreach (metric[c]) metric[c] = 0.0;
+    foreach (cfg.data_pos[d]) begin
+      int k = cfg.data_pos[d];
+      if (cfg.n < 256 || k < cfg.n / 2) begin
+        metric[j % HDR_CODED] += result.csi[k] * axis_metric(result.equalized[row][k].re, 1, 0);
+      end
+      j++;
+    end
+    ks_tb_code::decode(metric, result.header_bits);
+    result.nsym  = 0;
+    result.flags = 0;
+    for (int i = 0; i < 8; i++) result.nsym |= result.header_bits[i] << i;
+    for (int i = 0; i < 2; i++) result.flags |= result.header_bits[8 + i] << i;
+    begin
+      int crc = ks_tb_code::crc8(result.header_bits, HEADER_FIELD);
+      int sent = 0;
+      for (int i = 0; i < 8; i++) sent = (sent << 1) | result.header_bits[HEADER_FIELD + i];
+      result.crc_ok = crc == sent;
+    end
+    result.header_valid = result.crc_ok && result.nsym != 0 && result.nsym <= cfg.max_nsym;
+  endfunction
+
+  // One packet: fp_body is the index of the first full-pilot body sample in
+  // samples, cfo the frequency removed in cycles per sample, and available the
+  // number of data symbols present in the samples
+  function ks_tb_reception receive(cplx_t samples[], int fp_body, real cfo, ks_tb_pkt_cfg pkt,
+                                   int available);
+    ks_tb_reception result = new();
+    int fp = pkt.fp_count();
+    int period = cfg.period();
+    int data_symbols;
+    cplx_t freq[][];
+    real phi[];
+
+    result.cfg      = cfg;
+    result.pkt      = pkt;
+    result.buffered = buffered;
+
+    // Estimate on the last full-pilot symbol
+    result.exponents = new[fp + 1 + available];
+    freq = new[fp + 1 + available];
+    for (int s = 0; s < fp + 1; s++) freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
+    joint_estimate(freq[fp - 1], pkt, result);
+
+    data_symbols = available;
+    for (int s = fp + 1; s < fp + 1 + available; s++) begin
+      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
+    end
+
+    // CPE of every later symbol, unwrapped
+    phi = new[2 + data_symbols];
+    phi[0] = 0.0;
+    for (int m = 1; m <= 1 + data_symbols; m++) begin
+      cplx_t sum = cx(0.0);
+      foreach (cfg.pilot_pos[p]) begin
+        int k = cfg.pilot_pos[p];
+        cplx_t coefficient = cconj(cmul(result.response[k], qpsk_value(cfg.pilot_code[p])));
+        sum = cadd(sum, cmul(freq[fp - 1 + m][k], coefficient));
+      end
+      phi[m] = phi[m - 1] + wrap_angle(carg(sum) - phi[m - 1]);
+    end
+    result.cpe = phi;
+
+    // Trajectory, de-convolution and equalizer; row 0 is the header
+    result.comps     = new[1 + data_symbols];
+    result.equalized = new[1 + data_symbols];
+    result.pilot_error = 0.0;
+    result.pilot_power = 0.0;
+    for (int m = 1; m <= 1 + data_symbols; m++) begin
+      int row = m - 1;
+      real first = (phi[m] - phi[m - 1]) / period;
+      real second = 0.0;
+      real alignment = 2.0 ** (result.exponents[fp - 1] - result.exponents[fp - 1 + m]);
+      cplx_t r[] = freq[fp - 1 + m];
+      if (buffered && m < 1 + data_symbols) second = (phi[m + 1] - phi[m]) / period;
+      result.comps[row] = components(pkt.q, phi[m], first, second);
+      result.equalized[row] = new[cfg.n];
+      for (int k = 0; k < cfg.n; k++) begin
+        cplx_t z = cx(0.0);
+        for (int a = 0; a <= pkt.q; a++) begin
+          z = cadd(z, cmul(cconj(result.comps[row][a]), r[(k + a - pkt.q / 2 + cfg.n) % cfg.n]));
+        end
+        result.equalized[row][k] = cscale(cdiv(z, result.response[k]), alignment);
+      end
+      foreach (cfg.pilot_pos[p]) begin
+        cplx_t sent = qpsk_value(cfg.pilot_code[p]);
+        result.pilot_error += cabs2(csub(result.equalized[row][cfg.pilot_pos[p]], sent));
+        result.pilot_power += 1.0;
+      end
+    end
+
+    decode_header(result, 0);
+    return result;
+  endfunction
+
+  // CSI-weighted SINR in dB over the data subcarriers of the data symbols
+  static function real sinr_db(ks_tb_reception result, ks_tb_packet packet);
+    real signal = 0.0;
+    real error = 0.0;
+    int fp = packet.pkt.fp_count();
+    for (int i = 1; i < result.equalized.size(); i++) begin
+      foreach (result.cfg.data_pos[d]) begin
+        int k = result.cfg.data_pos[d];
+        cplx_t sent = packet.values[fp + i][k];
+        signal += result.csi[k] * cabs2(sent);
+        error  += result.csi[k] * cabs2(csub(result.equalized[i][k], sent));
+      end
+    end
+    return db10(signal / error);
+  endfunction
+
+endclass

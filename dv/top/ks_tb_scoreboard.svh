@@ -1,0 +1,583 @@
+// =============================================================================
+// ks_tb_scoreboard.svh
+// Status, sideband and LLR checks against the reference receiver
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Tolerances
+// -----------------------------------------------------------------------------
+localparam int  TIMING_TOLERANCE = 2;
+localparam real CFO_TOLERANCE    = 0.02;
+localparam real EQ_TOLERANCE     = 0.02;
+localparam real CSI_TOLERANCE    = 0.05;
+localparam real QUALITY_DB       = 3.0;
+localparam real QUALITY_FLOOR    = 1.0e-4;
+localparam real SINR_TOLERANCE   = 0.5;
+localparam real CLEAN_SNR_DB     = 40.0;
+localparam int  REPORT_LIMIT     = 5;
+
+typedef enum int {
+  EXPECT_OK,
+  EXPECT_HEADER_ERROR,
+  EXPECT_OVERFLOW,
+  EXPECT_TIMEOUT,
+  EXPECT_NONE
+} expect_e;
+
+function automatic string expect_name(expect_e value);
+  case (value)
+    EXPECT_OK:           return "ok";
+    EXPECT_HEADER_ERROR: return "header error";
+    EXPECT_OVERFLOW:     return "overflow";
+    EXPECT_TIMEOUT:      return "timeout";
+    default:             return "no record";
+  endcase
+endfunction
+
+function automatic int llr_of(logic [LLRS_PER_BEAT*LLR_W-1:0] data, int index);
+  logic signed [LLR_W-1:0] value = data[LLR_W*index +: LLR_W];
+  return int'(value);
+endfunction
+
+// =============================================================================
+// One transmitted packet and what came back for it
+// =============================================================================
+class ks_tb_expected;
+
+  ks_tb_packet  packet;
+  expect_e      outcome;
+  int           epoch;
+  bit           matched;
+
+  bit           have_record;
+  status_item_t item;
+  llr_beat_t    beats[$];
+  bit           stream_done;
+  bit           finished;
+
+  function new(ks_tb_packet packet, expect_e outcome, int epoch);
+    this.packet      = packet;
+    this.outcome     = outcome;
+    this.epoch       = epoch;
+    this.matched     = 1'b0;
+    this.have_record = 1'b0;
+    this.stream_done = 1'b0;
+    this.finished    = 1'b0;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Scoreboard
+// =============================================================================
+class ks_tb_scoreboard;
+
+  bit             buffered;
+  ks_tb_source    source;
+  ks_tb_llr_sink  llr_sink;
+  ks_tb_status_sink status_sink;
+
+  ks_tb_expected  expected[$];
+  int             epoch;
+  int             next_tag;
+
+  // Beats of tags whose record has not arrived yet
+  llr_beat_t      orphan[int][$];
+
+  int             errors;
+  int             records;
+  int             packets_ok;
+  int             llrs_checked;
+  int             latency[$];
+  string          latency_text[$];
+  real            sinr_pairs[$];
+
+  function new(bit buffered, ks_tb_source source, ks_tb_llr_sink llr_sink,
+               ks_tb_status_sink status_sink);
+    this.buffered     = buffered;
+    this.source       = source;
+    this.llr_sink     = llr_sink;
+    this.status_sink  = status_sink;
+    this.epoch        = 0;
+    this.next_tag     = 0;
+    this.errors       = 0;
+    this.records      = 0;
+    this.packets_ok   = 0;
+    this.llrs_checked = 0;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function void add(ks_tb_packet packet, expect_e outcome);
+    ks_tb_expected entry = new(packet, outcome, epoch);
+    expected.push_back(entry);
+  endfunction
+
+  // A reset discards every packet in flight without a record
+  function void reset_epoch();
+    foreach (expected[i]) begin
+      if (expected[i].epoch == epoch && !expected[i].finished) begin
+        if (expected[i].have_record && expected[i].outcome != EXPECT_NONE) begin
+          fail($sformatf("%s: reset before its LLR stream ended", expected[i].packet.describe()));
+        end
+        expected[i].outcome  = EXPECT_NONE;
+        expected[i].finished = 1'b1;
+      end
+    end
+    orphan.delete();
+    epoch++;
+    next_tag = 0;
+    llr_sink.epoch    = epoch;
+    status_sink.epoch = epoch;
+  endfunction
+
+  function int pending();
+    int count = 0;
+    foreach (expected[i]) begin
+      if (!expected[i].finished && expected[i].outcome != EXPECT_NONE) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic run();
+    fork
+      forever begin
+        llr_beat_t beat;
+        llr_sink.beats.get(beat);
+        take_beat(beat);
+      end
+      forever begin
+        status_item_t item;
+        status_sink.records.get(item);
+        take_record(item);
+      end
+    join_none
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Arrivals
+  // ---------------------------------------------------------------------------
+  function ks_tb_expected owner_of_tag(int tag);
+    foreach (expected[i]) begin
+      if (expected[i].have_record && expected[i].epoch == epoch && !expected[i].stream_done
+          && expected[i].item.record.tag == tag) begin
+        return expected[i];
+      end
+    end
+    return null;
+  endfunction
+
+  function void take_beat(llr_beat_t beat);
+    ks_tb_expected owner;
+    if (beat.epoch != epoch) return;
+    owner = owner_of_tag(beat.user.tag);
+    if (owner == null) begin
+      orphan[beat.user.tag].push_back(beat);
+      return;
+    end
+    owner.beats.push_back(beat);
+    if (beat.last) begin
+      owner.stream_done = 1'b1;
+      finish(owner);
+    end
+  endfunction
+
+  function void take_record(status_item_t item);
+    status_t record = item.record;
+    ks_tb_expected best = null;
+    int best_error = 0;
+    int air_timing;
+
+    if (item.epoch != epoch) return;
+    records++;
+    if (record.tag != next_tag[TAG_W-1:0]) begin
+      fail($sformatf("record tag %0d, expected %0d (tags count confirmations from reset)",
+                     record.tag, next_tag));
+    end
+    next_tag = record.tag + 1;
+
+    // Match by the reported timing
+    air_timing = int'(record.timing) + source.reset_base;
+    foreach (expected[i]) begin
+      ks_tb_expected entry = expected[i];
+      int error = air_timing - entry.packet.air_fp_body;
+      if (entry.epoch != epoch || entry.matched) continue;
+      if (error < 0) error = -error;
+      if (error <= entry.packet.cfg.prefix && (best == null || error < best_error)) begin
+        best = entry;
+        best_error = error;
+      end
+    end
+    if (best == null) begin
+      fail($sformatf("record tag %0d outcome %0d timing %0d matches no transmitted packet",
+                     record.tag, record.outcome, record.timing));
+      return;
+    end
+    best.matched     = 1'b1;
+    best.have_record = 1'b1;
+    best.item        = item;
+
+    // Beats that came before the record
+    if (orphan.exists(record.tag)) begin
+      for (int b = 0; b < orphan[record.tag].size(); b++) begin
+        best.beats.push_back(orphan[record.tag][b]);
+        if (orphan[record.tag][b].last) best.stream_done = 1'b1;
+      end
+      orphan.delete(record.tag);
+    end
+    if (!header_passed(record) || record.outcome == OUT_DROPPED) best.stream_done = 1'b1;
+    finish(best);
+  endfunction
+
+  static function bit header_passed(status_t record);
+    return record.outcome inside {OUT_OK, OUT_OVERFLOW, OUT_TIMEOUT, OUT_TRUNCATED, OUT_DISABLED}
+           && record.nsym != 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of one packet, once its record and its whole stream are in
+  // ---------------------------------------------------------------------------
+  function void finish(ks_tb_expected entry);
+    ks_tb_packet packet = entry.packet;
+    status_t record = entry.item.record;
+    int delivered;
+    ks_tb_reception reference;
+
+    if (!entry.have_record || !entry.stream_done || entry.finished) return;
+    entry.finished = 1'b1;
+
+    check_record(entry);
+    delivered = check_sideband(entry);
+    if (record.delivered != delivered) begin
+      fail($sformatf("%s: record delivered %0d, %0d symbols received in full", packet.describe(),
+                     record.delivered, delivered));
+    end
+    if (record.outcome == OUT_OK && delivered != packet.header_nsym) begin
+      fail($sformatf("%s: ok with %0d of %0d symbols", packet.describe(), delivered,
+                     packet.header_nsym));
+    end
+
+    if (header_passed(record) && record.outcome != OUT_DROPPED) begin
+      reference = receive(entry, 1'b1);
+      check_quality(entry, reference);
+      check_llrs(entry, reference, delivered);
+      measure_latency(entry, delivered);
+    end
+    if (record.outcome == OUT_OK) packets_ok++;
+  endfunction
+
+  // Reference reception with the design's timing and CFO, or the true ones
+  function ks_tb_reception receive(ks_tb_expected entry, bit design_sync);
+    ks_tb_packet packet = entry.packet;
+    status_t record = entry.item.record;
+    ks_tb_ref_rx receiver = new(packet.cfg, buffered);
+    int fp_body = packet.air_fp_body;
+    real cfo = packet.pkt.cfo_hz / SAMPLE_RATE;
+    int dut_fp_body = int'(record.timing) + source.reset_base;
+    int symbols = packet.symbols_sent;
+    if (design_sync && abs_real(dut_fp_body - fp_body) <= TIMING_TOLERANCE) begin
+      fp_body = dut_fp_body;
+      cfo = real'(record.cfo) / 4294967296.0;
+    end
+    if (packet.header_nsym < symbols) symbols = packet.header_nsym;
+    return receiver.receive(source.samples(1'b0), fp_body, cfo, packet.pkt, symbols);
+  endfunction
+
+  function void check_record(ks_tb_expected entry);
+    ks_tb_packet packet = entry.packet;
+    status_t record = entry.item.record;
+    int timing_error = int'(record.timing) + source.reset_base - packet.air_fp_body;
+    real cfo_true = packet.pkt.cfo_hz / SAMPLE_RATE;
+    real cfo_error = real'(record.cfo) / 4294967296.0 - cfo_true;
+    real cfo_limit;
+    int outcome_expected;
+    int gains[$];
+    bit gain_seen = 1'b0;
+    string name = packet.describe();
+
+    case (entry.outcome)
+      EXPECT_OK:           outcome_expected = OUT_OK;
+      EXPECT_HEADER_ERROR: outcome_expected = OUT_HEADER_ERROR;
+      EXPECT_OVERFLOW:     outcome_expected = OUT_OVERFLOW;
+      EXPECT_TIMEOUT:      outcome_expected = OUT_TIMEOUT;
+      default:             outcome_expected = -1;
+    endcase
+    if (record.outcome != outcome_expected) begin
+      fail($sformatf("%s: record tag %0d outcome %0d, expected %0d (%s)", name, record.tag,
+                     record.outcome, outcome_expected, expect_name(entry.outcome)));
+    end
+
+    // Header fields
+    if (header_passed(record)) begin
+      if (record.flags != packet.pkt.flags || record.nsym != packet.header_nsym) begin
+        fail($sformatf("%s: record flags %0d nsym %0d, sent flags %0d nsym %0d", name,
+                       record.flags, record.nsym, packet.pkt.flags, packet.header_nsym));
+      end
+    end else if (record.flags != 0 || record.nsym != 0 || record.delivered != 0) begin
+      fail($sformatf("%s: header error record with flags %0d nsym %0d delivered %0d", name,
+                     record.flags, record.nsym, record.delivered));
+    end
+    if (record.reserved != 0) fail($sformatf("%s: reserved record bits set", name));
+
+    // Measurements
+    if (timing_error > TIMING_TOLERANCE || timing_error < -TIMING_TOLERANCE) begin
+      fail($sformatf("%s: timing %0d is %0d samples from the first full-pilot body sample",
+                     name, record.timing, timing_error));
+    end
+    cfo_limit = CFO_TOLERANCE / packet.cfg.n
+              + 4.0 * $sqrt(2.0 * PI * packet.pkt.pn_bandwidth / SAMPLE_RATE * 512.0)
+                / (2.0 * PI * 512.0);
+    if (abs_real(cfo_error) > cfo_limit) begin
+      fail($sformatf("%s: CFO word %0d is %0.3g cycles per sample off (limit %0.3g)", name,
+                     record.cfo, cfo_error, cfo_limit));
+    end
+
+    // Gain word held between the training and the confirmation deadline
+    source.gains_between(source.taken[packet.air_start],
+                         source.taken[packet.air_fp_body + 256] + 64, gains);
+    foreach (gains[i]) if (gains[i] == record.gain) gain_seen = 1'b1;
+    if (!gain_seen) begin
+      fail($sformatf("%s: record gain %0d never on rf_gain during detection (%p)", name,
+                     record.gain, gains));
+    end
+  endfunction
+
+  // Sideband of the packet's beats; returns the symbols received in full
+  function int check_sideband(ks_tb_expected entry);
+    ks_tb_packet packet = entry.packet;
+    status_t record = entry.item.record;
+    string name = packet.describe();
+    int per_symbol = packet.cfg.data_count() * packet.pkt.bits();
+    int beats_per_symbol = packet.beats_per_symbol();
+    int symbol = 1;
+    int beat_in_symbol = 0;
+    int complete = 0;
+    int faults = 0;
+
+    if (!header_passed(record) || record.outcome == OUT_DROPPED) begin
+      if (entry.beats.size() != 0) begin
+        fail($sformatf("%s: %0d LLR beats for a packet whose header did not pass", name,
+                       entry.beats.size()));
+      end
+      return 0;
+    end
+
+    foreach (entry.beats[b]) begin
+      llr_beat_t beat = entry.beats[b];
+      llr_user_t user = beat.user;
+      bit final_beat = b == entry.beats.size() - 1;
+      string where = $sformatf("%s: beat %0d (symbol %0d)", name, b, user.symbol);
+
+      if (user.aborted) begin
+        if (!final_beat || !beat.last || user.count != 0 || beat.data != 0
+            || user.first_of_symbol || user.last_of_symbol) begin
+          faults++;
+          fail($sformatf("%s: malformed abort beat (count %0d tlast %0d)", where, user.count,
+                         beat.last));
+        end
+        if (record.outcome == OUT_OK) fail($sformatf("%s: abort beat in an ok packet", where));
+        continue;
+      end
+
+      begin
+        int expected_count = beat_in_symbol == beats_per_symbol - 1 ?
+            per_symbol - LLRS_PER_BEAT * (beats_per_symbol - 1) : LLRS_PER_BEAT;
+        bit expected_last = beat_in_symbol == beats_per_symbol - 1;
+        bit expected_tlast = expected_last && symbol == packet.header_nsym;
+        bit tail_zero = 1'b1;
+        for (int l = user.count; l < LLRS_PER_BEAT; l++) if (llr_of(beat.data, l) != 0) tail_zero = 0;
+        for (int l = 0; l < LLRS_PER_BEAT; l++) begin
+          if (llr_of(beat.data, l) == -32) begin
+            faults++;
+            fail($sformatf("%s: LLR %0d is -32", where, l));
+          end
+        end
+        if (user.tag != record.tag || user.symbol != symbol
+            || user.first_of_symbol != (beat_in_symbol == 0) || user.last_of_symbol != expected_last
+            || user.count != expected_count || beat.last != expected_tlast || !tail_zero) begin
+          faults++;
+          if (faults <= REPORT_LIMIT) begin
+            fail($sformatf(
+                "%s: sideband tag %0d symbol %0d first %0d last %0d count %0d tlast %0d zero tail %0d, expected tag %0d symbol %0d first %0d last %0d count %0d tlast %0d",
+                where, user.tag, user.symbol, user.first_of_symbol, user.last_of_symbol,
+                user.count, beat.last, tail_zero, record.tag, symbol, beat_in_symbol == 0,
+                expected_last, expected_count, expected_tlast));
+          end
+        end
+        beat_in_symbol++;
+        if (expected_last) begin
+          complete++;
+          symbol++;
+          beat_in_symbol = 0;
+        end
+      end
+    end
+    if (entry.beats.size() == 0 || !entry.beats[$].last) begin
+      fail($sformatf("%s: LLR stream has no tlast", name));
+    end
+    return complete;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LLR values
+  // ---------------------------------------------------------------------------
+  function void check_llrs(ks_tb_expected entry, ks_tb_reception reference, int delivered);
+    ks_tb_packet packet = entry.packet;
+    string name = packet.describe();
+    int per_symbol = packet.cfg.data_count() * packet.pkt.bits();
+    bit clean = packet.pkt.pn_bandwidth == 0.0 && packet.pkt.snr_db >= CLEAN_SNR_DB;
+    int range_faults = 0;
+    int sign_faults = 0;
+    int decision_faults = 0;
+    int index = 0;
+    real dut_error = 0.0;
+    real ref_error = 0.0;
+    real weight_sum = 0.0;
+    int saturated = 0;
+    int compared = 0;
+
+    // Trajectories of an aborted packet in the buffered build differ from the reference
+    if (buffered && entry.item.record.outcome != OUT_OK) return;
+
+    for (int i = 1; i <= delivered; i++) begin
+      for (int c = 0; c < per_symbol; c++) begin
+        llr_beat_t beat = entry.beats[index + c / LLRS_PER_BEAT];
+        int dut = llr_of(beat.data, c % LLRS_PER_BEAT);
+        real exact = reference.llr_exact(i, c);
+        real low;
+        real high;
+        int low_bound;
+        int high_bound;
+        int sent = packet.coded[i-1][c];
+
+        reference.llr_range(i, c, EQ_TOLERANCE, CSI_TOLERANCE, low, high);
+        low_bound  = ks_tb_reception::saturate(low) - 1;
+        high_bound = ks_tb_reception::saturate(high) + 1;
+        llrs_checked++;
+        if (dut < low_bound || dut > high_bound) begin
+          range_faults++;
+          if (range_faults <= REPORT_LIMIT) begin
+            bit_place_t place = coded_bit_place(packet.cfg, packet.pkt.modulation, c);
+            fail($sformatf(
+                "%s: symbol %0d bit %0d LLR %0d outside %0d to %0d (reference %0.2f, y %0.3f, w %0.3f, subcarrier %0d)",
+                name, i, c, dut, low_bound, high_bound, exact, reference.axis_value(i, place),
+                reference.csi[place.subcarrier], place.subcarrier));
+          end
+        end
+        if ((low > 0.0 && dut < 0) || (high < 0.0 && dut > 0)) begin
+          sign_faults++;
+          if (sign_faults <= REPORT_LIMIT) begin
+            fail($sformatf("%s: symbol %0d bit %0d LLR %0d against the reference slicer (%0.2f)",
+                           name, i, c, dut, exact));
+          end
+        end
+        if (clean && abs_real(exact) >= 1.0 && (dut > 0) != (sent == 1)) begin
+          decision_faults++;
+          if (decision_faults <= REPORT_LIMIT) begin
+            fail($sformatf("%s: symbol %0d bit %0d LLR %0d, coded bit %0d", name, i, c, dut, sent));
+          end
+        end
+
+        // LLR-domain error of BPSK and QPSK, where D = 4y
+        if (packet.pkt.modulation <= MOD_QPSK) begin
+          bit_place_t place = coded_bit_place(packet.cfg, packet.pkt.modulation, c);
+          real weight = reference.csi[place.subcarrier];
+          real unit = 4.0 * packet.pkt.llr_scale * weight / 64.0;
+          int ref_llr = reference.llr(i, c);
+          real truth = sent ? 1.0 : -1.0;
+          if (dut > -LLR_MAX && dut < LLR_MAX && ref_llr > -LLR_MAX && ref_llr < LLR_MAX) begin
+            dut_error += weight * (dut / unit - truth) ** 2;
+            ref_error += weight * (ref_llr / unit - truth) ** 2;
+            weight_sum += weight;
+            compared++;
+          end else begin
+            saturated++;
+          end
+        end
+      end
+      index += packet.beats_per_symbol();
+    end
+
+    if (range_faults > REPORT_LIMIT || sign_faults > REPORT_LIMIT || decision_faults > REPORT_LIMIT) begin
+      fail($sformatf("%s: %0d LLRs out of range, %0d against the slicer, %0d wrong decisions",
+                     name, range_faults, sign_faults, decision_faults));
+    end
+
+    // SINR seen through the LLRs, design against reference, when few saturate
+    if (compared > 0 && saturated * 100 < compared && dut_error > 0.0 && ref_error > 0.0) begin
+      real dut_db = db10(weight_sum / dut_error);
+      real ref_db = db10(weight_sum / ref_error);
+      sinr_pairs.push_back(dut_db - ref_db);
+      $display("  %s: SINR from LLRs %0.2f dB, reference %0.2f dB", name, dut_db, ref_db);
+      if (abs_real(dut_db - ref_db) > SINR_TOLERANCE) begin
+        fail($sformatf("%s: SINR from LLRs %0.2f dB, reference %0.2f dB", name, dut_db, ref_db));
+      end
+    end
+  endfunction
+
+  // Pilot EVM and SNR of the record against the reference pilots
+  function void check_quality(ks_tb_expected entry, ks_tb_reception reference);
+    status_t record = entry.item.record;
+    string name = entry.packet.describe();
+    real evm_ref = reference.evm();
+    real evm_dut = record.evm / 65536.0;
+    real snr_dut = $signed(record.snr) / 256.0;
+    real floor_ref = evm_ref > QUALITY_FLOOR ? evm_ref : QUALITY_FLOOR;
+
+    if (record.outcome != OUT_OK) return;
+    if (evm_ref > QUALITY_FLOOR) begin
+      if (evm_dut <= 0.0 || abs_real(db10(evm_dut / evm_ref)) > QUALITY_DB) begin
+        fail($sformatf("%s: record EVM %0.3g, reference %0.3g", name, evm_dut, evm_ref));
+      end
+    end else if (evm_dut > 2.0 * QUALITY_FLOOR) begin
+      fail($sformatf("%s: record EVM %0.3g, reference %0.3g below %0.1g", name, evm_dut, evm_ref,
+                     QUALITY_FLOOR));
+    end
+    if (evm_ref > QUALITY_FLOOR ? abs_real(snr_dut + db10(evm_ref)) > QUALITY_DB
+                                : snr_dut < -db10(floor_ref) - QUALITY_DB) begin
+      fail($sformatf("%s: record SNR %0.2f dB, reference pilot SNR %0.2f dB", name, snr_dut,
+                     -db10(floor_ref)));
+    end
+  endfunction
+
+  // Last input sample of each data symbol to its last LLR
+  function void measure_latency(ks_tb_expected entry, int delivered);
+    ks_tb_packet packet = entry.packet;
+    int index = 0;
+    for (int i = 1; i <= delivered; i++) begin
+      llr_beat_t beat;
+      longint unsigned input_cycle = source.taken[packet.air_data_end(i)];
+      index += packet.beats_per_symbol();
+      beat = entry.beats[index - 1];
+      latency.push_back(int'(beat.cycle - input_cycle));
+      latency_text.push_back($sformatf("packet %0d symbol %0d", packet.id, i));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  function void final_check();
+    foreach (expected[i]) begin
+      ks_tb_expected entry = expected[i];
+      if (entry.outcome == EXPECT_NONE) begin
+        if (entry.have_record && entry.epoch == epoch) begin
+          fail($sformatf("%s: record for a packet that should have none", entry.packet.describe()));
+        end
+      end else if (!entry.have_record) begin
+        fail($sformatf("%s: no status record (expected %s)", entry.packet.describe(),
+                       expect_name(entry.outcome)));
+      end else if (!entry.finished) begin
+        fail($sformatf("%s: LLR stream never ended (%0d beats)", entry.packet.describe(),
+                       entry.beats.size()));
+      end
+    end
+    foreach (orphan[tag]) begin
+      fail($sformatf("%0d LLR beats of tag %0d with no status record", orphan[tag].size(), tag));
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,7 @@
+-f rtl/ks_ofdm_rx_buf.f
++define+KS_TB_BUFFERED
++incdir+dv/top
+dv/top/ks_tb_if.sv
+dv/top/ks_tb_model_pkg.sv
+dv/top/ks_tb_pkg.sv
+dv/top/tb_top.sv

@@ -1,0 +1,61 @@
+# =============================================================================
+# unit.mk
+# Top-level tests and the model loopback
+# =============================================================================
+
+TOP_DIR   := dv/top
+TOP_BUILD := $(BUILD)/top
+
+# name:list:plusarg:seed, with - for no plusarg
+TOP_RUNS := \
+  top-loopback:loopback:-:21 \
+  top-smoke:top_nobuf:smoke:22 \
+  top-smoke-buf:top_buf:smoke:23 \
+  top-random:top_nobuf:random:24 \
+  top-header-error:top_nobuf:header_error:25 \
+  top-overflow:top_nobuf:overflow:26 \
+  top-timeout:top_nobuf:timeout:27 \
+  top-reset:top_nobuf:reset:28 \
+  top-noise:top_nobuf:noise:29 \
+  top-false-trigger:top_nobuf:false_trigger:30 \
+  top-latency-nobuf:top_nobuf:latency:31 \
+  top-latency-buf:top_buf:latency:32
+
+top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
+top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
+top_arg   = $(if $(filter-out -,$(call top_field,$(1),3)),+test=$(call top_field,$(1),3))
+
+TOP_TESTS := $(foreach run,$(TOP_RUNS),$(firstword $(subst :, ,$(run))))
+TESTS     += $(TOP_TESTS)
+
+$(addprefix test-,$(TOP_TESTS)): BUILD := $(TOP_BUILD)
+$(addprefix test-,$(TOP_TESTS)): test-%:
+	@$(call run_sim,$*,$(TOP_DIR)/$(call top_field,$*,2).f,$(call top_top,$*),$(call top_field,$*,4),$(call top_arg,$*))
+
+# -----------------------------------------------------------------------------
+# Verilator builds of the same testbenches, for coverage
+# -----------------------------------------------------------------------------
+TOP_VERILATOR_FLAGS ?= --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert \
+                       --coverage-line --coverage-user
+
+.PHONY: top-verilator top-verilator-loopback top-verilator-top
+
+top-verilator: top-verilator-loopback top-verilator-top
+
+top-verilator-loopback:
+	@$(call require,$(VERILATOR))
+	@mkdir -p $(TOP_BUILD)/verilator
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --top-module tb_loopback \
+	  -Mdir $(TOP_BUILD)/verilator/loopback -f $(TOP_DIR)/loopback.f \
+	  > $(TOP_BUILD)/verilator/loopback.log 2>&1 || { tail -n 20 $(TOP_BUILD)/verilator/loopback.log; exit 1; }
+	cd $(TOP_BUILD)/verilator/loopback && ./Vtb_loopback > run.log 2>&1; tail -n 3 run.log; \
+	  grep -q "TEST PASSED" run.log
+
+top-verilator-top:
+	@$(call require,$(VERILATOR))
+	@$(call check_list,rtl/ks_ofdm_rx_nobuf.f)
+	@mkdir -p $(TOP_BUILD)/verilator
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --top-module tb_top \
+	  -Mdir $(TOP_BUILD)/verilator/top -f $(TOP_DIR)/top_nobuf.f \
+	  > $(TOP_BUILD)/verilator/top.log 2>&1 || { tail -n 20 $(TOP_BUILD)/verilator/top.log; exit 1; }
+	@echo "built $(TOP_BUILD)/verilator/top/Vtb_top (run with +test=NAME)"
