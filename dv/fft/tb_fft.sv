@@ -544,11 +544,13 @@ module tb_fft;
     symbols_sent     = 0;
     symbols_dropped  = 0;
     symbols_out      = 0;
-    rst_n            = 1'b0;
+    rst_n            = 1'b1;
     in_valid         = 1'b0;
     in_beat          = '0;
     static_set       = '0;
     static_set.log2n = 4'd6;
+    // Reset falls before the first edge so that it also clears a random start
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     running = 1'b1;
