@@ -73,11 +73,15 @@ class ks_tb_channel;
     real cfo = pkt.cfo_hz / SAMPLE_RATE;
     real start_phase = rng.range(-PI, PI);
     int start = cursor;
+    int header_start = packet.fp_body + pkt.fp_count() * packet.cfg.period() - packet.cfg.prefix;
 
     pn_bandwidth = pkt.pn_bandwidth;
     extend_to(start + packet.samples.size() + taps.size() - 1);
+
+    // The drift is a phase ramp from the header on, which the preamble does not show
     foreach (packet.samples[i]) begin
-      cplx_t rotation = cscale(cexpj(start_phase + 2.0 * PI * cfo * i), amplitude);
+      real ramp = i > header_start ? pkt.drift * (i - header_start) : 0.0;
+      cplx_t rotation = cscale(cexpj(start_phase + 2.0 * PI * cfo * i + ramp), amplitude);
       cplx_t sample = cmul(packet.samples[i], rotation);
       foreach (taps[t]) air[start + i + t] = cadd(air[start + i + t], cmul(sample, taps[t]));
     end

@@ -40,6 +40,35 @@ function automatic int llr_of(logic [LLRS_PER_BEAT*LLR_W-1:0] data, int index);
 endfunction
 
 // =============================================================================
+// Cover points
+// =============================================================================
+covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulation, int q,
+                                                int fp, int outcome, int nsym, bit window_edge,
+                                                bit cpe_wrap, bit stalled, bit partial_abort);
+  cp_n : coverpoint n {bins size[] = {64, 128, 256, 512};}
+  cp_prefix : coverpoint quarter;
+  cp_modulation : coverpoint modulation {bins value[] = {[MOD_BPSK : MOD_QAM256]};}
+  cp_q : coverpoint q {bins value[] = {0, 2, 4};}
+  cp_fp : coverpoint fp {bins value[] = {1, 2};}
+  cp_outcome : coverpoint outcome {
+    bins ok = {OUT_OK};
+    bins header_error = {OUT_HEADER_ERROR};
+    bins overflow = {OUT_OVERFLOW};
+    bins timeout = {OUT_TIMEOUT};
+  }
+  cp_nsym : coverpoint nsym {
+    bins one = {1};
+    bins short_packet = {[2 : 15]};
+    bins long_packet = {[100 : 255]};
+  }
+  cp_window_edge : coverpoint window_edge {bins at_prefix = {1};}
+  cp_cpe_wrap : coverpoint cpe_wrap {bins crossed = {1};}
+  cp_stalled : coverpoint stalled {bins stalled = {1};}
+  cp_partial_abort : coverpoint partial_abort {bins partial = {1};}
+  modulation_q : cross cp_modulation, cp_q;
+endgroup
+
+// =============================================================================
 // One transmitted packet and what came back for it
 // =============================================================================
 class ks_tb_expected;
@@ -91,6 +120,7 @@ class ks_tb_scoreboard;
   int             latency[$];
   string          latency_text[$];
   real            sinr_pairs[$];
+  ks_tb_packet_cg packet_cover;
 
   function new(bit buffered, ks_tb_source source, ks_tb_llr_sink llr_sink,
                ks_tb_status_sink status_sink);
@@ -104,6 +134,7 @@ class ks_tb_scoreboard;
     this.records      = 0;
     this.packets_ok   = 0;
     this.llrs_checked = 0;
+    this.packet_cover = new();
   endfunction
 
   function void fail(string message);
@@ -244,7 +275,7 @@ class ks_tb_scoreboard;
     ks_tb_packet packet = entry.packet;
     status_t record = entry.item.record;
     int delivered;
-    ks_tb_reception reference;
+    ks_tb_reception reference = null;
 
     if (!entry.have_record || !entry.stream_done || entry.finished) return;
     entry.finished = 1'b1;
@@ -267,6 +298,33 @@ class ks_tb_scoreboard;
       measure_latency(entry, delivered);
     end
     if (record.outcome == OUT_OK) packets_ok++;
+    sample_cover(entry, reference);
+  endfunction
+
+  function void sample_cover(ks_tb_expected entry, ks_tb_reception reference);
+    ks_tb_packet packet = entry.packet;
+    bit cpe_wrap = 1'b0;
+    bit stalled = 1'b0;
+    bit partial_abort = 1'b0;
+    if (reference != null) begin
+      for (int m = 1; m < reference.cpe.size(); m++) begin
+        if (wrap_angle(reference.cpe[m]) * wrap_angle(reference.cpe[m-1]) < 0.0
+            && abs_real(wrap_angle(reference.cpe[m]) - wrap_angle(reference.cpe[m-1])) > PI) begin
+          cpe_wrap = 1'b1;
+        end
+      end
+    end
+    for (int b = 1; b < entry.beats.size(); b++) begin
+      if (entry.beats[b].cycle - entry.beats[b-1].cycle > 100) stalled = 1'b1;
+    end
+    if (entry.beats.size() > 1 && entry.beats[$].user.aborted
+        && !entry.beats[entry.beats.size()-2].user.last_of_symbol) begin
+      partial_abort = 1'b1;
+    end
+    packet_cover.sample(packet.cfg.n, packet.cfg.prefix == packet.cfg.n / 4, packet.pkt.modulation,
+                 packet.pkt.q, packet.pkt.fp_count(), entry.item.record.outcome,
+                 packet.header_nsym, packet.pkt.chan_len + packet.cfg.backoff == packet.cfg.prefix,
+                 cpe_wrap, stalled, partial_abort);
   endfunction
 
   // Reference reception with the design's timing and CFO, or the true ones
@@ -428,7 +486,8 @@ class ks_tb_scoreboard;
     ks_tb_packet packet = entry.packet;
     string name = packet.describe();
     int per_symbol = packet.cfg.data_count() * packet.pkt.bits();
-    bit clean = packet.pkt.pn_bandwidth == 0.0 && packet.pkt.snr_db >= CLEAN_SNR_DB;
+    bit clean = packet.pkt.pn_bandwidth == 0.0 && packet.pkt.drift == 0.0
+                && packet.pkt.snr_db >= CLEAN_SNR_DB;
     int range_faults = 0;
     int sign_faults = 0;
     int decision_faults = 0;
@@ -436,6 +495,7 @@ class ks_tb_scoreboard;
     real dut_error = 0.0;
     real ref_error = 0.0;
     real weight_sum = 0.0;
+    real rounding = 0.0;
     int saturated = 0;
     int compared = 0;
 
@@ -492,6 +552,7 @@ class ks_tb_scoreboard;
             dut_error += weight * (dut / unit - truth) ** 2;
             ref_error += weight * (ref_llr / unit - truth) ** 2;
             weight_sum += weight;
+            rounding += weight / (12.0 * unit * unit);
             compared++;
           end else begin
             saturated++;
@@ -506,13 +567,16 @@ class ks_tb_scoreboard;
                      name, range_faults, sign_faults, decision_faults));
     end
 
-    // SINR seen through the LLRs, design against reference, when few saturate
+    // SINR seen through the LLRs, design against reference. It is compared only
+    // when few LLRs saturate and the noise is well above the LLR rounding.
     if (compared > 0 && saturated * 100 < compared && dut_error > 0.0 && ref_error > 0.0) begin
       real dut_db = db10(weight_sum / dut_error);
       real ref_db = db10(weight_sum / ref_error);
+      bit comparable = ref_error > 4.0 * rounding;
       sinr_pairs.push_back(dut_db - ref_db);
-      $display("  %s: SINR from LLRs %0.2f dB, reference %0.2f dB", name, dut_db, ref_db);
-      if (abs_real(dut_db - ref_db) > SINR_TOLERANCE) begin
+      $display("  %s: SINR from LLRs %0.2f dB, reference %0.2f dB%s", name, dut_db, ref_db,
+               comparable ? "" : " (rounding-limited, not compared)");
+      if (comparable && abs_real(dut_db - ref_db) > SINR_TOLERANCE) begin
         fail($sformatf("%s: SINR from LLRs %0.2f dB, reference %0.2f dB", name, dut_db, ref_db));
       end
     end

@@ -68,12 +68,14 @@ class ks_tb_tests;
       int pilots = env.rng.integer_in(4, 64 - 1 - 2 * guard - 48);
       ks_tb_pkt_cfg list[$];
       expect_e outcomes[$];
+      ks_tb_pkt_cfg pkt;
 
       env.configure(env.new_cfg(64, prefix, backoff, pilots, guard));
       env.llr_sink.control.ready_probability    = env.rng.range(0.4, 1.0);
       env.status_sink.control.ready_probability = env.rng.range(0.2, 1.0);
-      for (int p = 0; p < 4; p++) begin
-        ks_tb_pkt_cfg pkt = env.new_pkt();
+      env.source.gap_probability = batch == 1 ? 0.05 : 0.0;
+      for (int p = 0; p < 6; p++) begin
+        pkt = env.new_pkt();
         pkt.nsym_limit = 8;
         if (!pkt.randomize() with {q == 0;}) $fatal(1, "packet settings did not randomize");
         pkt.snr_db       = env.rng.range(25.0, 45.0);
@@ -85,9 +87,28 @@ class ks_tb_tests;
         list.push_back(pkt);
         outcomes.push_back(EXPECT_OK);
       end
+
+      // Unsaturated QPSK for the SINR comparison, and a CPE that crosses +-pi
+      pkt = env.new_pkt();
+      pkt.modulation = MOD_QPSK;
+      pkt.nsym       = 8;
+      pkt.llr_scale  = 255;
+      pkt.snr_db     = 15.0;
+      pkt.cfo_hz     = env.rng.range(-200.0e3, 200.0e3);
+      list.push_back(pkt);
+      outcomes.push_back(EXPECT_OK);
+      pkt = env.new_pkt();
+      pkt.modulation = MOD_QPSK;
+      pkt.nsym       = 8;
+      pkt.drift      = (env.rng.coin() ? 0.6 : -0.6) / env.cfg.period();
+      pkt.snr_db     = 40.0;
+      list.push_back(pkt);
+      outcomes.push_back(EXPECT_OK);
+
       env.send(list, outcomes, 512, 4096, sent);
       env.drain();
     end
+    env.source.gap_probability = 0.0;
   endtask
 
   // ---------------------------------------------------------------------------

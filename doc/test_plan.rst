@@ -1,0 +1,318 @@
+.. ============================================================================
+.. test_plan.rst
+.. Top-level tests, checks, tolerances and cover points
+.. ============================================================================
+
+==================================
+Kinsale-OFDM receiver: test plan
+==================================
+
+1. Testbench
+============
+
+The top-level testbench in ``dv/top`` drives one build of the receiver
+through its ports only. It is written from ``interface.rst``,
+``algorithm.rst`` and ``registers.rst`` in plain SystemVerilog classes, with
+mailboxes between the monitors and the scoreboard and no methodology
+library. The same sources run in the simulator and build in Verilator for
+line and branch coverage. Every stimulus comes from a SplitMix64 generator
+seeded from the simulator seed, so a seed gives the same waveform in both.
+
+The components are listed below.
+
+.. list-table:: Components
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Function
+   * - ``ks_tb_transmitter``
+     - ``ks_tb_tx.svh``
+     - Packets of ``interface.rst`` Section 4, with the coded bits of every
+       data symbol
+   * - ``ks_tb_channel``
+     - ``ks_tb_channel.svh``
+     - Multipath, CFO, phase drift, Wiener phase noise, AWGN, false-trigger
+       bursts
+   * - ``ks_tb_rf``
+     - ``ks_tb_channel.svh``
+     - Gain behind ``rf_gain``, IQ imbalance, DC offset, 12-bit ADC
+   * - ``ks_tb_source``
+     - ``ks_tb_agents.svh``
+     - ``s_axis`` beats from the air stream, record of every sample and of
+       ``rf_gain``
+   * - ``ks_tb_apb``, ``ks_tb_programmer``
+     - ``ks_tb_regs.svh``
+     - APB transfers with a ``pslverr`` check, settings and tables
+   * - ``ks_tb_llr_sink``, ``ks_tb_status_sink``
+     - ``ks_tb_agents.svh``
+     - Random or stalled ready, beats and records to the scoreboard
+   * - ``ks_tb_ref_rx``
+     - ``ks_tb_ref_rx.svh``
+     - Double-precision receiver of ``algorithm.rst``
+   * - ``ks_tb_scoreboard``
+     - ``ks_tb_scoreboard.svh``
+     - Checks of Section 4, latency, cover points
+   * - ``ks_tb_watchdog``
+     - ``ks_tb_agents.svh``
+     - Ends a hung test on a cycle count
+
+2. Stimulus
+===========
+
+2.1 Packets
+-----------
+
+Packets follow ``interface.rst`` Section 4. The short training has unit
+amplitude, which is the mean power of the full-pilot symbol. In each
+convolutional-code generator the most significant bit taps the newest input
+bit. A header with a bad CRC has bit 4 of its CRC inverted before coding.
+Tables have a DC null, ``g`` nulls on each side of ``N/2`` and ``P`` pilots
+spread evenly in frequency from a random offset, with random QPSK codes.
+
+2.2 Channel
+-----------
+
+The channel works in ADC LSBs at the nominal gain word of 32. The noise
+floor is 2 LSB RMS. A packet's SNR is the per-subcarrier ratio for a
+unit-energy constellation, so its amplitude is the noise RMS times
+``10^(SNR/20)``. The multipath has ``L`` taps with power ``exp(-t/decay)``,
+complex Gaussian and normalized to unit total power, or one tap of unit
+magnitude and random phase (flat). The CFO is a phase ramp over the whole
+packet. The drift is a further phase ramp that starts at the header prefix,
+which the training does not show. The phase noise is a Wiener process over
+the whole stream, with an increment variance of ``2 pi beta Ts`` per sample.
+A false-trigger burst is the training chirp without a full-pilot symbol.
+
+2.3 RF model and source
+-----------------------
+
+Each beat takes the ``rf_gain`` value of its cycle and scales the air
+samples by ``10^((gain - 32)/20)``. IQ imbalance ``a``, ``phi`` and DC
+offsets are applied as ``I' = (1 + a/2) I + dc_I`` and
+``Q' = (1 - a/2)(Q cos phi - I sin phi) + dc_Q``. Values are rounded and
+clipped to the 12-bit range. The source offers a beat every cycle, or skips
+cycles with a set probability. A beat offered in reset is lost, because the
+ADC cannot be held. The accepted-sample count since reset gives the
+expected ``timing`` field.
+
+3. Reference receiver
+=====================
+
+The reference receiver implements ``algorithm.rst`` in double precision,
+with the FFT scaling and block exponent of Section 1.1. It takes the
+recorded ADC codes without IQ imbalance or DC offset. For the LLR and status
+checks it uses the design's reported timing and CFO when the timing is
+within tolerance, so that both receivers transform the same windows. For
+the hard decisions of the loopback test it uses the true values. The header
+is decoded by a soft Viterbi decoder over the summed metrics of the
+repeated coded bits, from the lower half of the band when ``N`` is 256 or
+more. LLRs are kept unrounded, and the delivered value is rounded and
+saturated as in ``interface.rst`` Section 6.1.
+
+4. Checks and tolerances
+========================
+
+The scoreboard matches each status record to a transmitted packet by its
+``timing`` field. It checks the packet once both the record and the end of
+its LLR stream have arrived. The checks are listed below.
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Rule
+   * - ``tag``
+     - Consecutive from 0 after each reset.
+   * - ``outcome``
+     - Exact, from the test's expectation.
+   * - ``flags``, ``nsym``
+     - Equal to the transmitted header when it passed, zero otherwise.
+   * - ``delivered``
+     - Equal to the data symbols received in full on ``m_axis``, and to
+       ``nsym`` for an ok packet.
+   * - ``timing``
+     - Within 2 samples of the first full-pilot body sample.
+   * - ``cfo``
+     - Within ``0.02/N + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)`` cycles per
+       sample of the applied CFO.
+   * - ``gain``
+     - A value held by ``rf_gain`` between the packet's first training sample
+       and 64 cycles after sample 256 of its first full-pilot body.
+   * - ``evm``
+     - Within 3 dB of the reference pilot EVM over the header and data
+       symbols when that exceeds ``10^-4``, otherwise at most
+       ``2 x 10^-4``.
+   * - ``snr``
+     - Within 3 dB of minus the reference pilot EVM in dB, or at least
+       37 dB when that EVM is below ``10^-4``.
+   * - Reserved bits
+     - Zero.
+   * - Sideband
+     - Per symbol ``ceil(Nd m / 32)`` beats, ``first_of_symbol`` on the
+       first and ``last_of_symbol`` on the last, ``count`` 32 except on the
+       last beat, unused LLRs zero, ``symbol`` from 1 in order, ``tag`` of
+       the record, ``tlast`` only on the last beat of symbol ``nsym``. No
+       LLR is -32.
+   * - Abort beat
+     - Last beat of an aborted packet whose header passed, with ``count`` 0,
+       ``abort`` 1, ``tlast`` 1 and zero LLRs. None in an ok packet.
+   * - Header error
+     - No beat at all.
+   * - LLR range
+     - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
+       ``hi`` is the range of the unrounded reference LLR when each axis of
+       the equalized value moves by up to ``0.02 / sqrt(w_k)`` and the CSI
+       weight by 5 %.
+   * - Slicer
+     - Where that range has one sign, the LLR never has the other.
+   * - Hard decisions
+     - Without phase noise or drift and at 40 dB SNR or more, every bit whose
+       reference LLR is at least 1 in magnitude has the sign of its coded
+       bit.
+   * - SINR
+     - For BPSK and QPSK, the CSI-weighted SINR seen through the LLRs is
+       within 0.5 dB of the same figure from the rounded reference LLRs.
+       It is compared when under 1 % of the LLRs saturate and the noise is
+       at least four times the rounding error.
+   * - Latency
+     - From the accepted cycle of a data symbol's last body sample to its
+       last LLR beat, at most 640 cycles (no-buffer build) or 784 cycles
+       (buffered build).
+   * - Reset
+     - ``s_axis_tready`` low after the first and second rising edges after
+       ``rst_n`` rises and high after the third. ``pready``, ``m_axis_tvalid``
+       and ``m_axis_status_tvalid`` low until then.
+   * - Streams
+     - Assertions in ``ks_tb_if``. An offered beat or record stays unchanged
+       until taken, and control outputs are known out of reset.
+   * - End of test
+     - Every packet owed a record has one, no record or beat is left
+       unmatched, and every APB transfer had the expected ``pslverr``.
+
+The watchdog fails a test after 400,000 cycles, or after 200,000 cycles
+without a phase change or an output.
+
+5. Tests
+========
+
+Every test is a make target with a fixed seed and passes when the
+simulator exits cleanly with the pass line. The tests are listed below.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Build
+     - Content
+   * - ``test-top-loopback``
+     - none
+     - Model self-check of Section 6, without the design.
+   * - ``test-top-smoke``
+     - no-buffer
+     - One QPSK packet at ``N`` = 64 for each of ``C`` = 8 and 16, ``Q`` = 0,
+       45 dB SNR, no phase noise. Packet counter, locked write refused while
+       enabled.
+   * - ``test-top-smoke-buf``
+     - buffered
+     - As above.
+   * - ``test-top-random``
+     - no-buffer
+     - Three static settings at ``N`` = 64, ``Q`` = 0 (prefix, ``b``, guard,
+       4 to 15 pilots with at least 48 data subcarriers). Per setting six
+       random packets (modulation, ``L`` with ``L + b <= C``, one or two
+       full-pilot symbols, 1 to 8 data symbols, flags, LLR scale, 25 to 45 dB
+       SNR, phase noise up to 30 kHz, CFO up to 200 kHz, gaps from 2048
+       samples), an unsaturated 15 dB QPSK packet and a drifting packet whose
+       CPE crosses ``+-pi``. Random ready on both outputs, input gaps on the
+       second setting.
+   * - ``test-top-header-error``
+     - no-buffer
+     - Bad CRC, ``nsym`` zero and ``nsym`` above ``max_nsym`` = 20 between
+       good packets. Header-error counter.
+   * - ``test-top-overflow``
+     - no-buffer
+     - A 200-symbol packet with the LLR output stalled until it has ended in
+       the air, then a short packet. Overflow outcome and counter.
+   * - ``test-top-timeout``
+     - no-buffer
+     - ``timeout`` of 300 cycles and a 1,500-cycle stall after the first beat
+       of a 20-symbol packet, then a short packet. Timeout outcome and
+       counter.
+   * - ``test-top-reset``
+     - no-buffer
+     - Reset ten symbols into a 40-symbol packet. APB read of ``BUILD`` and a
+       sample beat in the first cycle after ``s_axis_tready`` rises, counters
+       cleared, no record for the lost packet, then a packet with tag 0.
+   * - ``test-top-noise``
+     - no-buffer
+     - 160,000 samples of noise. No record and no beat.
+   * - ``test-top-false-trigger``
+     - no-buffer
+     - A 10 dB training burst that times out in noise before a packet, and
+       one followed 300 samples later by a packet 20 dB stronger. Two ok
+       records and at least two false alarms.
+   * - ``test-top-latency-nobuf``
+     - no-buffer
+     - Two 64-QAM packets of 10 data symbols at ``N`` = 512, ``C`` = 64,
+       ``b`` = 8, 16 pilots, ``Q`` = 2, ``L`` = 48, no backpressure. Every data
+       symbol against 640 cycles, each figure printed.
+   * - ``test-top-latency-buf``
+     - buffered
+     - As above against 784 cycles.
+
+The Verilator builds are made by ``make top-verilator``. The design
+testbench binary takes the test name as ``+test=NAME``.
+
+6. Model loopback
+=================
+
+The loopback runs the transmitter, the channel and the reference receiver
+with no design. It checks the header code against the generators' impulse
+response, a Viterbi decode through two flipped coded bits, the Gray levels
+of ``interface.rst`` Section 4.6 and the sign of the max-log metric on every
+level. At 55 dB SNR without phase noise it decodes the header and makes
+every hard decision correctly in six settings, from ``N`` = 64 to 512, over
+all modulations and ``Q`` values, with one or two full-pilot symbols, both
+builds and the receiver's own CFO estimate in some. At the accuracy
+settings of ``interface.rst`` Section 9 it requires a mean SINR between 13.5
+and 17.5 dB over four packets in each build, which brackets the
+double-precision model's figure of about 15.5 dB.
+
+7. Cover points
+===============
+
+The scoreboard samples one covergroup per checked packet. Its points are
+listed below.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Point
+     - Bins
+   * - ``cp_n``
+     - ``N`` of 64, 128, 256 and 512
+   * - ``cp_prefix``
+     - ``C`` of ``N/8`` and ``N/4``
+   * - ``cp_modulation``
+     - Each modulation
+   * - ``cp_q``
+     - ``Q`` of 0, 2 and 4
+   * - ``cp_fp``
+     - One and two full-pilot symbols
+   * - ``cp_outcome``
+     - Ok, header error, overflow and timeout
+   * - ``cp_nsym``
+     - One data symbol, 2 to 15, and 100 or more
+   * - ``cp_window_edge``
+     - ``L + b = C``
+   * - ``cp_cpe_wrap``
+     - A reference CPE that crosses ``+-pi`` between symbols
+   * - ``cp_stalled``
+     - A gap of more than 100 cycles between beats of a packet
+   * - ``cp_partial_abort``
+     - An abort beat after a partial symbol
+   * - ``modulation_q``
+     - Cross of modulation and ``Q``
