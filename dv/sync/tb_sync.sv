@@ -1,0 +1,565 @@
+// =============================================================================
+// tb_sync.sv
+// Synchronizer testbench with packet and channel models
+// =============================================================================
+module tb_sync;
+  import ks_pkg::*;
+  import tb_ofdm_pkg::*;
+
+  localparam int DEADLINE = 192;
+  localparam int TIMING_TOLERANCE = 2;
+  localparam int MATCH_WINDOW = 128;
+  localparam real NOISE_RMS = 16.0;
+  localparam int LEAD = 600;
+  localparam int GAP = 2048;
+
+  logic                            clk;
+  logic                            rst_n;
+  logic                            in_valid;
+  logic        [LANES*2*ADC_W-1:0] in_data;
+  fe_set_t                         fe_set;
+  sync_set_t                       sync_set;
+  static_set_t                     static_set;
+  sync_ref_t                       sync_ref;
+  logic                            rx_enable;
+  logic                            fe_valid;
+  fe_beat_t                        fe_beat;
+  logic                            energy_wake;
+  logic                            power_step;
+  logic                            det_valid;
+  sync_det_t                       det;
+  logic                            false_alarm;
+
+  ks_front_end #(
+    .CFG(CFG_NOBUF)
+  ) u_front_end (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_data    (in_data),
+    .fe_set     (fe_set),
+    .sync_set   (sync_set),
+    .locked     (1'b0),
+    .out_valid  (fe_valid),
+    .out_beat   (fe_beat),
+    .energy_wake(energy_wake),
+    .power_step (power_step)
+  );
+
+  ks_sync #(
+    .CFG(CFG_NOBUF)
+  ) u_dut (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rx_enable  (rx_enable),
+    .static_set (static_set),
+    .sync_set   (sync_set),
+    .sync_ref   (sync_ref),
+    .in_valid   (fe_valid),
+    .in_beat    (fe_beat),
+    .energy_wake(energy_wake),
+    .power_step (power_step),
+    .det_valid  (det_valid),
+    .det        (det),
+    .false_alarm(false_alarm)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Detection log
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint start;
+    longint cfo;
+    longint coarse;
+    longint fe_stamp;
+  } detection_t;
+
+  detection_t detections    [$];
+  int         false_alarms;
+  int         errors;
+  longint     sent;
+  int         worst_latency;
+
+  always @(posedge clk) begin
+    detection_t d;
+    if (rst_n && det_valid) begin
+      d.start    = longint'(det.start);
+      d.cfo      = longint'(det.cfo);
+      d.coarse   = longint'(u_dut.coarse_cfo);
+      d.fe_stamp = longint'(fe_beat.time_stamp);
+      detections.push_back(d);
+      if (d.fe_stamp - d.start > worst_latency) worst_latency = int'(d.fe_stamp - d.start);
+      if (d.fe_stamp > d.start + DEADLINE) begin
+        $error("sync: detection of %0d while the front end is at %0d", d.start, d.fe_stamp);
+        errors++;
+      end
+    end
+    if (rst_n && false_alarm) false_alarms++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  // Beats are numbered from reset, so the front-end time stamp of stream
+  // sample i is the base of the stream plus i.
+  task automatic play(stream_model stream, bit gaps = 1'b0);
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      if (gaps && $urandom_range(15) == 0) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic flush();
+    repeat (80) @(negedge clk);
+  endtask
+
+  task automatic set_symbol(int n, int prefix);
+    rx_enable = 1'b0;
+    repeat (2) @(negedge clk);
+    static_set.log2n      = 4'($clog2(n));
+    static_set.cp_quarter = prefix == n / 4;
+    rx_enable             = 1'b1;
+  endtask
+
+  // Expected CFO error bound: five standard deviations of the lag-16 estimate
+  // over 512 products, plus the angle quantization
+  function automatic real cfo_bound(real snr_db);
+    real ratio;
+    real sigma;
+    ratio = $pow(10.0, snr_db / 10.0);
+    sigma = $sqrt((2.0 / ratio + 1.0 / (ratio * ratio)) / 1024.0) / (2.0 * PI * 16.0);
+    return 5.0 * sigma * SAMPLE_RATE + 3000.0;
+  endfunction
+
+  real worst_coarse      [int];
+  real worst_fine        [int];
+  real sum_square_coarse;
+  real sum_square_fine;
+  int  measured;
+
+  // Every real packet is found once, on time and with its CFO, and nothing
+  // else is found
+  task automatic check(string name, stream_model stream, longint base, int expect_false_alarms = -1,
+                       int alarms_before = 0);
+    bit used[$];
+    foreach (detections[k]) used.push_back(1'b0);
+    foreach (stream.placed[p]) begin
+      longint want;
+      int     found;
+      want  = base + stream.placed[p].fp_body;
+      found = 0;
+      foreach (detections[k]) begin
+        if (detections[k].start > want - MATCH_WINDOW && detections[k].start < want + MATCH_WINDOW) begin
+          used[k] = 1'b1;
+          if (!stream.placed[p].real_packet) begin
+            $error("%s: burst %0d detected at %0d", name, p, detections[k].start);
+            errors++;
+            continue;
+          end
+          found++;
+          if (detections[k].start > want + TIMING_TOLERANCE
+              || detections[k].start < want - TIMING_TOLERANCE) begin
+            $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d", name, p,
+                   stream.placed[p].n, stream.placed[p].snr_db, detections[k].start, want);
+            errors++;
+          end
+          begin
+            real coarse_error;
+            real fine_error;
+            real bound;
+            int  snr_key;
+            coarse_error = word_to_hz(detections[k].coarse) - stream.placed[p].cfo_hz;
+            fine_error   = word_to_hz(detections[k].cfo) - stream.placed[p].cfo_hz;
+            bound        = cfo_bound(stream.placed[p].snr_db);
+            snr_key      = int'(stream.placed[p].snr_db);
+            if (coarse_error < 0.0) coarse_error = -coarse_error;
+            if (fine_error < 0.0) fine_error = -fine_error;
+            if (!worst_coarse.exists(snr_key) || coarse_error > worst_coarse[snr_key]) begin
+              worst_coarse[snr_key] = coarse_error;
+            end
+            if (!worst_fine.exists(snr_key) || fine_error > worst_fine[snr_key]) begin
+              worst_fine[snr_key] = fine_error;
+            end
+            sum_square_coarse += coarse_error * coarse_error;
+            sum_square_fine += fine_error * fine_error;
+            measured++;
+            if (coarse_error > bound || fine_error > bound) begin
+              $error(
+                "%s: packet %0d (%.0f dB) CFO %.0f Hz, coarse %.0f Hz, fine %.0f Hz, bound %.0f Hz",
+                name, p, stream.placed[p].snr_db, stream.placed[p].cfo_hz, word_to_hz(
+                detections[k].coarse), word_to_hz(detections[k].cfo), bound);
+              errors++;
+            end
+          end
+        end
+      end
+      if (stream.placed[p].real_packet && found != 1) begin
+        $error("%s: packet %0d (N %0d, %.0f dB) detected %0d times", name, p, stream.placed[p].n,
+               stream.placed[p].snr_db, found);
+        errors++;
+      end
+    end
+    foreach (detections[k]) begin
+      if (!used[k]) begin
+        $error("%s: detection at %0d matches no packet", name, detections[k].start);
+        errors++;
+      end
+    end
+    if (expect_false_alarms >= 0 && false_alarms - alarms_before < expect_false_alarms) begin
+      $error("%s: %0d false alarms, want at least %0d", name, false_alarms - alarms_before,
+             expect_false_alarms);
+      errors++;
+    end
+    $display("%s: %0d detections, %0d false alarms", name, detections.size(),
+             false_alarms - alarms_before);
+    detections.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  int  flat_delays[] = '{0};
+  real flat_gains [] = '{1.0};
+  int  mild_delays[] = '{0, 3};
+  real mild_gains [] = '{1.0, 0.5};
+  int  rich_delays[] = '{0, 2, 5, 9};
+  real rich_gains [] = '{1.0, 0.6, 0.4, 0.25};
+  int  late_delays[] = '{0, 4};
+  real late_gains [] = '{0.7, 1.0};
+
+  typedef struct {
+    int  n;
+    int  prefix;
+    real snr_db;
+    int  channel;
+    real cfo_hz;
+  } case_t;
+
+  task automatic one_packet(string name, case_t c, bit two_fp, bit gaps = 1'b0);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    stream = new(NOISE_RMS);
+    packet = new(c.n, c.prefix, two_fp, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(c.n, c.prefix);
+    stream.silence(LEAD + $urandom_range(63));
+    case (c.channel)
+      0:       stream.place(packet, c.snr_db, c.cfo_hz, flat_delays, flat_gains);
+      1:       stream.place(packet, c.snr_db, c.cfo_hz, mild_delays, mild_gains);
+      2:       stream.place(packet, c.snr_db, c.cfo_hz, rich_delays, rich_gains);
+      default: stream.place(packet, c.snr_db, c.cfo_hz, late_delays, late_gains);
+    endcase
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream, gaps);
+    flush();
+    check(name, stream, base, -1, false_alarms);
+  endtask
+
+  case_t cases[$];
+  case_t c;
+
+  initial begin
+    errors                 = 0;
+    false_alarms           = 0;
+    sent                   = 0;
+    worst_latency          = 0;
+    sum_square_coarse      = 0.0;
+    sum_square_fine        = 0.0;
+    measured               = 0;
+    in_valid               = 1'b0;
+    in_data                = '0;
+    rx_enable              = 1'b0;
+    fe_set                 = '0;
+    fe_set.iq_gain         = 16'd16384;
+    static_set             = '0;
+    static_set.log2n       = 4'd6;
+    sync_ref               = '0;
+    sync_set               = '0;
+    sync_set.energy_thresh = 16'd600;
+    sync_set.step_thresh   = 16'd1024;
+    sync_set.auto_thresh   = 16'd16384;
+    sync_set.xcorr_thresh  = 16'd10486;
+    sync_set.search_window = 12'd2048;
+    rst_n                  = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    rx_enable = 1'b1;
+
+    // Sizes, channels and SNR from 5 to 30 dB, CFO over the acquisition range
+    cases = '{
+      '{64, 16, 30.0, 0, -5.0e6},
+      '{64, 8, 20.0, 1, 5.0e6},
+      '{128, 16, 15.0, 2, 1.3e6},
+      '{128, 32, 20.0, 3, -2.2e6},
+      '{256, 32, 5.0, 0, 3.7e6},
+      '{256, 64, 10.0, 1, -4.1e6},
+      '{512, 64, 30.0, 2, 0.4e6},
+      '{512, 128, 5.0, 1, -0.9e6},
+      '{64, 16, 10.0, 2, 4.6e6},
+      '{128, 16, 10.0, 0, -3.3e6},
+      '{256, 32, 30.0, 3, 2.8e6},
+      '{512, 64, 20.0, 0, -4.9e6},
+      '{64, 8, 5.0, 0, 0.0},
+      '{128, 32, 30.0, 1, 4.95e6},
+      '{256, 64, 20.0, 2, -1.7e6},
+      '{512, 64, 15.0, 3, 3.1e6}
+    };
+    foreach (cases[k]) begin
+      c = cases[k];
+      one_packet($sformatf("sweep %0d", k), c, k % 3 == 1);
+    end
+
+    // Random CFO and SNR, with gaps in the input stream
+    for (int k = 0; k < 8; k++) begin
+      c.n       = 64 << $urandom_range(3);
+      c.prefix  = $urandom_range(1) ? c.n / 4 : c.n / 8;
+      c.snr_db  = real'($urandom_range(30, 8));
+      c.channel = $urandom_range(2);
+      c.cfo_hz  = uniform_range(-5.0e6, 5.0e6);
+      one_packet($sformatf("random %0d", k), c, $urandom_range(1), 1'b1);
+    end
+
+    false_trigger_cases();
+    noise_only();
+    energy_gate();
+    disabled_packet();
+    back_to_back();
+
+    $display("sync: worst detection latency %0d samples after det.start", worst_latency);
+    foreach (worst_coarse[snr]) begin
+      $display("sync: %0d dB worst CFO error, coarse %.0f Hz, refined %.0f Hz", snr,
+               worst_coarse[snr], worst_fine[snr]);
+    end
+    $display("sync: RMS CFO error over %0d packets, coarse %.0f Hz, refined %.0f Hz", measured,
+             $sqrt(sum_square_coarse / measured), $sqrt(sum_square_fine / measured));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // False triggers just before a real packet
+  // ---------------------------------------------------------------------------
+  task automatic false_trigger_cases();
+    stream_model stream;
+    packet_model truncated;
+    packet_model packet;
+    longint      base;
+    int          alarms;
+
+    // Truncated training, a short gap, then the packet
+    set_symbol(128, 16);
+    stream    = new(NOISE_RMS);
+    truncated = new(128, 16, 1'b0, 0, 300);
+    truncated.build();
+    truncated.re = truncated.re[0:299];
+    truncated.im = truncated.im[0:299];
+    packet       = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(LEAD);
+    stream.place(truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(500);
+    stream.place(packet, 20.0, 1.0e6, mild_delays, mild_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream);
+    flush();
+    check("truncated training", stream, base, 1, alarms);
+
+    // Weak false lock, then a packet 30 dB over the noise
+    stream    = new(NOISE_RMS);
+    truncated = new(128, 16, 1'b0, 0, 400);
+    truncated.build();
+    truncated.re = truncated.re[0:399];
+    truncated.im = truncated.im[0:399];
+    packet       = new(128, 16, 1'b1, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(LEAD);
+    stream.place(truncated, 6.0, -2.0e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(300);
+    stream.place(packet, 30.0, 2.5e6, rich_delays, rich_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream);
+    flush();
+    check("weak lock then strong packet", stream, base, 1, alarms);
+
+    // Truncated training straight into a packet 20 dB stronger
+    stream    = new(NOISE_RMS);
+    truncated = new(128, 16, 1'b0, 0, 600);
+    truncated.build();
+    truncated.re = truncated.re[0:599];
+    truncated.im = truncated.im[0:599];
+    packet       = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(LEAD);
+    stream.place(truncated, 8.0, 0.5e6, flat_delays, flat_gains, 1'b0);
+    stream.place(packet, 28.0, 0.5e6, flat_delays, flat_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream);
+    flush();
+    check("power step into a packet", stream, base, 1, alarms);
+
+    // Noise burst just before the packet
+    stream = new(NOISE_RMS);
+    packet = new(256, 32, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(256, 32);
+    stream.silence(LEAD);
+    stream.burst(400, 25.0);
+    stream.silence(100);
+    stream.place(packet, 15.0, -3.0e6, mild_delays, mild_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check("noise burst", stream, base, -1, false_alarms);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Noise alone
+  // ---------------------------------------------------------------------------
+  task automatic noise_only();
+    stream_model stream;
+    longint      base;
+    int          alarms;
+    stream = new(NOISE_RMS);
+    stream.silence(40000);
+    stream.burst(4000, 20.0);
+    stream.silence(4000);
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream, 1'b1);
+    flush();
+    check("noise only", stream, base, -1, alarms);
+    if (false_alarms != alarms) begin
+      $error("noise only: %0d false alarms", false_alarms - alarms);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Energy gate
+  // ---------------------------------------------------------------------------
+  int   gated_toggles;
+
+  // The input register must not load in the cycle after one in which the
+  // synchronizer was asleep
+  logic asleep;
+
+  always @(posedge clk) begin
+    if (rst_n && asleep && (u_dut.valid_q || u_dut.sample_i_q != $past(u_dut.sample_i_q))) begin
+      gated_toggles++;
+    end
+    asleep <= sync_set.energy_gate && !energy_wake && u_dut.state_q == u_dut.ARMED;
+  end
+
+  task automatic energy_gate();
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    int          idle_cycles;
+    stream = new(NOISE_RMS);
+    packet = new(128, 32, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(128, 32);
+    sync_set.energy_gate = 1'b1;
+    gated_toggles        = 0;
+    stream.silence(6000);
+    stream.place(packet, 12.0, -1.5e6, mild_delays, mild_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check("energy gate", stream, base, -1, false_alarms);
+    if (gated_toggles != 0) begin
+      $error("energy gate: correlator input loaded %0d times while asleep", gated_toggles);
+      errors++;
+    end
+    sync_set.energy_gate = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reception disabled
+  // ---------------------------------------------------------------------------
+  task automatic disabled_packet();
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    stream = new(NOISE_RMS);
+    packet = new(64, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(64, 16);
+    rx_enable = 1'b0;
+    stream.silence(LEAD);
+    stream.place(packet, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check("disabled", stream, base, -1, false_alarms);
+    rx_enable = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Back-to-back packets at the minimum gap
+  // ---------------------------------------------------------------------------
+  task automatic back_to_back();
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    stream = new(NOISE_RMS);
+    set_symbol(64, 8);
+    stream.silence(LEAD);
+    packet = new(64, 8, 1'b1, 1);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    for (int k = 0; k < 4; k++) begin
+      // Same full-pilot table for every packet, as software loads it once
+      stream.place(packet, 18.0, -4.0e6 + 2.5e6 * k, rich_delays, rich_gains);
+      stream.silence(GAP);
+    end
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check("back to back", stream, base, -1, false_alarms);
+  endtask
+
+endmodule

@@ -1,0 +1,412 @@
+// =============================================================================
+// ks_sync.sv
+// Packet detection, timing and CFO
+// =============================================================================
+module ks_sync
+  import ks_pkg::*;
+#(
+  // verilator lint_off UNUSEDPARAM
+  // Both builds share one synchronizer.
+  parameter cfg_t CFG = CFG_NOBUF
+  // verilator lint_on UNUSEDPARAM
+) (
+  input  logic        clk,
+  input  logic        rst_n,
+  input  logic        rx_enable,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the symbol size fields of the static settings are read here, and the
+  // energy thresholds belong to the front end.
+  input  static_set_t static_set,
+  input  sync_set_t   sync_set,
+  // verilator lint_on UNUSEDSIGNAL
+  input  sync_ref_t   sync_ref,
+  input  logic        in_valid,
+  input  fe_beat_t    in_beat,
+  input  logic        energy_wake,
+  input  logic        power_step,
+  output logic        det_valid,
+  output sync_det_t   det,
+  output logic        false_alarm
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int IN_W = ADC_W;
+  localparam int AUTO_WARM = 24;
+  localparam int XCORR_WARM = 18;
+  localparam int PLATEAU_END = 8;
+  localparam int STEP_MASK = 256;
+  localparam int TAIL = 384;
+  localparam int FALL_MARGIN = 16;
+  localparam int WARM_W = $clog2(AUTO_WARM + 1);
+  localparam int RUN_W = $clog2(PLATEAU_END + 1);
+  localparam int XWARM_W = $clog2(XCORR_WARM + 1);
+  localparam int SYMBOL_W = LOG2_NMAX + 2;
+
+  typedef logic [TIME_W-1:0] stamp_t;
+  typedef logic signed [TIME_W-1:0] elapsed_t;
+  typedef logic signed [IN_W-1:0] value_t;
+
+  typedef enum logic [1:0] {
+    OFF,
+    ARMED,
+    SEARCH,
+    PEAK
+  } state_e;
+
+  state_e                  state_q;
+  logic                    searching;
+  logic     [  WARM_W-1:0] auto_warm_q;
+  logic     [   RUN_W-1:0] below_run_q;
+  logic                    plateau_end_q;
+  stamp_t                  trigger_stamp_q;
+  stamp_t                  plateau_stamp_q;
+  stamp_t                  holdoff_end_q;
+  logic                    holdoff_q;
+  logic                    false_alarm_q;
+  logic                    window_over;
+  logic                    tail_over;
+  logic                    step_seen;
+  elapsed_t                since_trigger;
+  logic     [SYMBOL_W-1:0] symbol_len;
+
+  assign searching = state_q == SEARCH || state_q == PEAK;
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  // With the energy gate set the register holds its value until the wake
+  // level, so the correlators behind it do not toggle while listening.
+  function automatic value_t saturate(logic signed [SAMPLE_W-1:0] value);
+    if (value > SAMPLE_W'((1 << (IN_W - 1)) - 1)) return value_t'((1 << (IN_W - 1)) - 1);
+    if (value < -SAMPLE_W'(1 << (IN_W - 1))) return value_t'(-(1 << (IN_W - 1)));
+    return value_t'(value);
+  endfunction
+
+  logic               active;
+  logic               valid_q;
+  value_t [LANES-1:0] sample_i_q;
+  value_t [LANES-1:0] sample_q_q;
+  stamp_t             stamp_q;
+
+  assign active = rx_enable && (!sync_set.energy_gate || energy_wake || searching);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q    <= 1'b0;
+      sample_i_q <= '0;
+      sample_q_q <= '0;
+      stamp_q    <= '0;
+    end else begin
+      valid_q <= in_valid && active;
+      if (in_valid && active) begin
+        for (int l = 0; l < LANES; l++) begin
+          sample_i_q[l] <= saturate(in_beat.lane[l].i);
+          sample_q_q[l] <= saturate(in_beat.lane[l].q);
+        end
+        stamp_q <= in_beat.time_stamp;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Autocorrelation
+  // ---------------------------------------------------------------------------
+  logic               auto_valid;
+  stamp_t             auto_stamp;
+  logic               auto_above;
+  logic               auto_above_half;
+  logic        [ 4:0] auto_log_power;
+  logic               auto_clean;
+  logic               low_snr_q;
+  logic               block_valid;
+  logic signed [31:0] block_re;
+  logic signed [31:0] block_im;
+
+  ks_sync_auto #(
+    .IN_W(IN_W)
+  ) u_auto (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (valid_q),
+    .in_i          (sample_i_q),
+    .in_q          (sample_q_q),
+    .in_stamp      (stamp_q),
+    .auto_thresh   (sync_set.auto_thresh),
+    .out_valid     (auto_valid),
+    .out_stamp     (auto_stamp),
+    .out_above     (auto_above),
+    .out_above_half(auto_above_half),
+    .out_log_power (auto_log_power),
+    .out_clean     (auto_clean),
+    .block_valid   (block_valid),
+    .block_re      (block_re),
+    .block_im      (block_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Coarse CFO
+  // ---------------------------------------------------------------------------
+  logic                      trigger;
+  logic                      plateau_cut;
+  logic                      coarse_done;
+  logic signed [PHASE_W-1:0] coarse_cfo;
+  logic        [       15:0] step_q;
+
+  ks_sync_coarse u_coarse (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (trigger),
+    .cut        (plateau_cut),
+    .block_valid(block_valid),
+    .block_re   (block_re),
+    .block_im   (block_im),
+    .done       (coarse_done),
+    .cfo        (coarse_cfo)
+  );
+
+  // The SNR class at the last block of the coarse sum sets the weight of the
+  // fine word. Later beats can sit on the falling edge of the plateau.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) low_snr_q <= 1'b0;
+    else if (trigger) low_snr_q <= !auto_clean;
+    else if (state_q == SEARCH && block_valid && !coarse_done && !plateau_end_q) begin
+      low_snr_q <= !auto_clean;
+    end
+  end
+
+  // The cross-correlation derotates with the upper half of the coarse word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_q <= '0;
+    else if (trigger) step_q <= '0;
+    else if (coarse_done) step_q <= coarse_cfo[PHASE_W-1-:16];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cross-correlation
+  // ---------------------------------------------------------------------------
+  logic                          xcorr_valid;
+  stamp_t                        xcorr_stamp;
+  logic        [LANES-1:0][20:0] xcorr_power;
+  logic        [LANES-1:0]       xcorr_above;
+  logic signed [LANES-1:0][ 9:0] first_re;
+  logic signed [LANES-1:0][ 9:0] first_im;
+  logic signed [LANES-1:0][ 9:0] second_re;
+  logic signed [LANES-1:0][ 9:0] second_im;
+  logic        [      4:0]       scale_q;
+
+  // The level step of the cross-correlation follows the training power, about
+  // 0.35 to 0.7 of the RMS of a derotated component, and stays fixed after
+  // the plateau.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+    end else if (auto_valid && (trigger || (state_q == SEARCH && auto_above))) begin
+      scale_q <= 5'((6'(auto_log_power) + 6'd7) >> 1);
+    end
+  end
+
+  ks_sync_xcorr #(
+    .IN_W(IN_W)
+  ) u_xcorr (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (valid_q && searching),
+    .in_i         (sample_i_q),
+    .in_q         (sample_q_q),
+    .in_stamp     (stamp_q),
+    .step         (step_q),
+    .scale        (scale_q),
+    .sync_ref     (sync_ref),
+    .xcorr_thresh (sync_set.xcorr_thresh),
+    .out_valid    (xcorr_valid),
+    .out_stamp    (xcorr_stamp),
+    .out_power    (xcorr_power),
+    .out_above    (xcorr_above),
+    .out_first_re (first_re),
+    .out_first_im (first_im),
+    .out_second_re(second_re),
+    .out_second_im(second_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Peak and result
+  // ---------------------------------------------------------------------------
+  logic      [ XWARM_W-1:0] xcorr_warm_q;
+  logic                     peak_enable;
+  logic                     peak_busy;
+  logic                     peak_found;
+  sync_det_t                peak_det;
+
+  // A crossing counts only once the autocorrelation has fallen below its
+  // threshold, and no earlier than C - 16 samples after that fall. The full-
+  // pilot body follows the training by C samples, so earlier crossings are
+  // noise peaks in the training or in its multipath tail.
+  logic                     below_q;
+  stamp_t                   fall_stamp_q;
+  logic      [SYMBOL_W-1:0] prefix_len;
+  logic                     past_prefix;
+
+  assign prefix_len  = static_set.cp_quarter ? (SYMBOL_W'(1) << (static_set.log2n - 2))
+                                             : (SYMBOL_W'(1) << (static_set.log2n - 3));
+  assign past_prefix = elapsed_t'(xcorr_stamp - fall_stamp_q - TIME_W'(prefix_len)
+                                  + FALL_MARGIN) >= 0;
+  assign peak_enable = state_q == SEARCH && xcorr_warm_q == XWARM_W'(XCORR_WARM) && below_q
+                     && past_prefix;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below_q      <= 1'b0;
+      fall_stamp_q <= '0;
+    end else if (trigger) begin
+      below_q <= 1'b0;
+    end else if (auto_valid) begin
+      below_q <= !auto_above;
+      if (!auto_above && !below_q) fall_stamp_q <= auto_stamp;
+    end
+  end
+
+  ks_sync_peak u_peak (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (state_q != PEAK && state_q != SEARCH),
+    .enable      (peak_enable),
+    .in_valid    (xcorr_valid),
+    .in_stamp    (xcorr_stamp),
+    .in_power    (xcorr_power),
+    .in_above    (xcorr_above),
+    .in_first_re (first_re),
+    .in_first_im (first_im),
+    .in_second_re(second_re),
+    .in_second_im(second_im),
+    .coarse_cfo  (coarse_cfo),
+    .step        (step_q),
+    .low_snr     (low_snr_q),
+    .busy        (peak_busy),
+    .found       (peak_found),
+    .det         (peak_det)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Search control
+  // ---------------------------------------------------------------------------
+
+  assign symbol_len = (SYMBOL_W'(1) << static_set.log2n) + prefix_len;
+
+  assign since_trigger = elapsed_t'(auto_stamp - trigger_stamp_q);
+  assign window_over = auto_valid && since_trigger >= elapsed_t'(sync_set.search_window);
+  assign tail_over     = auto_valid && plateau_end_q
+                       && elapsed_t'(auto_stamp - plateau_stamp_q) >= elapsed_t'(TAIL);
+  assign step_seen = power_step && since_trigger >= elapsed_t'(STEP_MASK);
+  assign trigger       = state_q == ARMED && auto_valid && auto_above && !holdoff_q
+                       && auto_warm_q == WARM_W'(AUTO_WARM);
+  assign plateau_cut   = state_q == SEARCH && auto_valid && !plateau_end_q && !auto_above_half
+                       && below_run_q == RUN_W'(PLATEAU_END - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= OFF;
+      auto_warm_q     <= '0;
+      xcorr_warm_q    <= '0;
+      below_run_q     <= '0;
+      plateau_end_q   <= 1'b0;
+      trigger_stamp_q <= '0;
+      plateau_stamp_q <= '0;
+      holdoff_end_q   <= '0;
+      holdoff_q       <= 1'b0;
+      false_alarm_q   <= 1'b0;
+    end else begin
+      false_alarm_q <= 1'b0;
+
+      // Fresh windows after the input was held
+      if (!active) auto_warm_q <= '0;
+      else if (auto_valid && auto_warm_q != WARM_W'(AUTO_WARM)) auto_warm_q <= auto_warm_q + 1'b1;
+
+      if (holdoff_q && auto_valid && elapsed_t'(auto_stamp - holdoff_end_q) >= 0) holdoff_q <= 1'b0;
+
+      if (!rx_enable) begin
+        state_q   <= OFF;
+        holdoff_q <= 1'b0;
+      end else begin
+        case (state_q)
+          OFF: state_q <= ARMED;
+
+          ARMED: begin
+            if (trigger) begin
+              state_q         <= SEARCH;
+              trigger_stamp_q <= auto_stamp;
+              xcorr_warm_q    <= '0;
+              below_run_q     <= '0;
+              plateau_end_q   <= 1'b0;
+            end
+          end
+
+          SEARCH: begin
+            if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin
+              xcorr_warm_q <= xcorr_warm_q + 1'b1;
+            end
+            if (auto_valid) begin
+              below_run_q <= auto_above_half ? '0
+                           : below_run_q == RUN_W'(PLATEAU_END) ? below_run_q : below_run_q + 1'b1;
+            end
+            if (plateau_cut) begin
+              plateau_end_q   <= 1'b1;
+              plateau_stamp_q <= auto_stamp;
+            end
+            if (peak_busy) begin
+              state_q <= PEAK;
+            end else if (window_over || tail_over || step_seen) begin
+              state_q       <= ARMED;
+              false_alarm_q <= 1'b1;
+            end
+          end
+
+          PEAK: begin
+            if (peak_found) begin
+              state_q       <= ARMED;
+              holdoff_q     <= 1'b1;
+              holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);
+            end
+          end
+
+          default: state_q <= OFF;
+        endcase
+      end
+    end
+  end
+
+  assign det_valid   = peak_found && state_q == PEAK && rx_enable;
+  assign det         = peak_det;
+  assign false_alarm = false_alarm_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_det_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+    det_valid |=> !det_valid);
+
+  a_false_alarm_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+    false_alarm |=> !false_alarm);
+
+  a_not_both : assert property (@(posedge clk) disable iff (!rst_n)
+    !(det_valid && false_alarm));
+
+  a_no_detection_disabled : assert property (@(posedge clk) disable iff (!rst_n)
+    !rx_enable |-> !det_valid);
+
+  a_no_alarm_disabled : assert property (@(posedge clk) disable iff (!rst_n)
+    !rx_enable |=> !false_alarm);
+
+  a_gate_holds_input : assert property (@(posedge clk) disable iff (!rst_n)
+    !active |=> $stable(sample_i_q) && $stable(sample_q_q));
+
+  a_warm_range : assert property (@(posedge clk) disable iff (!rst_n)
+    auto_warm_q <= WARM_W'(AUTO_WARM) && below_run_q <= RUN_W'(PLATEAU_END));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule

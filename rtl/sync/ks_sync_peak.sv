@@ -1,0 +1,286 @@
+// =============================================================================
+// ks_sync_peak.sv
+// Peak search, first-path timing and fine CFO
+// =============================================================================
+module ks_sync_peak
+  import ks_pkg::*;
+(
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic                            clear,
+  input  logic                            enable,
+  input  logic                            in_valid,
+  input  logic        [ TIME_W-1:0]       in_stamp,
+  input  logic        [  LANES-1:0][20:0] in_power,
+  input  logic        [  LANES-1:0]       in_above,
+  input  logic signed [  LANES-1:0][ 9:0] in_first_re,
+  input  logic signed [  LANES-1:0][ 9:0] in_first_im,
+  input  logic signed [  LANES-1:0][ 9:0] in_second_re,
+  input  logic signed [  LANES-1:0][ 9:0] in_second_im,
+  input  logic signed [PHASE_W-1:0]       coarse_cfo,
+  input  logic        [       15:0]       step,
+  input  logic                            low_snr,
+  output logic                            busy,
+  output logic                            found,
+  output sync_det_t                       det
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int POWER_W = 21;
+  localparam int HALF_W = 10;
+  localparam int PRE_BEATS = 2;
+  localparam int BEATS = PRE_BEATS + 4;
+  localparam int LAGS = BEATS * LANES;
+  localparam int INDEX_W = $clog2(LAGS);
+  localparam int SLOT_W = $clog2(BEATS);
+  localparam int XY_W = 16;
+  localparam int STAGES = 10;
+  localparam int HALF_SHIFT = 11;
+  localparam int ADVANCE_SHIFT = 4;
+  localparam int ADVANCE_W = 2 * HALF_W + 1;
+  localparam int METRIC_SHIFT = 5;
+  localparam int LIMIT = 1 << 13;
+  localparam int WEIGHT_SHIFT = 3;
+
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic signed [XY_W-1:0] coord_t;
+  typedef logic signed [ADVANCE_W-1:0] advance_t;
+  typedef logic signed [PHASE_W-1:0] word_t;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    TRACK,
+    REFINE,
+    ANGLE
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // Strongest lane of a beat
+  // ---------------------------------------------------------------------------
+  logic   [1:0] beat_lane;
+  power_t       beat_power;
+
+  always_comb begin
+    logic [1:0] low_lane;
+    logic [1:0] high_lane;
+    low_lane   = in_power[1] > in_power[0] ? 2'd1 : 2'd0;
+    high_lane  = in_power[3] > in_power[2] ? 2'd3 : 2'd2;
+    beat_lane  = in_power[high_lane] > in_power[low_lane] ? high_lane : low_lane;
+    beat_power = in_power[beat_lane];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window of 20 lags
+  // ---------------------------------------------------------------------------
+  // The window holds two beats before the crossing beat, the crossing beat and
+  // three more, oldest lag at index 0. Ties keep the earliest lag.
+  state_e              state_q;
+  power_t [  LAGS-1:0] history_q;
+  slot_t               slot_q;
+  power_t              peak_power_q;
+  index_t              peak_index_q;
+  half_t               first_re_q;
+  half_t               first_im_q;
+  half_t               second_re_q;
+  half_t               second_im_q;
+  logic   [TIME_W-1:0] base_lag_q;
+  logic                crossing;
+  logic                take_peak;
+
+  assign crossing  = state_q == IDLE && enable && in_valid && (|in_above);
+  assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q    <= '0;
+      slot_q       <= '0;
+      peak_power_q <= '0;
+      peak_index_q <= '0;
+      first_re_q   <= '0;
+      first_im_q   <= '0;
+      second_re_q  <= '0;
+      second_im_q  <= '0;
+      base_lag_q   <= '0;
+    end else begin
+      if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
+        history_q <= {in_power, history_q[LAGS-1:LANES]};
+      end
+      if (crossing) begin
+        slot_q     <= slot_t'(PRE_BEATS + 1);
+        base_lag_q <= in_stamp - (PRE_BEATS * LANES + SYNC_REF_LEN - 1);
+      end else if (state_q == TRACK && in_valid) begin
+        slot_q <= slot_q + 1'b1;
+      end
+      if (take_peak) begin
+        peak_power_q <= beat_power;
+        peak_index_q <= index_t'({(crossing ? slot_t'(PRE_BEATS) : slot_q), beat_lane});
+        first_re_q   <= in_first_re[beat_lane];
+        first_im_q   <= in_first_im[beat_lane];
+        second_re_q  <= in_second_re[beat_lane];
+        second_im_q  <= in_second_im[beat_lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Earliest lag within 6 dB of the peak
+  // ---------------------------------------------------------------------------
+  logic   [LAGS-1:0] near;
+  index_t            earliest;
+
+  always_comb begin
+    for (int i = 0; i < LAGS; i++) begin
+      near[i] = ({history_q[i], 2'b00} >= {2'b00, peak_power_q}) && index_t'(i) <= peak_index_q;
+    end
+    earliest = peak_index_q;
+    for (int i = LAGS - 1; i >= 0; i--) begin
+      if (near[i]) earliest = index_t'(i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase advance between the halves
+  // ---------------------------------------------------------------------------
+  coord_t                 advance_re_q;
+  coord_t                 advance_im_q;
+  logic                   advance_valid_q;
+  logic                   angle_valid;
+  logic signed [XY_W-1:0] angle_z;
+
+  function automatic advance_t product(half_t left, half_t right);
+    return advance_t'(left) * advance_t'(right);
+  endfunction
+
+  // The advance is at most 2 * 448^2, which fits the CORDIC after the shift
+  function automatic coord_t narrow(advance_t value);
+    return coord_t'(value >>> ADVANCE_SHIFT);
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the angle of the vectoring result is used
+  logic signed [XY_W-1:0] angle_x;
+  logic signed [XY_W-1:0] angle_y;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ks_cordic #(
+    .XY_W     (XY_W),
+    .Z_W      (XY_W),
+    .STAGES   (STAGES),
+    .VECTORING(1'b1)
+  ) u_cordic (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (advance_valid_q),
+    .in_x     (advance_re_q),
+    .in_y     (advance_im_q),
+    .in_z     ('0),
+    .out_valid(angle_valid),
+    .out_x    (angle_x),
+    .out_y    (angle_y),
+    .out_z    (angle_z)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequence and result
+  // ---------------------------------------------------------------------------
+  // The fine word is the derotation step plus the phase advance over 32
+  // samples. The sign reference leaves each half with a phase error of about
+  // 0.1 rad whatever the SNR, a spread of some 300 kHz in the fine word, so it
+  // only helps where the coarse word is poor. Below about 8 dB on the training
+  // it moves the coarse word by an eighth of their difference, near the
+  // inverse-variance weight there, and above that it is not used. An advance
+  // beyond an eighth of a turn is taken as an outlier.
+  logic      [TIME_W-1:0] start_q;
+  logic      [      15:0] metric_q;
+  logic                   found_q;
+  sync_det_t              det_q;
+  word_t                  applied;
+  word_t                  difference;
+  logic                   trusted;
+
+  assign applied    = word_t'({step, 16'h0000});
+  assign difference = applied - coarse_cfo + (word_t'(angle_z) <<< HALF_SHIFT);
+  assign trusted    = angle_z < coord_t'(LIMIT) && angle_z > -coord_t'(LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= IDLE;
+      advance_re_q    <= '0;
+      advance_im_q    <= '0;
+      advance_valid_q <= 1'b0;
+      start_q         <= '0;
+      metric_q        <= '0;
+      found_q         <= 1'b0;
+      det_q           <= '0;
+    end else begin
+      advance_valid_q <= 1'b0;
+      found_q         <= 1'b0;
+      if (clear) begin
+        state_q <= IDLE;
+      end else begin
+        case (state_q)
+          IDLE: if (crossing) state_q <= TRACK;
+
+          TRACK: if (in_valid && slot_q == slot_t'(BEATS - 1)) state_q <= REFINE;
+
+          REFINE: begin
+            advance_re_q <= narrow(
+              product(second_re_q, first_re_q) + product(second_im_q, first_im_q)
+            );
+            advance_im_q <= narrow(
+              product(second_im_q, first_re_q) - product(second_re_q, first_im_q)
+            );
+            advance_valid_q <= 1'b1;
+            start_q <= base_lag_q + TIME_W'(earliest);
+            metric_q        <= (peak_power_q >> METRIC_SHIFT) > power_t'(16'hffff) ? 16'hffff
+                             : 16'(peak_power_q >> METRIC_SHIFT);
+            state_q <= ANGLE;
+          end
+
+          ANGLE: begin
+            if (angle_valid) begin
+              det_q.start <= start_q;
+              det_q.cfo    <= low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT)
+                            : coarse_cfo;
+              det_q.metric <= metric_q;
+              found_q <= 1'b1;
+              state_q <= IDLE;
+            end
+          end
+
+          default: state_q <= IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign busy  = state_q != IDLE;
+  assign found = found_q;
+  assign det   = det_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_found_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+    found |=> !found);
+
+  a_slot_range : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS) && slot_q <= slot_t'(BEATS - 1));
+
+  a_peak_in_window : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == REFINE |-> peak_index_q >= index_t'(PRE_BEATS * LANES) && peak_index_q < index_t'(LAGS));
+
+  a_angle_once : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == REFINE |=> state_q == ANGLE || $past(clear));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,484 @@
+// =============================================================================
+// ks_sync_xcorr.sv
+// Cross-correlation against the sync reference
+// =============================================================================
+module ks_sync_xcorr
+  import ks_pkg::*;
+#(
+  parameter int IN_W = 12
+) (
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               in_valid,
+  input  logic signed [ LANES-1:0][IN_W-1:0] in_i,
+  input  logic signed [ LANES-1:0][IN_W-1:0] in_q,
+  input  logic        [TIME_W-1:0]           in_stamp,
+  input  logic        [      15:0]           step,
+  input  logic        [       4:0]           scale,
+  input  sync_ref_t                          sync_ref,
+  input  logic        [      15:0]           xcorr_thresh,
+  output logic                               out_valid,
+  output logic        [TIME_W-1:0]           out_stamp,
+  output logic        [ LANES-1:0][    20:0] out_power,
+  output logic        [ LANES-1:0]           out_above,
+  output logic signed [ LANES-1:0][     9:0] out_first_re,
+  output logic signed [ LANES-1:0][     9:0] out_first_im,
+  output logic signed [ LANES-1:0][     9:0] out_second_re,
+  output logic signed [ LANES-1:0][     9:0] out_second_im
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int REF_LEN = SYNC_REF_LEN;
+  localparam int HALF_LEN = REF_LEN / 2;
+  localparam int GROUP_LEN = 8;
+  localparam int GROUPS = HALF_LEN / GROUP_LEN;
+  localparam int SPAN = REF_LEN + LANES;
+  localparam int WINDOW_BEATS = REF_LEN / LANES;
+  localparam int DEROTATION_W = 16;
+  localparam int TRIG_W = 9;
+  localparam int PRODUCT_W = IN_W + TRIG_W;
+  localparam int LEVEL_W = 3;
+  localparam int GROUP_W = LEVEL_W + $clog2(GROUP_LEN);
+  localparam int SUM_W = LEVEL_W + $clog2(HALF_LEN);
+  localparam int HALF_W = SUM_W + 2;
+  localparam int CORR_W = HALF_W + 1;
+  localparam int POWER_W = 2 * CORR_W - 1;
+  localparam int SQUARE_W = 7;
+  localparam int BEAT_POWER_W = SQUARE_W + 3;
+  localparam int WINDOW_POWER_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
+  localparam int LIMIT_W = WINDOW_POWER_W + 16;
+  localparam int THRESH_SHIFT = 9;
+
+  typedef logic [DEROTATION_W-1:0] phase_t;
+  typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic [BEAT_POWER_W-1:0] beat_power_t;
+  typedef logic [WINDOW_POWER_W-1:0] window_power_t;
+  typedef logic [LIMIT_W-1:0] limit_t;
+
+  // Quarter-wave table, round(255 * sin((i + 0.5) * pi / 128))
+  // verilog_format: off
+  localparam logic [7:0] SINE[64] = '{
+    8'd3,   8'd9,   8'd16,  8'd22,  8'd28,  8'd34,  8'd41,  8'd47,
+    8'd53,  8'd59,  8'd65,  8'd71,  8'd77,  8'd83,  8'd89,  8'd95,
+    8'd100, 8'd106, 8'd112, 8'd117, 8'd123, 8'd128, 8'd134, 8'd139,
+    8'd144, 8'd149, 8'd154, 8'd159, 8'd164, 8'd169, 8'd174, 8'd178,
+    8'd183, 8'd187, 8'd191, 8'd195, 8'd199, 8'd203, 8'd207, 8'd210,
+    8'd214, 8'd217, 8'd220, 8'd223, 8'd226, 8'd229, 8'd232, 8'd234,
+    8'd237, 8'd239, 8'd241, 8'd243, 8'd245, 8'd247, 8'd248, 8'd249,
+    8'd251, 8'd252, 8'd253, 8'd253, 8'd254, 8'd255, 8'd255, 8'd255
+  };
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Coarse derotation phase
+  // ---------------------------------------------------------------------------
+  phase_t             phase_q;
+  phase_t [LANES-1:0] lane_phase;
+  trig_t  [LANES-1:0] cosine;
+  trig_t  [LANES-1:0] sine;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_q <= '0;
+    else if (in_valid) phase_q <= phase_q + (step << 2);
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic  [5:0] position;
+      trig_t       near;
+      trig_t       far;
+      lane_phase[l] = phase_q + phase_t'(l) * step;
+      position      = lane_phase[l][DEROTATION_W-3-:6];
+      near          = trig_t'(SINE[position]);
+      far           = trig_t'(SINE[~position]);
+      case (lane_phase[l][DEROTATION_W-1-:2])
+        2'd0: begin
+          cosine[l] = far;
+          sine[l]   = near;
+        end
+        2'd1: begin
+          cosine[l] = -near;
+          sine[l]   = far;
+        end
+        2'd2: begin
+          cosine[l] = -far;
+          sine[l]   = -near;
+        end
+        default: begin
+          cosine[l] = near;
+          sine[l]   = -far;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Derotation products
+  // ---------------------------------------------------------------------------
+  logic signed [ LANES-1:0][IN_W-1:0] data_i_q;
+  logic signed [ LANES-1:0][IN_W-1:0] data_q_q;
+  trig_t       [ LANES-1:0]           cosine_q;
+  trig_t       [ LANES-1:0]           sine_q;
+  logic        [TIME_W-1:0]           stamp_trig_q;
+  logic                               valid_trig_q;
+  product_t    [ LANES-1:0]           i_cos_q;
+  product_t    [ LANES-1:0]           q_sin_q;
+  product_t    [ LANES-1:0]           q_cos_q;
+  product_t    [ LANES-1:0]           i_sin_q;
+  logic        [TIME_W-1:0]           stamp_product_q;
+  logic                               valid_product_q;
+
+  function automatic product_t multiply(logic signed [IN_W-1:0] value, trig_t factor);
+    return product_t'(value) * product_t'(factor);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_i_q        <= '0;
+      data_q_q        <= '0;
+      cosine_q        <= '0;
+      sine_q          <= '0;
+      stamp_trig_q    <= '0;
+      valid_trig_q    <= 1'b0;
+      i_cos_q         <= '0;
+      q_sin_q         <= '0;
+      q_cos_q         <= '0;
+      i_sin_q         <= '0;
+      stamp_product_q <= '0;
+      valid_product_q <= 1'b0;
+    end else begin
+      valid_trig_q    <= in_valid;
+      valid_product_q <= valid_trig_q;
+      if (in_valid) begin
+        data_i_q     <= in_i;
+        data_q_q     <= in_q;
+        cosine_q     <= cosine;
+        sine_q       <= sine;
+        stamp_trig_q <= in_stamp;
+      end
+      if (valid_trig_q) begin
+        for (int l = 0; l < LANES; l++) begin
+          i_cos_q[l] <= multiply(data_i_q[l], cosine_q[l]);
+          q_sin_q[l] <= multiply(data_q_q[l], sine_q[l]);
+          q_cos_q[l] <= multiply(data_q_q[l], cosine_q[l]);
+          i_sin_q[l] <= multiply(data_i_q[l], sine_q[l]);
+        end
+        stamp_product_q <= stamp_trig_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Three-bit levels
+  // ---------------------------------------------------------------------------
+  // Level m stands for the value 2m + 1 in units of 2^scale, so negating a
+  // value is inverting the bits of its level.
+  function automatic level_t quantize(product_t value, logic [4:0] shift);
+    product_t floored;
+    floored = value >>> shift;
+    if (floored > product_t'(3)) return level_t'(3);
+    if (floored < -product_t'(4)) return level_t'(-4);
+    return level_t'(floored);
+  endfunction
+
+  function automatic logic [SQUARE_W-1:0] level_square(level_t level);
+    case (level)
+      -3'sd4, 3'sd3: return SQUARE_W'(49);
+      -3'sd3, 3'sd2: return SQUARE_W'(25);
+      -3'sd2, 3'sd1: return SQUARE_W'(9);
+      default:       return SQUARE_W'(1);
+    endcase
+  endfunction
+
+  // Sample s of a history is sample (stamp - 64 + s) of the newest beat, so
+  // the window of lane l starts at index l + 1.
+  level_t        [        SPAN-1:0] level_i_q;
+  level_t        [        SPAN-1:0] level_q_q;
+  level_t        [       LANES-1:0] new_level_i;
+  level_t        [       LANES-1:0] new_level_q;
+  beat_power_t                      beat_power;
+  beat_power_t   [WINDOW_BEATS-1:0] beat_power_q;
+  window_power_t                    window_power_q;
+  logic          [      TIME_W-1:0] stamp_level_q;
+  logic                             valid_level_q;
+
+  always_comb begin
+    beat_power = '0;
+    for (int l = 0; l < LANES; l++) begin
+      new_level_i[l] = quantize(i_cos_q[l] + q_sin_q[l], scale);
+      new_level_q[l] = quantize(q_cos_q[l] - i_sin_q[l], scale);
+      beat_power += beat_power_t'(level_square(
+        new_level_i[l]
+      )) + beat_power_t'(level_square(
+        new_level_q[l]
+      ));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_i_q      <= '0;
+      level_q_q      <= '0;
+      beat_power_q   <= '0;
+      window_power_q <= '0;
+      stamp_level_q  <= '0;
+      valid_level_q  <= 1'b0;
+    end else begin
+      valid_level_q <= valid_product_q;
+      if (valid_product_q) begin
+        level_i_q <= {new_level_i, level_i_q[SPAN-1:LANES]};
+        level_q_q <= {new_level_q, level_q_q[SPAN-1:LANES]};
+        beat_power_q <= {beat_power_q[WINDOW_BEATS-2:0], beat_power};
+        window_power_q <= window_power_q + window_power_t'(beat_power)
+                        - window_power_t'(beat_power_q[WINDOW_BEATS-1]);
+        stamp_level_q <= stamp_product_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group sums
+  // ---------------------------------------------------------------------------
+  // For a half, X/2 is (A + B) + j (C + D) with A = sum(q_i c_i), B =
+  // sum(q_q c_q), C = sum(q_q c_i) and D = -sum(q_i c_q), c the reference
+  // signs. Each sum of 32 values 2m' + 1 is twice the sum of the sign-adjusted
+  // levels m' plus 32.
+  logic [REF_LEN-1:0] ref_negative_i;
+  logic [REF_LEN-1:0] ref_negative_q;
+
+  always_comb begin
+    for (int k = 0; k < REF_LEN; k++) begin
+      ref_negative_i[k] = sync_ref[k][0];
+      ref_negative_q[k] = sync_ref[k][1];
+    end
+  end
+
+  function automatic group_t group_sum(level_t [GROUP_LEN-1:0] levels,
+                                       logic [GROUP_LEN-1:0] invert);
+    group_t sum;
+    level_t adjusted;
+    sum = '0;
+    for (int k = 0; k < GROUP_LEN; k++) begin
+      adjusted = levels[k] ^ {LEVEL_W{invert[k]}};
+      sum += group_t'(adjusted);
+    end
+    return sum;
+  endfunction
+
+  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_a_q;
+  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_b_q;
+  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_c_q;
+  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_d_q;
+  window_power_t                               window_group_q;
+  logic          [TIME_W-1:0]                  stamp_group_q;
+  logic                                        valid_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_a_q      <= '0;
+      group_b_q      <= '0;
+      group_c_q      <= '0;
+      group_d_q      <= '0;
+      window_group_q <= '0;
+      stamp_group_q  <= '0;
+      valid_group_q  <= 1'b0;
+    end else begin
+      valid_group_q <= valid_level_q;
+      if (valid_level_q) begin
+        for (int l = 0; l < LANES; l++) begin
+          for (int h = 0; h < 2; h++) begin
+            for (int g = 0; g < GROUPS; g++) begin
+              group_a_q[l][h][g] <= group_sum(
+                level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_b_q[l][h][g] <= group_sum(
+                level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_c_q[l][h][g] <= group_sum(
+                level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_d_q[l][h][g] <= group_sum(
+                level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ~ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+            end
+          end
+        end
+        window_group_q <= window_power_q;
+        stamp_group_q  <= stamp_level_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Half correlations
+  // ---------------------------------------------------------------------------
+  function automatic sum_t half_total(group_t [GROUPS-1:0] groups);
+    sum_t result;
+    result = '0;
+    for (int g = 0; g < GROUPS; g++) result += sum_t'(groups[g]);
+    return result;
+  endfunction
+
+  function automatic half_t half_of(sum_t left, sum_t right);
+    return (half_t'(left) + half_t'(right)) * half_t'(2) + half_t'(2 * HALF_LEN);
+  endfunction
+
+  half_t  [ LANES-1:0][1:0] half_re_q;
+  half_t  [ LANES-1:0][1:0] half_im_q;
+  corr_t  [ LANES-1:0]      corr_re_q;
+  corr_t  [ LANES-1:0]      corr_im_q;
+  limit_t                   limit_q;
+  logic   [TIME_W-1:0]      stamp_half_q;
+  logic                     valid_half_q;
+  half_t  [ LANES-1:0][1:0] half_re;
+  half_t  [ LANES-1:0][1:0] half_im;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        half_re[l][h] = half_of(half_total(group_a_q[l][h]), half_total(group_b_q[l][h]));
+        half_im[l][h] = half_of(half_total(group_c_q[l][h]), half_total(group_d_q[l][h]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_re_q    <= '0;
+      half_im_q    <= '0;
+      corr_re_q    <= '0;
+      corr_im_q    <= '0;
+      limit_q      <= '0;
+      stamp_half_q <= '0;
+      valid_half_q <= 1'b0;
+    end else begin
+      valid_half_q <= valid_group_q;
+      if (valid_group_q) begin
+        half_re_q <= half_re;
+        half_im_q <= half_im;
+        for (int l = 0; l < LANES; l++) begin
+          corr_re_q[l] <= corr_t'(half_re[l][0]) + corr_t'(half_re[l][1]);
+          corr_im_q[l] <= corr_t'(half_im[l][0]) + corr_t'(half_im[l][1]);
+        end
+        limit_q      <= limit_t'(xcorr_thresh) * limit_t'(window_group_q);
+        stamp_half_q <= stamp_group_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Metric and threshold
+  // ---------------------------------------------------------------------------
+  // The metric |X|^2 / (128 P) is one for a perfect match, P the window power
+  // of the levels, so the Q0.16 threshold compares |X|^2 * 2^9 with thr * P.
+  function automatic power_t power_of(corr_t re, corr_t im);
+    logic signed [POWER_W:0] re_wide;
+    logic signed [POWER_W:0] im_wide;
+    re_wide = (POWER_W + 1)'(re);
+    im_wide = (POWER_W + 1)'(im);
+    return power_t'(re_wide * re_wide + im_wide * im_wide);
+  endfunction
+
+  power_t [ LANES-1:0]      square_q;
+  limit_t                   limit_square_q;
+  half_t  [ LANES-1:0][1:0] half_re_square_q;
+  half_t  [ LANES-1:0][1:0] half_im_square_q;
+  logic   [TIME_W-1:0]      stamp_square_q;
+  logic                     valid_square_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_q         <= '0;
+      limit_square_q   <= '0;
+      half_re_square_q <= '0;
+      half_im_square_q <= '0;
+      stamp_square_q   <= '0;
+      valid_square_q   <= 1'b0;
+    end else begin
+      valid_square_q <= valid_half_q;
+      if (valid_half_q) begin
+        for (int l = 0; l < LANES; l++) square_q[l] <= power_of(corr_re_q[l], corr_im_q[l]);
+        limit_square_q   <= limit_q;
+        half_re_square_q <= half_re_q;
+        half_im_square_q <= half_im_q;
+        stamp_square_q   <= stamp_half_q;
+      end
+    end
+  end
+
+  power_t [ LANES-1:0]      power_q;
+  logic   [ LANES-1:0]      above_q;
+  half_t  [ LANES-1:0][1:0] out_re_q;
+  half_t  [ LANES-1:0][1:0] out_im_q;
+  logic   [TIME_W-1:0]      stamp_out_q;
+  logic                     valid_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_q     <= '0;
+      above_q     <= '0;
+      out_re_q    <= '0;
+      out_im_q    <= '0;
+      stamp_out_q <= '0;
+      valid_out_q <= 1'b0;
+    end else begin
+      valid_out_q <= valid_square_q;
+      if (valid_square_q) begin
+        for (int l = 0; l < LANES; l++) begin
+          above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+        end
+        power_q     <= square_q;
+        out_re_q    <= half_re_square_q;
+        out_im_q    <= half_im_square_q;
+        stamp_out_q <= stamp_square_q;
+      end
+    end
+  end
+
+  assign out_valid = valid_out_q;
+  assign out_stamp = stamp_out_q;
+  assign out_power = power_q;
+  assign out_above = above_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      out_first_re[l]  = out_re_q[l][0];
+      out_first_im[l]  = out_im_q[l][0];
+      out_second_re[l] = out_re_q[l][1];
+      out_second_im[l] = out_im_q[l][1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_latency : assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> ##7 out_valid);
+
+  // A half sums 32 terms of at most 14 in magnitude
+  a_half_range : assert property (@(posedge clk) disable iff (!rst_n)
+    valid_half_q |-> half_re_q[0][0] <= half_t'(448) && half_re_q[0][0] >= -half_t'(448)
+      && half_im_q[3][1] <= half_t'(448) && half_im_q[3][1] >= -half_t'(448));
+
+  a_window_power_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    window_power_q <= window_power_t'(REF_LEN * 2 * 49));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule
