@@ -1,0 +1,926 @@
+// =============================================================================
+// tb_joint_est.sv
+// Joint estimator testbench against a real-valued model
+// =============================================================================
+module tb_joint_est;
+  import ks_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real SAMPLE_RATE = 384.0e6;
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+  // Components, as the conjugated vector the solve returns
+  localparam real PBAR_LIMIT = 2.0e-3;
+  // Channel against the model, energy ratio over all subcarriers
+  localparam real CHANNEL_NMSE_DB = -50.0;
+  // Coefficients, in FFT units, on top of a relative part
+  localparam real COEF_FLOOR = 0.75;
+  localparam real COEF_RELATIVE = 2.0e-3;
+  // Channel from the reciprocals, per subcarrier, relative to the rms of |H|
+  localparam real CHANNEL_POINT = 1.0e-3;
+  // CSI, relative plus Q4.12 steps
+  localparam real CSI_RELATIVE = 2.0e-3;
+  localparam real CSI_FLOOR = 2.0;
+  // Invariant cases: the integer window samples and 16-bit bins leave a floor
+  // near 1e-4 on the off-centre components and near -60 dB on the channel
+  localparam real INVARIANT_PBAR = 1.0e-3;
+  localparam real INVARIANT_NMSE_DB = -50.0;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  static_set_t  static_set;
+  ctx_array_t   ctx_state;
+  fp_table_t    fp_table;
+  occ_table_t   occ_table;
+  pilot_table_t pilot_table;
+  logic         frame_valid;
+  frame_beat_t  frame_beat;
+  logic         fft_valid;
+  fft_beat_t    fft_beat;
+  logic         coef_valid;
+  coef_wr_t     coef_wr;
+  logic         inv_valid;
+  inv_wr_t      inv_wr;
+  logic         busy;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ks_joint_est #(
+    .CFG(CFG_NOBUF)
+  ) u_dut (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .static_set (static_set),
+    .ctx_state  (ctx_state),
+    .fp_table   (fp_table),
+    .occ_table  (occ_table),
+    .pilot_table(pilot_table),
+    .frame_valid(frame_valid),
+    .frame_beat (frame_beat),
+    .fft_valid  (fft_valid),
+    .fft_beat   (fft_beat),
+    .coef_valid (coef_valid),
+    .coef_wr    (coef_wr),
+    .inv_valid  (inv_valid),
+    .inv_wr     (inv_wr),
+    .busy       (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case description
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CHANNEL_FLAT,
+    CHANNEL_EXPONENTIAL,
+    CHANNEL_EXACT
+  } channel_e;
+
+  typedef struct {
+    string    name;
+    int       log2n;
+    int       prefix;
+    int       taps;
+    int       backoff;
+    int       qhalf;
+    int       pilots;
+    int       ctx;
+    bit       two_fp;
+    bit       guard;
+    channel_e channel;
+    real      pn_bandwidth;
+    real      snr_db;
+    bit       noiseless;
+    int       budget;
+    bit       invariant;
+  } case_t;
+
+  // ---------------------------------------------------------------------------
+  // Complex helpers
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    real re;
+    real im;
+  } cplx_t;
+
+  function automatic cplx_t cx(real re, real im);
+    cplx_t c;
+    c.re = re;
+    c.im = im;
+    return c;
+  endfunction
+
+  function automatic cplx_t cadd(cplx_t a, cplx_t b);
+    return cx(a.re + b.re, a.im + b.im);
+  endfunction
+
+  function automatic cplx_t csub(cplx_t a, cplx_t b);
+    return cx(a.re - b.re, a.im - b.im);
+  endfunction
+
+  function automatic cplx_t cmul(cplx_t a, cplx_t b);
+    return cx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re);
+  endfunction
+
+  function automatic cplx_t cconj(cplx_t a);
+    return cx(a.re, -a.im);
+  endfunction
+
+  function automatic cplx_t cscale(cplx_t a, real s);
+    return cx(a.re * s, a.im * s);
+  endfunction
+
+  function automatic real cabs2(cplx_t a);
+    return a.re * a.re + a.im * a.im;
+  endfunction
+
+  function automatic cplx_t cdiv(cplx_t a, cplx_t b);
+    return cscale(cmul(a, cconj(b)), 1.0 / cabs2(b));
+  endfunction
+
+  function automatic cplx_t qpsk(logic [1:0] code);
+    return cx(code[0] ? -1.0 / $sqrt(2.0) : 1.0 / $sqrt(2.0),
+              code[1] ? -1.0 / $sqrt(2.0) : 1.0 / $sqrt(2.0));
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(32'hfffffffe, 0)) + 1.0) / 4294967296.0;
+    u2 = real'($urandom()) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int reverse(int value, int bits);
+    int result;
+    result = 0;
+    for (int b = 0; b < bits; b++) if (value & (1 << b)) result |= 1 << (bits - 1 - b);
+    return result;
+  endfunction
+
+  function automatic int fft_shift(int log2n);
+    case (log2n)
+      6:       return 3;
+      7:       return 4;
+      8:       return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Symbol and model state
+  // ---------------------------------------------------------------------------
+  int    size;
+  cplx_t twiddle         [];
+  cplx_t channel         [];
+  cplx_t true_response   [];
+  int    window_sample_re[];
+  int    window_sample_im[];
+  int    bin_re          [];
+  int    bin_im          [];
+  int    exponent;
+
+  cplx_t model_pbar      [5 ];
+  cplx_t model_taps      [];
+  cplx_t model_h         [];
+  real   model_energy;
+
+  // exp(-j 2 pi i / N)
+  function automatic cplx_t w_n(int i);
+    return twiddle[((i%size)+size)%size];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Received full-pilot symbol
+  // ---------------------------------------------------------------------------
+  task automatic make_symbol(case_t c);
+    cplx_t body      [];
+    cplx_t received  [];
+    real   profile   [];
+    real   total;
+    real   phase;
+    real   amplitude;
+    real   noise;
+    real   power;
+    int    window;
+    int    peak;
+
+    size    = 1 << c.log2n;
+    twiddle = new[size];
+    for (int i = 0; i < size; i++)
+      twiddle[i] = cx($cos(2.0 * PI * i / size), -$sin(2.0 * PI * i / size));
+
+    // Transmitted body, unit mean power
+    body = new[size];
+    for (int n = 0; n < size; n++) begin
+      cplx_t acc;
+      acc = cx(0.0, 0.0);
+      for (int k = 0; k < size; k++) acc = cadd(acc, cmul(qpsk(fp_table[k]), cconj(w_n(k * n))));
+      body[n] = cscale(acc, 1.0 / $sqrt(real'(size)));
+    end
+
+    // Channel of L taps delayed by b, unit energy
+    window  = c.taps + c.backoff;
+    channel = new[window];
+    for (int t = 0; t < window; t++) channel[t] = cx(0.0, 0.0);
+    profile = new[c.taps];
+    total   = 0.0;
+    for (int t = 0; t < c.taps; t++) begin
+      case (c.channel)
+        CHANNEL_FLAT:        profile[t] = t == 0 ? 1.0 : 0.0;
+        CHANNEL_EXPONENTIAL: profile[t] = $exp(-3.0 * t / c.taps);
+        default:             profile[t] = 1.0;
+      endcase
+    end
+    for (int t = 0; t < c.taps; t++) begin
+      if (c.channel == CHANNEL_FLAT) channel[c.backoff+t] = cx(profile[t], 0.0);
+      else channel[c.backoff+t] = cscale(cx(gauss(), gauss()), $sqrt(profile[t] / 2.0));
+      total += cabs2(channel[c.backoff+t]);
+    end
+    for (int t = 0; t < window; t++) channel[t] = cscale(channel[t], 1.0 / $sqrt(total));
+
+    true_response = new[size];
+    for (int k = 0; k < size; k++) begin
+      true_response[k] = cx(0.0, 0.0);
+      for (int t = 0; t < window; t++)
+      true_response[k] = cadd(true_response[k], cmul(channel[t], w_n(k * t)));
+    end
+
+    // Circular convolution over the window, receiver phase noise, noise
+    amplitude = 340.0;
+    received  = new[size];
+    phase     = c.pn_bandwidth > 0.0 ? 2.0 * PI * real'($urandom_range(999)) / 1000.0 : 0.0;
+    for (int n = 0; n < size; n++) begin
+      cplx_t acc;
+      acc = cx(0.0, 0.0);
+      for (int t = 0; t < window; t++)
+      acc = cadd(acc, cmul(channel[t], body[((n-t)%size+size)%size]));
+      if (c.pn_bandwidth > 0.0) phase += gauss() * $sqrt(2.0 * PI * c.pn_bandwidth / SAMPLE_RATE);
+      received[n] = cscale(cmul(acc, cx($cos(phase), $sin(phase))), amplitude);
+    end
+    noise = c.noiseless ? 0.0 : amplitude / $sqrt(2.0) * $pow(10.0, -c.snr_db / 20.0);
+
+    // Window samples as the framer delivers them
+    window_sample_re = new[size];
+    window_sample_im = new[size];
+    peak = 0;
+    for (int n = 0; n < size; n++) begin
+      window_sample_re[n] = $rtoi($floor(received[n].re + noise * gauss() + 0.5));
+      window_sample_im[n] = $rtoi($floor(received[n].im + noise * gauss() + 0.5));
+      if (window_sample_re[n] > peak) peak = window_sample_re[n];
+      if (-window_sample_re[n] > peak) peak = -window_sample_re[n];
+      if (window_sample_im[n] > peak) peak = window_sample_im[n];
+      if (-window_sample_im[n] > peak) peak = -window_sample_im[n];
+    end
+    exponent = 0;
+    for (int e = 0; e <= 3; e++) if (peak * (1 << e) <= 2047) exponent = e;
+
+    // Bins as the FFT delivers them: 2^(e-S) times the DFT, rounded
+    bin_re = new[size];
+    bin_im = new[size];
+    power  = 0.0;
+    for (int k = 0; k < size; k++) begin
+      cplx_t acc;
+      real   gain;
+      acc = cx(0.0, 0.0);
+      for (int n = 0; n < size; n++) begin
+        acc = cadd(acc, cmul(cx(window_sample_re[n], window_sample_im[n]), w_n(k * n)));
+      end
+      gain = 2.0 ** (exponent - fft_shift(c.log2n));
+      bin_re[k] = $rtoi($floor(acc.re * gain + 0.5));
+      bin_im[k] = $rtoi($floor(acc.im * gain + 0.5));
+      if (bin_re[k] > 32767) bin_re[k] = 32767;
+      if (bin_re[k] < -32768) bin_re[k] = -32768;
+      if (bin_im[k] > 32767) bin_im[k] = 32767;
+      if (bin_im[k] < -32768) bin_im[k] = -32768;
+      power += real'(bin_re[k]) ** 2 + real'(bin_im[k]) ** 2;
+    end
+    // The true response in FFT units, for the cases without phase noise
+    for (int k = 0; k < size; k++) begin
+      true_response[k] = cscale(
+        true_response[k], amplitude * $sqrt(real'(size)) * 2.0 ** (exponent - fft_shift(c.log2n)));
+    end
+    $display("  bins: exponent %0d, rms %0.1f, peak sample %0d", exponent, $sqrt(power / size),
+             peak);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model, as the algorithm specification states it
+  // ---------------------------------------------------------------------------
+  task automatic run_model(case_t c);
+    int    window;
+    int    count;
+    cplx_t s      [5] [];
+    cplx_t v      [5] [];
+    cplx_t m      [5] [5 ];
+    cplx_t a      [4] [5 ];
+    int    rows   [4];
+
+    window = c.taps + c.backoff;
+    count  = 2 * c.qhalf + 1;
+
+    for (int qi = 0; qi < count; qi++) begin
+      int q;
+      q     = qi - c.qhalf;
+      s[qi] = new[size];
+      v[qi] = new[window];
+      for (int k = 0; k < size; k++) begin
+        int shifted;
+        shifted  = ((k + q) % size + size) % size;
+        s[qi][k] = cmul(cconj(qpsk(fp_table[k])), cx(bin_re[shifted], bin_im[shifted]));
+      end
+      for (int t = 0; t < window; t++) begin
+        cplx_t acc;
+        acc = cx(0.0, 0.0);
+        for (int k = 0; k < size; k++) acc = cadd(acc, cmul(s[qi][k], cconj(w_n(k * t))));
+        v[qi][t] = cscale(acc, 1.0 / size);
+      end
+    end
+
+    for (int ai = 0; ai < count; ai++) begin
+      for (int bi = 0; bi < count; bi++) begin
+        cplx_t full;
+        cplx_t within_window;
+        full = cx(0.0, 0.0);
+        within_window = cx(0.0, 0.0);
+        for (int k = 0; k < size; k++) full = cadd(full, cmul(cconj(s[ai][k]), s[bi][k]));
+        for (int t = 0; t < window; t++)
+        within_window = cadd(within_window, cmul(cconj(v[ai][t]), v[bi][t]));
+        m[ai][bi] = csub(full, cscale(within_window, size));
+      end
+    end
+
+    // Reduced system M_rr pbar_r = -m_r0 by Gaussian elimination
+    for (int i = 0; i < 5; i++) model_pbar[i] = cx(0.0, 0.0);
+    model_pbar[2] = cx(1.0, 0.0);
+    if (c.qhalf > 0) begin
+      int r;
+      r = 0;
+      for (int qi = 0; qi < count; qi++) if (qi != c.qhalf) rows[r++] = qi;
+      for (int i = 0; i < r; i++) begin
+        for (int j = 0; j < r; j++) a[i][j] = m[rows[i]][rows[j]];
+        a[i][r] = cscale(m[rows[i]][c.qhalf], -1.0);
+      end
+      for (int col = 0; col < r; col++) begin
+        for (int row = col + 1; row < r; row++) begin
+          cplx_t f;
+          f = cdiv(a[row][col], a[col][col]);
+          for (int j = col; j <= r; j++) a[row][j] = csub(a[row][j], cmul(f, a[col][j]));
+        end
+      end
+      for (int i = r - 1; i >= 0; i--) begin
+        cplx_t acc;
+        acc = a[i][r];
+        for (int j = i + 1; j < r; j++)
+        acc = csub(acc, cmul(a[i][j], model_pbar[rows[j]-c.qhalf+2]));
+        model_pbar[rows[i]-c.qhalf+2] = cdiv(acc, a[i][i]);
+      end
+    end
+
+    // Taps and response
+    model_taps   = new[window];
+    model_energy = 0.0;
+    for (int t = 0; t < window; t++) begin
+      model_taps[t] = cx(0.0, 0.0);
+      for (int qi = 0; qi < count; qi++)
+      model_taps[t] = cadd(model_taps[t], cmul(model_pbar[qi-c.qhalf+2], v[qi][t]));
+      model_energy += cabs2(model_taps[t]);
+    end
+    model_h = new[size];
+    for (int k = 0; k < size; k++) begin
+      model_h[k] = cx(0.0, 0.0);
+      for (int t = 0; t < window; t++)
+      model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * t)));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+  task automatic make_tables(case_t c);
+    int positions[$];
+    int spacing;
+    int first;
+    int last;
+    int half;
+
+    size = 1 << c.log2n;
+    for (int k = 0; k < NMAX; k++) fp_table[k] = 2'($urandom_range(3));
+    occ_table = '0;
+    pilot_table = '0;
+
+    // Guard bands: DC and the band edges are null
+    half = size / 2;
+    first = c.guard ? 1 : 0;
+    last = c.guard ? size - 1 : size;
+    for (int k = 0; k < size; k++) begin
+      if (k >= first && k < last && !(c.guard && k > half - size / 10 && k < half + size / 10)) begin
+        occ_table[k].kind = SC_DATA;
+        positions.push_back(k);
+      end
+    end
+    spacing = positions.size() / c.pilots;
+    for (int p = 0; p < c.pilots; p++) begin
+      int k;
+      k                       = positions[p*spacing+spacing/2];
+      occ_table[k].kind       = SC_PILOT;
+      occ_table[k].pilot      = PILOT_W'(p);
+      pilot_table[p].position = SC_W'(k);
+      pilot_table[p].value    = 2'($urandom_range(3));
+    end
+
+    static_set             = '0;
+    static_set.log2n       = 4'(c.log2n);
+    static_set.cp_quarter  = c.prefix == size / 4;
+    static_set.backoff     = BACKOFF_W'(c.backoff);
+    static_set.pilot_count = 6'(c.pilots);
+    ctx_state              = '0;
+    for (int x = 0; x < CONTEXTS; x++) begin
+      ctx_state[x].active       = 1'b1;
+      ctx_state[x].set.q_half   = 2'(c.qhalf);
+      ctx_state[x].set.chan_len = CHAN_LEN_W'(c.taps);
+      ctx_state[x].set.two_fp   = c.two_fp;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  longint last_bin_cycle;
+  longint last_coef_cycle;
+  longint last_inverse_cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      frame_valid = 1'b0;
+      fft_valid   = 1'b0;
+      frame_beat  = 'x;
+      fft_beat    = 'x;
+    end
+  endtask
+
+  task automatic send_frames(case_t c, int index, bit gaps);
+    for (int j = 0; j < size / LANES; j++) begin
+      @(negedge clk);
+      frame_valid             = 1'b1;
+      frame_beat              = '0;
+      frame_beat.sop          = j == 0;
+      frame_beat.eop          = j == size / LANES - 1;
+      frame_beat.desc.ctx     = CTX_W'(c.ctx);
+      frame_beat.desc.kind    = SYM_FULL_PILOT;
+      frame_beat.desc.index   = NSYM_W'(index);
+      frame_beat.desc.backoff = BACKOFF_W'(c.backoff);
+      for (int l = 0; l < LANES; l++) begin
+        frame_beat.lane[l].i = SAMPLE_W'(window_sample_re[LANES*j+l]);
+        frame_beat.lane[l].q = SAMPLE_W'(window_sample_im[LANES*j+l]);
+      end
+      if (gaps && $urandom_range(5) == 0) idle(1);
+    end
+    idle(1);
+  endtask
+
+  task automatic send_bins(case_t c, int index, bit gaps);
+    for (int j = 0; j < size / LANES; j++) begin
+      @(negedge clk);
+      fft_valid             = 1'b1;
+      fft_beat              = '0;
+      fft_beat.beat         = BEAT_W'(j);
+      fft_beat.sop          = j == 0;
+      fft_beat.eop          = j == size / LANES - 1;
+      fft_beat.exponent     = EXP_W'(exponent);
+      fft_beat.desc.ctx     = CTX_W'(c.ctx);
+      fft_beat.desc.kind    = SYM_FULL_PILOT;
+      fft_beat.desc.index   = NSYM_W'(index);
+      fft_beat.desc.backoff = BACKOFF_W'(c.backoff);
+      for (int l = 0; l < LANES; l++) begin
+        int k;
+        k = reverse(LANES * j + l, c.log2n);
+        fft_beat.lane[l].i = BIN_W'(bin_re[k]);
+        fft_beat.lane[l].q = BIN_W'(bin_im[k]);
+      end
+      if (j == size / LANES - 1) last_bin_cycle = cycle;
+      if (gaps && $urandom_range(5) == 0) idle(1);
+    end
+    idle(1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output capture
+  // ---------------------------------------------------------------------------
+  coef_wr_t coefs       [$];
+  inv_wr_t  inverses    [$];
+  bit       writes_open;
+  int       errors;
+  int       stray;
+
+  always @(posedge clk) begin
+    if (rst_n && coef_valid) begin
+      if (!writes_open) stray++;
+      coefs.push_back(coef_wr);
+      if (coef_wr.last) last_coef_cycle = cycle;
+      if (inverses.size() != 0) begin
+        $error("coefficient after the reciprocal stream began");
+        errors++;
+      end
+    end
+    if (rst_n && inv_valid) begin
+      if (!writes_open) stray++;
+      inverses.push_back(inv_wr);
+      if (inv_wr.last) last_inverse_cycle = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  function automatic real db(real ratio);
+    return 10.0 * $log10(ratio > 1.0e-30 ? ratio : 1.0e-30);
+  endfunction
+
+  task automatic check_case(case_t c);
+    int    window;
+    int    pilots_seen [int];
+    real   worst_pbar;
+    real   worst_coef;
+    real   worst_inverse;
+    real   worst_csi;
+    real   error_energy;
+    real   true_error;
+    real   reference_energy;
+    real   rms;
+    cplx_t dut_h [];
+    int    case_errors;
+
+    case_errors = 0;
+    window      = c.taps + c.backoff;
+
+    // Components
+    worst_pbar  = 0.0;
+    if (c.qhalf > 0) begin
+      for (int qi = 2 - c.qhalf; qi <= 2 + c.qhalf; qi++) begin
+        cplx_t got;
+        real   difference;
+        got = cx(real'(u_dut.u_solve.pbar[qi].re) / 2.0 ** 22,
+                 real'(u_dut.u_solve.pbar[qi].im) / 2.0 ** 22);
+        difference = $sqrt(cabs2(csub(got, model_pbar[qi])));
+        if (difference > worst_pbar) worst_pbar = difference;
+        if (c.invariant && qi != 2) begin
+          $display("  p(%0d): %0.2e (model %0.2e)", qi - 2, $sqrt(cabs2(got)),
+                   $sqrt(cabs2(model_pbar[qi])));
+          if ($sqrt(cabs2(got)) > INVARIANT_PBAR) begin
+            $error("%s: |p(%0d)| = %g, not zero without phase noise", c.name, qi - 2,
+                   $sqrt(cabs2(got)));
+            case_errors++;
+          end
+        end
+      end
+      if (worst_pbar > PBAR_LIMIT) begin
+        $error("%s: components differ from the model by %g", c.name, worst_pbar);
+        case_errors++;
+      end
+    end
+
+    rms = 0.0;
+    for (int k = 0; k < size; k++) rms += cabs2(model_h[k]);
+    rms = $sqrt(rms / size);
+
+    // Coefficients: each pilot once, the last flag on the final write
+    worst_coef = 0.0;
+    if (coefs.size() != c.pilots) begin
+      $error("%s: %0d coefficients written, %0d pilots", c.name, coefs.size(), c.pilots);
+      case_errors++;
+    end
+    foreach (coefs[i]) begin
+      int    p;
+      int    k;
+      cplx_t expected;
+      real   difference;
+      p = int'(coefs[i].pilot);
+      k = int'(pilot_table[p].position);
+      if (pilots_seen.exists(p)) begin
+        $error("%s: pilot %0d written twice", c.name, p);
+        case_errors++;
+      end
+      pilots_seen[p] = 1;
+      if (coefs[i].last != (i == coefs.size() - 1) || coefs[i].ctx != CTX_W'(c.ctx)) begin
+        $error("%s: coefficient %0d has last %0b, context %0d", c.name, i, coefs[i].last,
+               coefs[i].ctx);
+        case_errors++;
+      end
+      expected = cconj(cmul(model_h[k], qpsk(pilot_table[p].value)));
+      difference = $sqrt(cabs2(csub(cx(real'(coefs[i].coef.i), real'(coefs[i].coef.q)), expected)));
+      if (difference > worst_coef) worst_coef = difference;
+      if (difference > COEF_FLOOR + COEF_RELATIVE * rms) begin
+        $error("%s: pilot %0d at %0d: (%0d, %0d), model (%0.2f, %0.2f)", c.name, p, k,
+               coefs[i].coef.i, coefs[i].coef.q, expected.re, expected.im);
+        case_errors++;
+      end
+    end
+
+    // Reciprocals and CSI in natural order
+    worst_inverse    = 0.0;
+    worst_csi        = 0.0;
+    error_energy     = 0.0;
+    true_error       = 0.0;
+    reference_energy = 0.0;
+    dut_h            = new[size];
+    if (inverses.size() != size / LANES) begin
+      $error("%s: %0d reciprocal beats, %0d expected", c.name, inverses.size(), size / LANES);
+      case_errors++;
+    end
+    foreach (inverses[j]) begin
+      if (int'(inverses[j].beat) != j || inverses[j].last != (j == size / LANES - 1)
+          || inverses[j].ctx != CTX_W'(c.ctx)) begin
+        $error("%s: reciprocal beat %0d carries beat %0d, last %0b", c.name, j, inverses[j].beat,
+               inverses[j].last);
+        case_errors++;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        int          k;
+        chan_entry_t entry;
+        cplx_t       inverse;
+        real         weight;
+        real         relative;
+        real         magnitude;
+        k     = LANES * j + l;
+        entry = inverses[j].entry[l];
+        if (j >= size / LANES) continue;
+        if (occ_table[k].kind == SC_NULL) begin
+          if (entry != '0) begin
+            $error("%s: null subcarrier %0d written with %h", c.name, k, entry);
+            case_errors++;
+          end
+          continue;
+        end
+        inverse = cscale(
+          cx(
+            real'(entry.inv.mant.i), real'(entry.inv.mant.q)
+          ),
+          2.0 ** (-(14 + int'(entry.inv.shift)))
+        );
+        dut_h[k] = cdiv(cx(1.0, 0.0), inverse);
+        error_energy += cabs2(csub(dut_h[k], model_h[k]));
+        true_error += cabs2(csub(dut_h[k], true_response[k]));
+        reference_energy += cabs2(model_h[k]);
+        relative = $sqrt(cabs2(csub(dut_h[k], model_h[k]))) / rms;
+        if (relative > worst_inverse) worst_inverse = relative;
+        if (relative > CHANNEL_POINT) begin
+          $error("%s: H(%0d) from 1/H off by %g of the rms", c.name, k, relative);
+          case_errors++;
+        end
+        magnitude = $sqrt(real'(entry.inv.mant.i) ** 2 + real'(entry.inv.mant.q) ** 2);
+        if (entry.inv.shift != '0 && entry.inv.shift != '1 && (magnitude < 8192.0 || magnitude > 32768.0 * 1.0001)) begin
+          $error("%s: 1/H(%0d) mantissa magnitude %0.1f outside [2^13, 2^15)", c.name, k,
+                 magnitude);
+          case_errors++;
+        end
+        weight = cabs2(model_h[k]) / model_energy;
+        if (weight * 4096.0 >= 65535.0) begin
+          if (entry.csi != 16'hffff) begin
+            $error("%s: CSI(%0d) %0d, expected saturation", c.name, k, entry.csi);
+            case_errors++;
+          end
+        end else begin
+          real difference;
+          difference = real'(entry.csi) - weight * 4096.0;
+          if (difference < 0.0) difference = -difference;
+          if (difference / 4096.0 > worst_csi) worst_csi = difference / 4096.0;
+          if (difference > CSI_FLOOR + CSI_RELATIVE * weight * 4096.0) begin
+            $error("%s: CSI(%0d) %0d, model %0.1f", c.name, k, entry.csi, weight * 4096.0);
+            case_errors++;
+          end
+        end
+      end
+    end
+
+    $display(
+      "  components: max error %0.2e; coefficients: max error %0.3f FFT units (rms |H| %0.1f)",
+      worst_pbar, worst_coef, rms);
+    $display(
+      "  H from 1/H: max error %0.2e of rms; CSI: max error %0.2e; channel vs model %0.1f dB, vs truth %0.1f dB",
+      worst_inverse, worst_csi, db(error_energy / reference_energy), db(
+      true_error / reference_energy));
+    if (db(error_energy / reference_energy) > CHANNEL_NMSE_DB) begin
+      $error("%s: channel error %0.1f dB against the model", c.name, db(
+             error_energy / reference_energy));
+      case_errors++;
+    end
+    if (c.invariant && db(true_error / reference_energy) > INVARIANT_NMSE_DB) begin
+      $error("%s: channel error %0.1f dB against the true channel", c.name, db(
+             true_error / reference_energy));
+      case_errors++;
+    end
+    if (stray != 0) begin
+      $error("%s: %0d writes outside the estimate", c.name, stray);
+      case_errors++;
+    end
+    errors += case_errors;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One case
+  // ---------------------------------------------------------------------------
+  int budget_rows;
+  int budget_fails;
+
+  task automatic run_case(case_t c, bit gaps);
+    int latency;
+    int index;
+
+    $display("%s: N=%0d C=%0d L=%0d b=%0d Q=%0d P=%0d", c.name, 1 << c.log2n, c.prefix, c.taps,
+             c.backoff, 2 * c.qhalf, c.pilots);
+    make_tables(c);
+    make_symbol(c);
+    run_model(c);
+    coefs.delete();
+    inverses.delete();
+    stray       = 0;
+    writes_open = 1'b1;
+    index       = c.two_fp ? 1 : 0;
+
+    // With two full-pilot symbols the first one passes by unused
+    if (c.two_fp) begin
+      send_frames(c, 0, gaps);
+      idle(5);
+    end
+    send_frames(c, index, gaps);
+    idle(12);
+    if (c.two_fp) begin
+      send_bins(c, 0, gaps);
+      idle(3);
+    end
+    send_bins(c, index, gaps);
+
+    fork
+      begin
+        wait (inverses.size() == size / LANES);
+        @(negedge clk);
+      end
+      begin
+        repeat (20000) @(negedge clk);
+        $error("%s: timeout", c.name);
+        errors++;
+      end
+    join_any
+    disable fork;
+    repeat (3) @(negedge clk);
+    if (busy) begin
+      $error("%s: busy after the last write", c.name);
+      errors++;
+    end
+    writes_open = 1'b0;
+
+    latency = int'(last_coef_cycle - last_bin_cycle);
+    $display("  cycles from the last bin: %0d to the last coefficient, %0d to the last reciprocal",
+             latency, int'(last_inverse_cycle - last_bin_cycle));
+    if (c.budget > 0) begin
+      budget_rows++;
+      $display("  budget %0d cycles: %s (%0.2f of budget)", c.budget,
+               latency <= c.budget ? "met" : "over", real'(latency) / c.budget);
+      if (latency > 2 * c.budget) begin
+        $error("%s: %0d cycles, more than twice the budget of %0d", c.name, latency, c.budget);
+        errors++;
+        budget_fails++;
+      end
+    end
+    check_case(c);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  function automatic case_t base_case(string name, int log2n, int prefix, int taps, int backoff,
+                                      int qhalf);
+    case_t c;
+    c.name         = name;
+    c.log2n        = log2n;
+    c.prefix       = prefix;
+    c.taps         = taps;
+    c.backoff      = backoff;
+    c.qhalf        = qhalf;
+    c.pilots       = log2n == 6 ? 8 : 16;
+    c.ctx          = 0;
+    c.two_fp       = 1'b0;
+    c.guard        = 1'b1;
+    c.channel      = CHANNEL_EXPONENTIAL;
+    c.pn_bandwidth = 20.0e3;
+    c.snr_db       = 30.0;
+    c.noiseless    = 1'b0;
+    c.budget       = 0;
+    c.invariant    = 1'b0;
+    return c;
+  endfunction
+
+  initial begin
+    case_t c;
+    int    seed;
+
+    errors       = 0;
+    budget_rows  = 0;
+    budget_fails = 0;
+    cycle        = 0;
+    frame_valid  = 1'b0;
+    fft_valid    = 1'b0;
+    writes_open  = 1'b0;
+    stray        = 0;
+    static_set   = '0;
+    ctx_state    = '0;
+    fp_table     = '0;
+    occ_table    = '0;
+    pilot_table  = '0;
+    rst_n        = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    idle(4);
+
+    // R1: flat channel, no phase noise, no noise, guard bands
+    c = base_case("invariant N=64", 6, 16, 16, 0, 2);
+    c.channel = CHANNEL_FLAT;
+    c.pn_bandwidth = 0.0;
+    c.noiseless = 1'b1;
+    c.invariant = 1'b1;
+    run_case(c, 1'b0);
+
+    c = base_case("invariant N=512", 9, 64, 48, 16, 1);
+    c.channel = CHANNEL_FLAT;
+    c.pn_bandwidth = 0.0;
+    c.noiseless = 1'b1;
+    c.invariant = 1'b1;
+    run_case(c, 1'b0);
+
+    // R4: back-off with a channel of exactly L taps, no noise
+    c = base_case("backoff Q=0", 6, 16, 8, 2, 0);
+    c.channel = CHANNEL_EXACT;
+    c.pn_bandwidth = 0.0;
+    c.noiseless = 1'b1;
+    c.invariant = 1'b1;
+    run_case(c, 1'b0);
+
+    c = base_case("backoff Q=2", 8, 64, 20, 12, 1);
+    c.channel = CHANNEL_EXACT;
+    c.pn_bandwidth = 0.0;
+    c.noiseless = 1'b1;
+    c.invariant = 1'b1;
+    run_case(c, 1'b0);
+
+    // Budget rows
+    c = base_case("budget N=512 Q=2", 9, 64, 48, 16, 1);
+    c.budget = 320;
+    run_case(c, 1'b0);
+
+    c = base_case("budget N=512 Q=4", 9, 128, 100, 28, 2);
+    c.budget = 750;
+    c.pilots = 32;
+    run_case(c, 1'b0);
+
+    c = base_case("budget N=64 Q=4", 6, 16, 12, 4, 2);
+    c.budget = 200;
+    run_case(c, 1'b0);
+
+    // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols
+    c = base_case("Q=0 N=256", 8, 32, 24, 4, 0);
+    run_case(c, 1'b1);
+
+    c = base_case("Q=2 N=128 two symbols", 7, 32, 10, 6, 1);
+    c.two_fp = 1'b1;
+    c.ctx = 1;
+    c.pn_bandwidth = 100.0e3;
+    c.guard = 1'b0;
+    run_case(c, 1'b1);
+
+    // Random settings on the fixed seed
+    for (int r = 0; r < 3; r++) begin
+      int log2n;
+      int prefix;
+      int taps;
+      int backoff;
+      log2n = $urandom_range(9, 6);
+      prefix = (1 << log2n) / ($urandom_range(1) ? 4 : 8);
+      taps = $urandom_range(prefix, 1);
+      backoff = $urandom_range(prefix - taps, 0);
+      c = base_case($sformatf("random %0d", r), log2n, prefix, taps, backoff, $urandom_range(2));
+      c.pilots = $urandom_range(log2n == 6 ? 12 : 32, 4);
+      c.pn_bandwidth = real'($urandom_range(100)) * 1.0e3;
+      c.snr_db = real'($urandom_range(40, 20));
+      c.guard = $urandom_range(1);
+      run_case(c, 1'b1);
+    end
+
+    $display("budget rows run: %0d, over twice the budget: %0d", budget_rows, budget_fails);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,377 @@
+// =============================================================================
+// ks_joint_est_combine.sv
+// Class combining, projection sums and channel write-back
+// =============================================================================
+module ks_joint_est_combine
+  import ks_pkg::*;
+  import ks_joint_est_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic         [        3:0] log2n,
+  input logic         [        2:0] wlog,
+  input logic         [SCALE_W-1:0] scale,
+  input occ_table_t                 occ_table,
+  input pilot_table_t               pilot_table,
+
+  // Engine output
+  input logic       in_valid,
+  input job_tag_t   in_tag,
+  input out_lanes_t in_data,
+
+  // Projection workspace
+  output logic     [ENGINE_LANES-1:0]             v_wr_en,
+  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_wr_bank,
+  output logic     [ENGINE_LANES-1:0][       6:0] v_wr_addr,
+  output v_lanes_t                                v_wr_data,
+  output logic     [ENGINE_LANES-1:0]             v_rd_en,
+  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_rd_bank,
+  output logic     [ENGINE_LANES-1:0][       6:0] v_rd_addr,
+  input  v_lanes_t                                v_rd_data,
+
+  // Channel workspace
+  output logic    [ENGINE_LANES-1:0]             h_wr_en,
+  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] h_wr_bank,
+  output logic    [ENGINE_LANES-1:0][       5:0] h_wr_addr,
+  output h_cplx_t [ENGINE_LANES-1:0]             h_wr_data,
+
+  // Pilot coefficients
+  output logic [ENGINE_LANES-1:0]              coef_en,
+  output logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
+  output bin_t [ENGINE_LANES-1:0]              coef_value,
+
+  output logic projection_done,
+  output logic channel_done,
+  output logic busy
+);
+
+  localparam int L = ENGINE_LANES;
+  localparam int PROD_W = OUT_W + TW_W + 1;
+  localparam int SUM_W = V_W + 1;
+  localparam int WIDE_W = OUT_W + H_FRAC + 1;
+
+  // ---------------------------------------------------------------------------
+  // Input register and class twiddles
+  // ---------------------------------------------------------------------------
+  // Class c of component q adds exp(+j 2 pi (c - q) t / N) A_c(t)
+  logic                    in_valid_q;
+  job_tag_t                in_tag_q;
+  out_lanes_t              in_data_q;
+  twiddle_t                factor_q   [L];
+  logic       [       8:0] class_step;
+  logic       [STEP_W-1:0] last_step;
+
+  assign class_step = 9'(in_tag.cls) - 9'(in_tag.slot) + 9'd2;
+  assign last_step  = STEP_W'((1 << (wlog - 3'd3)) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_valid_q <= 1'b0;
+    else in_valid_q <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      in_tag_q  <= in_tag;
+      in_data_q <= in_data;
+      for (int l = 0; l < L; l++) begin
+        factor_q[l] <= twiddle(9'((class_step * {2'b0, in_tag.step, 3'(l)}) << (4'd9 - log2n)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Projection products
+  // ---------------------------------------------------------------------------
+  logic                                 project_q;
+  logic        [       2:0]             acc_valid;
+  job_tag_t                             acc_tag   [3];
+  logic signed [PROD_W-1:0]             prod_re   [L];
+  logic signed [PROD_W-1:0]             prod_im   [L];
+  v_lanes_t                             scaled_q;
+  v_lanes_t                             sum_q;
+  logic        [     L-1:0][BANK_W-1:0] lane_bank [3];
+  logic        [     L-1:0][       6:0] lane_addr [3];
+
+  assign project_q = in_valid_q & ~in_tag_q.hpass;
+
+  for (genvar l = 0; l < L; l++) begin : g_class
+    ks_joint_est_cmul #(
+      .A_W(OUT_W),
+      .B_W(TW_W)
+    ) u_cmul (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (project_q),
+      .a_re (in_data_q[l].re),
+      .a_im (in_data_q[l].im),
+      .b_re (factor_q[l].re),
+      .b_im (factor_q[l].im),
+      .p_re (prod_re[l]),
+      .p_im (prod_im[l])
+    );
+  end
+
+  // Tag pipeline beside the multiplier, then the read of the running sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acc_valid <= '0;
+    else acc_valid <= {acc_valid[1:0], project_q};
+  end
+
+  always_ff @(posedge clk) begin
+    acc_tag[0] <= in_tag_q;
+    acc_tag[1] <= acc_tag[0];
+    acc_tag[2] <= acc_tag[1];
+    for (int l = 0; l < L; l++) begin
+      lane_bank[0][l] <= bank_of({2'b0, in_tag_q.step, 3'(l)});
+      lane_addr[0][l] <= {in_tag_q.slot, in_tag_q.step};
+    end
+    lane_bank[1] <= lane_bank[0];
+    lane_addr[1] <= lane_addr[0];
+    lane_bank[2] <= lane_bank[1];
+    lane_addr[2] <= lane_addr[1];
+  end
+
+  function automatic logic signed [V_W-1:0] saturate_v(input logic signed [PROD_W-1:0] value);
+    if (value > PROD_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
+    if (value < -PROD_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
+    return V_W'(value);
+  endfunction
+
+  // Scale by 2^-(16 + scale) with rounding
+  logic        [       5:0] drop;
+  logic signed [PROD_W-1:0] half;
+
+  assign drop = 6'(TW_FRAC) + 6'(scale);
+  assign half = PROD_W'(1) <<< (drop - 6'd1);
+
+  always_ff @(posedge clk) begin
+    if (acc_valid[1]) begin
+      for (int l = 0; l < L; l++) begin
+        scaled_q[l].re <= saturate_v((prod_re[l] + half) >>> drop);
+        scaled_q[l].im <= saturate_v((prod_im[l] + half) >>> drop);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      v_rd_en[l]   = acc_valid[1] & ~acc_tag[1].first;
+      v_rd_bank[l] = lane_bank[1][l];
+      v_rd_addr[l] = lane_addr[1][l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Running sums
+  // ---------------------------------------------------------------------------
+  logic                    write_q;
+  logic                    write_last_q;
+  logic signed [SUM_W-1:0] total_re     [L];
+  logic signed [SUM_W-1:0] total_im     [L];
+
+  function automatic logic signed [V_W-1:0] clip_v(input logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
+    if (value < -SUM_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
+    return V_W'(value);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q      <= 1'b0;
+      write_last_q <= 1'b0;
+    end else begin
+      write_q      <= acc_valid[2];
+      write_last_q <= acc_valid[2] && acc_tag[2].last && acc_tag[2].step == last_step;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      total_re[l] = SUM_W'(scaled_q[l].re) + SUM_W'(v_rd_data[l].re);
+      total_im[l] = SUM_W'(scaled_q[l].im) + SUM_W'(v_rd_data[l].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_valid[2]) begin
+      for (int l = 0; l < L; l++) begin
+        if (acc_tag[2].first) begin
+          sum_q[l] <= scaled_q[l];
+        end else begin
+          sum_q[l].re <= clip_v(total_re[l]);
+          sum_q[l].im <= clip_v(total_im[l]);
+        end
+      end
+    end
+  end
+
+  logic [L-1:0][BANK_W-1:0] write_bank_q;
+  logic [L-1:0][       6:0] write_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (acc_valid[2]) begin
+      write_bank_q <= lane_bank[2];
+      write_addr_q <= lane_addr[2];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      v_wr_en[l]   = write_q;
+      v_wr_bank[l] = write_bank_q[l];
+      v_wr_addr[l] = write_addr_q[l];
+    end
+  end
+
+  assign v_wr_data       = sum_q;
+  assign projection_done = write_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Channel write-back
+  // ---------------------------------------------------------------------------
+  // The engine returns conj(sum_t h(t) W^(kt)) for k = d + D (8 step + l).
+  // H in FFT units with H_FRAC fraction bits is that sum times 2^(scale-n).
+  logic                                  channel_q;
+  logic                                  store_q;
+  logic                                  store_last_q;
+  h_cplx_t     [     L-1:0]              channel_value_q;
+  logic        [     L-1:0][        8:0] channel_bin_q;
+  logic        [     L-1:0]              pilot_q;
+  logic        [     L-1:0][PILOT_W-1:0] pilot_index_q;
+  logic        [       3:0]              class_bits;
+  logic        [       3:0]              channel_drop;
+  logic signed [WIDE_W-1:0]              channel_half;
+
+  assign channel_q    = in_valid_q & in_tag_q.hpass;
+  assign class_bits   = log2n - 4'(wlog);
+  assign channel_drop = 4'(scale) > log2n ? 4'd0 : log2n - 4'(scale);
+  assign channel_half = channel_drop == '0 ? '0 : WIDE_W'(1) <<< (channel_drop - 4'd1);
+
+  function automatic logic signed [H_W-1:0] saturate_h(input logic signed [WIDE_W-1:0] value);
+    if (value > WIDE_W'((1 << (H_W - 1)) - 1)) return H_W'((1 << (H_W - 1)) - 1);
+    if (value < -WIDE_W'(1 << (H_W - 1))) return H_W'(-(1 << (H_W - 1)));
+    return H_W'(value);
+  endfunction
+
+  logic signed [WIDE_W-1:0] wide_re    [L];
+  logic signed [WIDE_W-1:0] wide_im    [L];
+  logic        [       8:0] channel_bin[L];
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
+      wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
+      channel_bin[l] = 9'(in_tag_q.cls) + 9'({2'b0, in_tag_q.step, 3'(l)} << class_bits);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_q      <= 1'b0;
+      store_last_q <= 1'b0;
+    end else begin
+      store_q      <= channel_q;
+      store_last_q <= channel_q && in_tag_q.last && in_tag_q.step == last_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (channel_q) begin
+      for (int l = 0; l < L; l++) begin
+        channel_value_q[l].re <= saturate_h((wide_re[l] + channel_half) >>> channel_drop);
+        channel_value_q[l].im <= saturate_h((wide_im[l] + channel_half) >>> channel_drop);
+        channel_bin_q[l]      <= channel_bin[l];
+        pilot_q[l]            <= occ_table[channel_bin[l]].kind == SC_PILOT;
+        pilot_index_q[l]      <= occ_table[channel_bin[l]].pilot;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      h_wr_en[l]   = store_q;
+      h_wr_bank[l] = bank_of(channel_bin_q[l]);
+      h_wr_addr[l] = channel_bin_q[l][8:3];
+      h_wr_data[l] = channel_value_q[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot coefficients
+  // ---------------------------------------------------------------------------
+  // conj(H x) = conj(H') e^(j pi/4) conj(x), and e^(j pi/4) conj(x) is 1, -j,
+  // +j or -1 for codes 0 to 3, where H' is the stored value.
+  logic signed [H_W:0] turned_re   [L];
+  logic signed [H_W:0] turned_im   [L];
+  logic                coef_last_q;
+
+  function automatic logic signed [BIN_W-1:0] round_bin(input logic signed [H_W:0] value);
+    logic signed [H_W:0] rounded;
+    rounded = (value + (H_W + 1)'(1 << (H_FRAC - 1))) >>> H_FRAC;
+    if (rounded > (H_W + 1)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
+    if (rounded < -(H_W + 1)'(1 << (BIN_W - 1))) return BIN_W'(-(1 << (BIN_W - 1)));
+    return BIN_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_en     <= '0;
+      coef_last_q <= 1'b0;
+    end else begin
+      coef_en     <= store_q ? pilot_q : '0;
+      coef_last_q <= store_last_q;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      case (pilot_table[pilot_index_q[l]].value)
+        2'd0: begin
+          turned_re[l] = (H_W + 1)'(channel_value_q[l].re);
+          turned_im[l] = -(H_W + 1)'(channel_value_q[l].im);
+        end
+        2'd1: begin
+          turned_re[l] = -(H_W + 1)'(channel_value_q[l].im);
+          turned_im[l] = -(H_W + 1)'(channel_value_q[l].re);
+        end
+        2'd2: begin
+          turned_re[l] = (H_W + 1)'(channel_value_q[l].im);
+          turned_im[l] = (H_W + 1)'(channel_value_q[l].re);
+        end
+        default: begin
+          turned_re[l] = -(H_W + 1)'(channel_value_q[l].re);
+          turned_im[l] = (H_W + 1)'(channel_value_q[l].im);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      if (store_q && pilot_q[l]) begin
+        coef_pilot[l]   <= pilot_index_q[l];
+        coef_value[l].i <= round_bin(turned_re[l]);
+        coef_value[l].q <= round_bin(turned_im[l]);
+      end
+    end
+  end
+
+  assign channel_done = coef_last_q;
+  assign busy = in_valid_q | (|acc_valid) | write_q | store_q | (|coef_en) | coef_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilator lint_off SYNCASYNCNET
+  a_first_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) v_rd_en[0] |-> !acc_tag[1].first);
+
+  a_no_write_read_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    v_wr_en[0] && v_rd_en[0] |-> v_wr_addr[0] != v_rd_addr[0] || v_wr_bank[0] != v_rd_bank[0]);
+
+  a_passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(project_q && channel_q));
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,637 @@
+// =============================================================================
+// ks_joint_est_gram.sv
+// Window energies, channel taps and channel transform feed
+// =============================================================================
+module ks_joint_est_gram
+  import ks_joint_est_pkg::*;
+(
+  input logic               clk,
+  input logic               rst_n,
+  input logic  [       3:0] log2n,
+  input logic  [       2:0] wlog,
+  input logic  [       1:0] qhalf,
+  input logic  [ TAP_W-1:0] taps,
+  input logic               start_gram,
+  input logic               start_taps,
+  input logic               start_channel,
+  input pbar_t [SLOT_W+1:0] pbar,
+
+  // Projection workspace
+  output logic     [ENGINE_LANES-1:0]             rd_en,
+  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
+  output logic     [ENGINE_LANES-1:0][       6:0] rd_addr,
+  input  v_lanes_t                                rd_data,
+  output logic     [ENGINE_LANES-1:0]             wr_en,
+  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] wr_bank,
+  output logic     [ENGINE_LANES-1:0][       6:0] wr_addr,
+  output v_lanes_t                                wr_data,
+
+  // Engine input
+  output logic      out_valid,
+  output job_tag_t  out_tag,
+  output in_lanes_t out_data,
+
+  output t_cplx_t [GRAM_ENTRIES-1:0] gram,
+  output logic    [         E_W-1:0] energy,
+  output logic                       gram_done,
+  output logic                       taps_done,
+  output logic                       busy
+);
+
+  localparam int L = ENGINE_LANES;
+  localparam int A_W = V_W + 1;
+  localparam int P_W = A_W + PBAR_W + 1;
+  localparam int TREE_W = P_W + 3;
+  localparam int SQUARE_W = 2 * V_W;
+
+  typedef enum logic [1:0] {
+    MODE_GRAM    = 2'd0,
+    MODE_TAPS    = 2'd1,
+    MODE_CHANNEL = 2'd2
+  } mode_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry tables
+  // ---------------------------------------------------------------------------
+  // Entries 0 to 9 are the lower triangle of the off-centre block in row
+  // order, 10 to 13 the centre column. Q = 2 uses entries 0, 1, 2, 10, 11.
+  function automatic logic [GRAM_INDEX_W-1:0] entry_of(input logic [1:0] half,
+                                                       input logic [GRAM_INDEX_W-1:0] cycle);
+    if (half == 2'd1) begin
+      case (cycle)
+        4'd3:    return 4'd10;
+        4'd4:    return 4'd11;
+        default: return cycle;
+      endcase
+    end
+    return cycle;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [1:0] half, input logic [1:0] index);
+    if (half == 2'd1) return index == 2'd0 ? 3'd1 : 3'd3;
+    case (index)
+      2'd0:    return 3'd0;
+      2'd1:    return 3'd1;
+      2'd2:    return 3'd3;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  // Row and column of each entry; column 4 stands for the centre component
+  function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] entry);
+    case (entry)
+      4'd0:    return {2'd0, 3'd0};
+      4'd1:    return {2'd1, 3'd0};
+      4'd2:    return {2'd1, 3'd1};
+      4'd3:    return {2'd2, 3'd0};
+      4'd4:    return {2'd2, 3'd1};
+      4'd5:    return {2'd2, 3'd2};
+      4'd6:    return {2'd3, 3'd0};
+      4'd7:    return {2'd3, 3'd1};
+      4'd8:    return {2'd3, 3'd2};
+      4'd9:    return {2'd3, 3'd3};
+      4'd10:   return {2'd0, 3'd4};
+      4'd11:   return {2'd1, 3'd4};
+      4'd12:   return {2'd2, 3'd4};
+      default: return {2'd3, 3'd4};
+    endcase
+  endfunction
+
+  // Slots and entries past the last one never occur; the clamps keep every
+  // array read in range for synthesis
+  function automatic logic [SLOT_W-1:0] in_slots(input logic [SLOT_W-1:0] value);
+    return value > SLOT_W'(SLOT_W + 1) ? SLOT_W'(SLOT_W + 1) : value;
+  endfunction
+
+  function automatic logic [GRAM_INDEX_W-1:0] in_entries(input logic [GRAM_INDEX_W-1:0] value);
+    return value > GRAM_INDEX_W'(GRAM_ENTRIES - 1) ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  mode_e                    mode;
+  logic                     running;
+  logic  [             4:0] group;
+  logic  [GRAM_INDEX_W-1:0] cycle;
+  logic  [      SLOT_W-1:0] slot;
+  logic  [     CLASS_W-1:0] job;
+  logic  [      STEP_W-1:0] step;
+
+  logic  [      SLOT_W-1:0] first_slot;
+  logic  [      SLOT_W-1:0] last_slot;
+  logic  [GRAM_INDEX_W-1:0] last_cycle;
+  logic  [             4:0] gram_groups;
+  logic  [             4:0] tap_groups;
+  logic  [     CLASS_W-1:0] last_job;
+  logic  [      STEP_W-1:0] last_step;
+  logic  [             3:0] class_bits;
+
+  assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
+  assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
+  assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : GRAM_INDEX_W'(4);
+  assign gram_groups = 5'((9'(taps) + 9'd7) >> 3);
+  assign tap_groups  = 5'(1 << (wlog - 3'd3));
+  assign class_bits  = log2n - 4'(wlog);
+  assign last_job    = CLASS_W'((1 << class_bits) - 1);
+  assign last_step   = STEP_W'((1 << (wlog - 3'd3)) - 1);
+
+  logic load_issue;
+  logic compute_issue;
+  logic tap_issue;
+  logic channel_issue;
+
+  // Gram periods: period p loads group p and multiplies group p - 1
+  assign load_issue    = running && mode == MODE_GRAM && group < gram_groups
+                         && cycle <= GRAM_INDEX_W'(2 * qhalf);
+  assign compute_issue = running && mode == MODE_GRAM && group != '0;
+  assign tap_issue = running && mode == MODE_TAPS;
+  assign channel_issue = running && mode == MODE_CHANNEL;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode    <= MODE_GRAM;
+      running <= 1'b0;
+      group   <= '0;
+      cycle   <= '0;
+      slot    <= '0;
+      job     <= '0;
+      step    <= '0;
+    end else if (start_gram || start_taps || start_channel) begin
+      mode    <= start_gram ? MODE_GRAM : start_taps ? MODE_TAPS : MODE_CHANNEL;
+      running <= 1'b1;
+      group   <= '0;
+      cycle   <= '0;
+      slot    <= first_slot;
+      job     <= '0;
+      step    <= '0;
+    end else if (running) begin
+      case (mode)
+        MODE_GRAM: begin
+          cycle <= cycle + 1'b1;
+          if (cycle == last_cycle) begin
+            cycle <= '0;
+            group <= group + 1'b1;
+            if (group == gram_groups) running <= 1'b0;
+          end
+        end
+        MODE_TAPS: begin
+          slot <= slot + 1'b1;
+          if (slot == last_slot) begin
+            slot  <= first_slot;
+            group <= group + 1'b1;
+            if (group == tap_groups - 1'b1) running <= 1'b0;
+          end
+        end
+        default: begin
+          step <= step + 1'b1;
+          if (step == last_step) begin
+            step <= '0;
+            job  <= job + 1'b1;
+            if (job == last_job) running <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Workspace reads
+  // ---------------------------------------------------------------------------
+  logic [SLOT_W-1:0] read_slot;
+  logic [       6:0] read_tap  [L];
+
+  assign read_slot = mode == MODE_GRAM ? first_slot + SLOT_W'(cycle)
+                   : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({2'b0, step, 3'(l)}, 4'(wlog)));
+      else read_tap[l] = {group[3:0], 3'(l)};
+      rd_en[l]   = load_issue | tap_issue | channel_issue;
+      rd_bank[l] = bank_of({2'b0, read_tap[l]});
+      rd_addr[l] = {read_slot, read_tap[l][6:3]};
+    end
+  end
+
+  // Read-side tags
+  logic                  load_q;
+  logic                  tap_q;
+  logic                  channel_q;
+  logic     [SLOT_W-1:0] read_slot_q;
+  logic                  buffer_q;
+  logic                  tap_first_q;
+  logic                  tap_last_q;
+  logic     [       3:0] group_q;
+  job_tag_t              channel_tag_q;
+  logic     [       6:0] read_tap_q    [L];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q    <= 1'b0;
+      tap_q     <= 1'b0;
+      channel_q <= 1'b0;
+    end else begin
+      load_q    <= load_issue;
+      tap_q     <= tap_issue;
+      channel_q <= channel_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_slot_q <= read_slot;
+    buffer_q <= group[0];
+    tap_first_q <= slot == first_slot;
+    tap_last_q <= slot == last_slot;
+    group_q <= group[3:0];
+    read_tap_q <= read_tap;
+    channel_tag_q <= '{
+      hpass: 1'b1,
+      slot: SLOT_W'(TAP_SLOT),
+      cls: job,
+      first: job == '0,
+      last: job == last_job,
+      step: step
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group buffers
+  // ---------------------------------------------------------------------------
+  v_cplx_t buffer[2][SLOT_W+2][L];
+
+  always_ff @(posedge clk) begin
+    if (load_q) begin
+      for (int l = 0; l < L; l++) buffer[buffer_q][in_slots(read_slot_q)][l] <= rd_data[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiplier operands
+  // ---------------------------------------------------------------------------
+  logic     [GRAM_INDEX_W-1:0] entry;
+  logic     [             4:0] pair;
+  logic     [      SLOT_W-1:0] row_slot;
+  logic     [      SLOT_W-1:0] column_slot;
+  logic                        compute_buffer;
+  logic     [             7:0] group_base;
+  twiddle_t                    factor         [L];
+
+  assign entry          = entry_of(qhalf, cycle);
+  assign pair           = pair_of(entry);
+  assign row_slot       = slot_of(qhalf, pair[4:3]);
+  assign column_slot    = pair[2] ? 3'd2 : slot_of(qhalf, pair[1:0]);
+  assign compute_buffer = ~group[0];
+  assign group_base     = {group - 5'd1, 3'd0};
+
+  logic                           op_valid;
+  logic signed [         A_W-1:0] op_a_re  [L];
+  logic signed [         A_W-1:0] op_a_im  [L];
+  logic signed [      PBAR_W-1:0] op_b_re  [L];
+  logic signed [      PBAR_W-1:0] op_b_im  [L];
+  logic        [GRAM_INDEX_W-1:0] op_entry;
+  logic                           op_last;
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      factor[l] = twiddle(9'((9'(channel_tag_q.cls) * {2'b0, read_tap_q[l]}) << (4'd9 - log2n)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op_valid <= 1'b0;
+    else op_valid <= compute_issue | tap_q | channel_q;
+  end
+
+  // Lanes past the window multiply zero
+  always_ff @(posedge clk) begin
+    op_entry <= entry;
+    op_last  <= group == gram_groups && cycle == last_cycle;
+    for (int l = 0; l < L; l++) begin
+      if (compute_issue) begin
+        v_cplx_t row;
+        v_cplx_t column;
+        row    = buffer[compute_buffer][in_slots(row_slot)][l];
+        column = buffer[compute_buffer][in_slots(column_slot)][l];
+        if (9'(group_base) + 9'(l) < 9'(taps)) begin
+          op_a_re[l] <= A_W'(row.re);
+          op_a_im[l] <= -A_W'(row.im);
+          op_b_re[l] <= PBAR_W'(column.re);
+          op_b_im[l] <= PBAR_W'(column.im);
+        end else begin
+          op_a_re[l] <= '0;
+          op_a_im[l] <= '0;
+          op_b_re[l] <= '0;
+          op_b_im[l] <= '0;
+        end
+      end else if (tap_q) begin
+        op_a_re[l] <= A_W'(rd_data[l].re);
+        op_a_im[l] <= A_W'(rd_data[l].im);
+        op_b_re[l] <= pbar[in_slots(read_slot_q)].re;
+        op_b_im[l] <= pbar[in_slots(read_slot_q)].im;
+      end else begin
+        op_a_re[l] <= A_W'(rd_data[l].re);
+        op_a_im[l] <= -A_W'(rd_data[l].im);
+        op_b_re[l] <= PBAR_W'(factor[l].re);
+        op_b_im[l] <= PBAR_W'(factor[l].im);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multipliers
+  // ---------------------------------------------------------------------------
+  logic signed [P_W-1:0] prod_re[L];
+  logic signed [P_W-1:0] prod_im[L];
+
+  for (genvar l = 0; l < L; l++) begin : g_mac
+    ks_joint_est_cmul #(
+      .A_W(A_W),
+      .B_W(PBAR_W)
+    ) u_cmul (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (op_valid),
+      .a_re (op_a_re[l]),
+      .a_im (op_a_im[l]),
+      .b_re (op_b_re[l]),
+      .b_im (op_b_im[l]),
+      .p_re (prod_re[l]),
+      .p_im (prod_im[l])
+    );
+  end
+
+  // Side information beside the two multiplier stages
+  localparam int SIDE = 2;
+
+  logic     [        SIDE-1:0] side_gram;
+  logic     [        SIDE-1:0] side_tap;
+  logic     [        SIDE-1:0] side_channel;
+  logic     [GRAM_INDEX_W-1:0] side_entry   [SIDE];
+  logic     [        SIDE-1:0] side_last;
+  logic     [        SIDE-1:0] side_first;
+  logic     [        SIDE-1:0] side_final;
+  logic     [             3:0] side_group   [SIDE];
+  job_tag_t                    side_tag     [SIDE];
+  logic                        op_gram;
+  logic                        op_tap;
+  logic                        op_channel;
+  logic                        op_first;
+  logic                        op_final;
+  logic     [             3:0] op_group;
+  job_tag_t                    op_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_gram      <= 1'b0;
+      op_tap       <= 1'b0;
+      op_channel   <= 1'b0;
+      side_gram    <= '0;
+      side_tap     <= '0;
+      side_channel <= '0;
+    end else begin
+      op_gram      <= compute_issue;
+      op_tap       <= tap_q;
+      op_channel   <= channel_q;
+      side_gram    <= {side_gram[SIDE-2:0], op_gram};
+      side_tap     <= {side_tap[SIDE-2:0], op_tap};
+      side_channel <= {side_channel[SIDE-2:0], op_channel};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_first <= tap_first_q;
+    op_final <= tap_last_q;
+    op_group <= group_q;
+    op_tag <= channel_tag_q;
+    side_entry[0] <= op_entry;
+    side_last[0] <= op_last;
+    side_first[0] <= op_first;
+    side_final[0] <= op_final;
+    side_group[0] <= op_group;
+    side_tag[0] <= op_tag;
+    for (int s = 1; s < SIDE; s++) begin
+      side_entry[s] <= side_entry[s-1];
+      side_last[s]  <= side_last[s-1];
+      side_first[s] <= side_first[s-1];
+      side_final[s] <= side_final[s-1];
+      side_group[s] <= side_group[s-1];
+      side_tag[s]   <= side_tag[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gram sums
+  // ---------------------------------------------------------------------------
+  logic signed [      TREE_W-1:0] pair_re    [4];
+  logic signed [      TREE_W-1:0] pair_im    [4];
+  logic signed [      TREE_W-1:0] quad_re    [2];
+  logic signed [      TREE_W-1:0] quad_im    [2];
+  logic signed [         T_W-1:0] total_re;
+  logic signed [         T_W-1:0] total_im;
+  logic        [             2:0] tree_valid;
+  logic        [GRAM_INDEX_W-1:0] tree_entry [3];
+  logic        [             2:0] tree_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tree_valid <= '0;
+    else tree_valid <= {tree_valid[1:0], side_gram[SIDE-1]};
+  end
+
+  always_ff @(posedge clk) begin
+    tree_entry[0] <= side_entry[SIDE-1];
+    tree_entry[1] <= tree_entry[0];
+    tree_entry[2] <= tree_entry[1];
+    tree_last     <= {tree_last[1:0], side_last[SIDE-1]};
+    for (int i = 0; i < 4; i++) begin
+      pair_re[i] <= TREE_W'(prod_re[2*i]) + TREE_W'(prod_re[2*i+1]);
+      pair_im[i] <= TREE_W'(prod_im[2*i]) + TREE_W'(prod_im[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      quad_re[i] <= pair_re[2*i] + pair_re[2*i+1];
+      quad_im[i] <= pair_im[2*i] + pair_im[2*i+1];
+    end
+    total_re <= T_W'(quad_re[0] + quad_re[1]);
+    total_im <= T_W'(quad_im[0] + quad_im[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram      <= '0;
+      gram_done <= 1'b0;
+    end else begin
+      gram_done <= tree_valid[2] & tree_last[2];
+      if (start_gram) begin
+        gram <= '0;
+      end else if (tree_valid[2]) begin
+        gram[in_entries(tree_entry[2])].re <= gram[in_entries(tree_entry[2])].re + total_re;
+        gram[in_entries(tree_entry[2])].im <= gram[in_entries(tree_entry[2])].im + total_im;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel taps
+  // ---------------------------------------------------------------------------
+  localparam int ACC_W = P_W + 3;
+
+  logic signed [ACC_W-1:0] tap_acc_re        [L];
+  logic signed [ACC_W-1:0] tap_acc_im        [L];
+  logic signed [ACC_W-1:0] tap_sum_re        [L];
+  logic signed [ACC_W-1:0] tap_sum_im        [L];
+  logic                    tap_sum_q;
+  logic        [      3:0] tap_group_q;
+  logic                    tap_write_q;
+  logic        [      3:0] tap_write_group_q;
+  v_lanes_t                tap_value_q;
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      tap_sum_re[l] = (side_first[SIDE-1] ? '0 : tap_acc_re[l]) + ACC_W'(prod_re[l]);
+      tap_sum_im[l] = (side_first[SIDE-1] ? '0 : tap_acc_im[l]) + ACC_W'(prod_im[l]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_sum_q   <= 1'b0;
+      tap_write_q <= 1'b0;
+    end else begin
+      tap_sum_q   <= side_tap[SIDE-1] & side_final[SIDE-1];
+      tap_write_q <= tap_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_tap[SIDE-1]) begin
+      tap_acc_re  <= tap_sum_re;
+      tap_acc_im  <= tap_sum_im;
+      tap_group_q <= side_group[SIDE-1];
+    end
+  end
+
+  function automatic logic signed [V_W-1:0] round_tap(input logic signed [ACC_W-1:0] value);
+    logic signed [ACC_W-1:0] rounded;
+    rounded = (value + ACC_W'(1 << (PBAR_FRAC - 1))) >>> PBAR_FRAC;
+    if (rounded > ACC_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
+    if (rounded < -ACC_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
+    return V_W'(rounded);
+  endfunction
+
+  // Taps past the window are written as zero
+  always_ff @(posedge clk) begin
+    if (tap_sum_q) begin
+      tap_write_group_q <= tap_group_q;
+      for (int l = 0; l < L; l++) begin
+        if (9'({tap_group_q, 3'(l)}) < 9'(taps)) begin
+          tap_value_q[l].re <= round_tap(tap_acc_re[l]);
+          tap_value_q[l].im <= round_tap(tap_acc_im[l]);
+        end else begin
+          tap_value_q[l] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      wr_en[l]   = tap_write_q;
+      wr_bank[l] = bank_of({2'b0, tap_write_group_q, 3'(l)});
+      wr_addr[l] = {3'(TAP_SLOT), tap_write_group_q};
+    end
+  end
+
+  assign wr_data = tap_value_q;
+
+  // ---------------------------------------------------------------------------
+  // Tap energy
+  // ---------------------------------------------------------------------------
+  logic [SQUARE_W-1:0] square_q         [L];
+  logic [  SQUARE_W:0] energy_pair      [4];
+  logic [SQUARE_W+1:0] energy_quad      [2];
+  logic [SQUARE_W+2:0] energy_beat;
+  logic [         4:0] energy_valid;
+  logic [         3:0] energy_last;
+  logic                tap_write_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_valid     <= '0;
+      energy_last      <= '0;
+      tap_write_last_q <= 1'b0;
+      energy           <= '0;
+      taps_done        <= 1'b0;
+    end else begin
+      tap_write_last_q <= tap_sum_q && tap_group_q == 4'(tap_groups - 1'b1);
+      energy_valid     <= {energy_valid[3:0], tap_write_q};
+      energy_last      <= {energy_last[2:0], tap_write_last_q};
+      taps_done        <= energy_valid[3] & energy_last[3];
+      if (start_taps) energy <= '0;
+      else if (energy_valid[3]) energy <= energy + E_W'(energy_beat);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      square_q[l] <= SQUARE_W'(tap_value_q[l].re * tap_value_q[l].re)
+                   + SQUARE_W'(tap_value_q[l].im * tap_value_q[l].im);
+    end
+    for (int i = 0; i < 4; i++)
+    energy_pair[i] <= (SQUARE_W + 1)'(square_q[2*i]) + (SQUARE_W + 1)'(square_q[2*i+1]);
+    for (int i = 0; i < 2; i++)
+    energy_quad[i] <= (SQUARE_W + 2)'(energy_pair[2*i]) + (SQUARE_W + 2)'(energy_pair[2*i+1]);
+    energy_beat <= (SQUARE_W + 3)'(energy_quad[0]) + (SQUARE_W + 3)'(energy_quad[1]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel transform input
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [IN_W-1:0] round_turn(input logic signed [P_W-1:0] value);
+    logic signed [P_W-1:0] rounded;
+    rounded = (value + P_W'(1 << (TW_FRAC - 1))) >>> TW_FRAC;
+    if (rounded > P_W'((1 << (IN_W - 1)) - 1)) return IN_W'((1 << (IN_W - 1)) - 1);
+    if (rounded < -P_W'(1 << (IN_W - 1))) return IN_W'(-(1 << (IN_W - 1)));
+    return IN_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_valid <= 1'b0;
+    else out_valid <= side_channel[SIDE-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_channel[SIDE-1]) begin
+      out_tag <= side_tag[SIDE-1];
+      for (int l = 0; l < L; l++) begin
+        out_data[l].re <= round_turn(prod_re[l]);
+        out_data[l].im <= round_turn(prod_im[l]);
+      end
+    end
+  end
+
+  assign busy = running | load_q | tap_q | channel_q | op_valid | (|side_gram) | (|side_tap)
+              | (|side_channel) | (|tree_valid) | tap_sum_q | tap_write_q | (|energy_valid)
+              | out_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilator lint_off SYNCASYNCNET
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    {start_gram, start_taps, start_channel}
+  ));
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_gram || start_taps || start_channel |-> !busy);
+
+  a_gram_only_with_components :
+  assert property (@(posedge clk) disable iff (!rst_n) start_gram |-> qhalf != 2'd0);
+
+  a_window_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_gram || start_taps |-> taps != '0 && 9'(taps) <= 9'(1 << wlog));
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,284 @@
+// =============================================================================
+// ks_joint_est_pkg.sv
+// Joint estimator types, widths and tables
+// =============================================================================
+package ks_joint_est_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes and widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ENGINE_LANES = 8;
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned IN_W = 18;
+  localparam int unsigned OUT_W = 26;
+  localparam int unsigned V_W = 18;
+  localparam int unsigned H_W = 21;
+  localparam int unsigned H_FRAC = 4;
+  localparam int unsigned TW_W = 18;
+  localparam int unsigned TW_FRAC = 16;
+  localparam int unsigned G_W = 42;
+  localparam int unsigned G_FRAC = 4;
+  localparam int unsigned T_W = 40;
+  localparam int unsigned E_W = 43;
+  localparam int unsigned PBAR_W = 25;
+  localparam int unsigned PBAR_FRAC = 22;
+  localparam int unsigned WLOG_MIN = 5;
+  localparam int unsigned WLOG_MAX = 7;
+  localparam int unsigned TAP_MAX = 128;
+  localparam int unsigned TAP_W = 8;
+  localparam int unsigned LAGS = 4;
+  localparam int unsigned UNKNOWNS = 4;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned TAP_SLOT = 5;
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned SCALE_W = 5;
+  localparam int unsigned LAG_SHIFT_W = 6;
+
+  // Gram entries: up to 10 of the off-centre block, 4 of the centre column
+  localparam int unsigned GRAM_ENTRIES = 14;
+  localparam int unsigned GRAM_INDEX_W = 4;
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [IN_W-1:0] im;
+    logic signed [IN_W-1:0] re;
+  } in_cplx_t;
+
+  typedef struct packed {
+    logic signed [OUT_W-1:0] im;
+    logic signed [OUT_W-1:0] re;
+  } out_cplx_t;
+
+  typedef struct packed {
+    logic signed [V_W-1:0] im;
+    logic signed [V_W-1:0] re;
+  } v_cplx_t;
+
+  typedef struct packed {
+    logic signed [H_W-1:0] im;
+    logic signed [H_W-1:0] re;
+  } h_cplx_t;
+
+  typedef struct packed {
+    logic signed [TW_W-1:0] im;
+    logic signed [TW_W-1:0] re;
+  } twiddle_t;
+
+  typedef struct packed {
+    logic signed [G_W-1:0] im;
+    logic signed [G_W-1:0] re;
+  } g_cplx_t;
+
+  typedef struct packed {
+    logic signed [T_W-1:0] im;
+    logic signed [T_W-1:0] re;
+  } t_cplx_t;
+
+  typedef struct packed {
+    logic signed [PBAR_W-1:0] im;
+    logic signed [PBAR_W-1:0] re;
+  } pbar_t;
+
+  // One element of a transform job as it travels through the engine
+  typedef struct packed {
+    logic               hpass;
+    logic [SLOT_W-1:0]  slot;
+    logic [CLASS_W-1:0] cls;
+    logic               first;
+    logic               last;
+    logic [STEP_W-1:0]  step;
+  } job_tag_t;
+
+  typedef in_cplx_t [ENGINE_LANES-1:0] in_lanes_t;
+  typedef out_cplx_t [ENGINE_LANES-1:0] out_lanes_t;
+  typedef v_cplx_t [ENGINE_LANES-1:0] v_lanes_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Bank of a workspace index: the XOR of its 3-bit digits. Any 8 indices that
+  // differ only in 3 consecutive bits fall in 8 different banks.
+  function automatic logic [BANK_W-1:0] bank_of(input logic [8:0] index);
+    return index[2:0] ^ index[5:3] ^ index[8:6];
+  endfunction
+
+  function automatic logic [8:0] reverse_bits(input logic [8:0] value, input logic [3:0] width);
+    logic [8:0] result;
+    result = '0;
+    for (int b = 0; b < 9; b++) begin
+      if (b < int'(width)) result[int'(width)-1-b] = value[b];
+    end
+    return result;
+  endfunction
+
+  // round(2^16 sin(2 pi r / 512)), r = 0..128
+  function automatic logic [16:0] quarter_sine(input logic [7:0] r);
+    case (r)
+      8'd0: quarter_sine = 17'd0;
+      8'd1: quarter_sine = 17'd804;
+      8'd2: quarter_sine = 17'd1608;
+      8'd3: quarter_sine = 17'd2412;
+      8'd4: quarter_sine = 17'd3216;
+      8'd5: quarter_sine = 17'd4019;
+      8'd6: quarter_sine = 17'd4821;
+      8'd7: quarter_sine = 17'd5623;
+      8'd8: quarter_sine = 17'd6424;
+      8'd9: quarter_sine = 17'd7224;
+      8'd10: quarter_sine = 17'd8022;
+      8'd11: quarter_sine = 17'd8820;
+      8'd12: quarter_sine = 17'd9616;
+      8'd13: quarter_sine = 17'd10411;
+      8'd14: quarter_sine = 17'd11204;
+      8'd15: quarter_sine = 17'd11996;
+      8'd16: quarter_sine = 17'd12785;
+      8'd17: quarter_sine = 17'd13573;
+      8'd18: quarter_sine = 17'd14359;
+      8'd19: quarter_sine = 17'd15143;
+      8'd20: quarter_sine = 17'd15924;
+      8'd21: quarter_sine = 17'd16703;
+      8'd22: quarter_sine = 17'd17479;
+      8'd23: quarter_sine = 17'd18253;
+      8'd24: quarter_sine = 17'd19024;
+      8'd25: quarter_sine = 17'd19792;
+      8'd26: quarter_sine = 17'd20557;
+      8'd27: quarter_sine = 17'd21320;
+      8'd28: quarter_sine = 17'd22078;
+      8'd29: quarter_sine = 17'd22834;
+      8'd30: quarter_sine = 17'd23586;
+      8'd31: quarter_sine = 17'd24335;
+      8'd32: quarter_sine = 17'd25080;
+      8'd33: quarter_sine = 17'd25821;
+      8'd34: quarter_sine = 17'd26558;
+      8'd35: quarter_sine = 17'd27291;
+      8'd36: quarter_sine = 17'd28020;
+      8'd37: quarter_sine = 17'd28745;
+      8'd38: quarter_sine = 17'd29466;
+      8'd39: quarter_sine = 17'd30182;
+      8'd40: quarter_sine = 17'd30893;
+      8'd41: quarter_sine = 17'd31600;
+      8'd42: quarter_sine = 17'd32303;
+      8'd43: quarter_sine = 17'd33000;
+      8'd44: quarter_sine = 17'd33692;
+      8'd45: quarter_sine = 17'd34380;
+      8'd46: quarter_sine = 17'd35062;
+      8'd47: quarter_sine = 17'd35738;
+      8'd48: quarter_sine = 17'd36410;
+      8'd49: quarter_sine = 17'd37076;
+      8'd50: quarter_sine = 17'd37736;
+      8'd51: quarter_sine = 17'd38391;
+      8'd52: quarter_sine = 17'd39040;
+      8'd53: quarter_sine = 17'd39683;
+      8'd54: quarter_sine = 17'd40320;
+      8'd55: quarter_sine = 17'd40951;
+      8'd56: quarter_sine = 17'd41576;
+      8'd57: quarter_sine = 17'd42194;
+      8'd58: quarter_sine = 17'd42806;
+      8'd59: quarter_sine = 17'd43412;
+      8'd60: quarter_sine = 17'd44011;
+      8'd61: quarter_sine = 17'd44604;
+      8'd62: quarter_sine = 17'd45190;
+      8'd63: quarter_sine = 17'd45769;
+      8'd64: quarter_sine = 17'd46341;
+      8'd65: quarter_sine = 17'd46906;
+      8'd66: quarter_sine = 17'd47464;
+      8'd67: quarter_sine = 17'd48015;
+      8'd68: quarter_sine = 17'd48559;
+      8'd69: quarter_sine = 17'd49095;
+      8'd70: quarter_sine = 17'd49624;
+      8'd71: quarter_sine = 17'd50146;
+      8'd72: quarter_sine = 17'd50660;
+      8'd73: quarter_sine = 17'd51166;
+      8'd74: quarter_sine = 17'd51665;
+      8'd75: quarter_sine = 17'd52156;
+      8'd76: quarter_sine = 17'd52639;
+      8'd77: quarter_sine = 17'd53114;
+      8'd78: quarter_sine = 17'd53581;
+      8'd79: quarter_sine = 17'd54040;
+      8'd80: quarter_sine = 17'd54491;
+      8'd81: quarter_sine = 17'd54934;
+      8'd82: quarter_sine = 17'd55368;
+      8'd83: quarter_sine = 17'd55794;
+      8'd84: quarter_sine = 17'd56212;
+      8'd85: quarter_sine = 17'd56621;
+      8'd86: quarter_sine = 17'd57022;
+      8'd87: quarter_sine = 17'd57414;
+      8'd88: quarter_sine = 17'd57798;
+      8'd89: quarter_sine = 17'd58172;
+      8'd90: quarter_sine = 17'd58538;
+      8'd91: quarter_sine = 17'd58896;
+      8'd92: quarter_sine = 17'd59244;
+      8'd93: quarter_sine = 17'd59583;
+      8'd94: quarter_sine = 17'd59914;
+      8'd95: quarter_sine = 17'd60235;
+      8'd96: quarter_sine = 17'd60547;
+      8'd97: quarter_sine = 17'd60851;
+      8'd98: quarter_sine = 17'd61145;
+      8'd99: quarter_sine = 17'd61429;
+      8'd100: quarter_sine = 17'd61705;
+      8'd101: quarter_sine = 17'd61971;
+      8'd102: quarter_sine = 17'd62228;
+      8'd103: quarter_sine = 17'd62476;
+      8'd104: quarter_sine = 17'd62714;
+      8'd105: quarter_sine = 17'd62943;
+      8'd106: quarter_sine = 17'd63162;
+      8'd107: quarter_sine = 17'd63372;
+      8'd108: quarter_sine = 17'd63572;
+      8'd109: quarter_sine = 17'd63763;
+      8'd110: quarter_sine = 17'd63944;
+      8'd111: quarter_sine = 17'd64115;
+      8'd112: quarter_sine = 17'd64277;
+      8'd113: quarter_sine = 17'd64429;
+      8'd114: quarter_sine = 17'd64571;
+      8'd115: quarter_sine = 17'd64704;
+      8'd116: quarter_sine = 17'd64827;
+      8'd117: quarter_sine = 17'd64940;
+      8'd118: quarter_sine = 17'd65043;
+      8'd119: quarter_sine = 17'd65137;
+      8'd120: quarter_sine = 17'd65220;
+      8'd121: quarter_sine = 17'd65294;
+      8'd122: quarter_sine = 17'd65358;
+      8'd123: quarter_sine = 17'd65413;
+      8'd124: quarter_sine = 17'd65457;
+      8'd125: quarter_sine = 17'd65492;
+      8'd126: quarter_sine = 17'd65516;
+      8'd127: quarter_sine = 17'd65531;
+      8'd128: quarter_sine = 17'd65536;
+      default: quarter_sine = 17'd0;
+    endcase
+  endfunction
+
+  // exp(+j 2 pi index / 512) in Q2.16
+  function automatic twiddle_t twiddle(input logic [8:0] index);
+    logic [7:0]  r;
+    logic signed [TW_W-1:0] sine;
+    logic signed [TW_W-1:0] cosine;
+    twiddle_t    result;
+    r      = {1'b0, index[6:0]};
+    sine   = TW_W'(quarter_sine(r));
+    cosine = TW_W'(quarter_sine(8'd128 - r));
+    case (index[8:7])
+      2'd0: begin
+        result.re = cosine;
+        result.im = sine;
+      end
+      2'd1: begin
+        result.re = -sine;
+        result.im = cosine;
+      end
+      2'd2: begin
+        result.re = -cosine;
+        result.im = -sine;
+      end
+      default: begin
+        result.re = sine;
+        result.im = -cosine;
+      end
+    endcase
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,428 @@
+// =============================================================================
+// ks_joint_est_writer.sv
+// Pilot coefficients, then reciprocals and CSI
+// =============================================================================
+module ks_joint_est_writer
+  import ks_pkg::*;
+  import ks_joint_est_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     clear,
+  input logic       [  CTX_W-1:0] ctx,
+  input logic       [        3:0] log2n,
+  input logic       [SCALE_W-1:0] scale,
+  input logic       [        5:0] pilot_count,
+  input occ_table_t               occ_table,
+
+  // Coefficients from the channel write-back
+  input logic [ENGINE_LANES-1:0]              coef_en,
+  input logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
+  input bin_t [ENGINE_LANES-1:0]              coef_value,
+  input logic                                 channel_done,
+
+  // Tap energy
+  input logic           energy_valid,
+  input logic [E_W-1:0] energy,
+
+  // Channel workspace reads
+  input  logic                                   start_inverse,
+  output logic    [ENGINE_LANES-1:0]             rd_en,
+  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
+  output logic    [ENGINE_LANES-1:0][       5:0] rd_addr,
+  input  h_cplx_t [ENGINE_LANES-1:0]             rd_data,
+
+  output logic     coef_valid,
+  output coef_wr_t coef_wr,
+  output logic     inv_valid,
+  output inv_wr_t  inv_wr,
+  output logic     coef_done,
+  output logic     inverse_done,
+  output logic     busy
+);
+
+  localparam int SQUARE_W = 2 * H_W;
+  localparam int POWER_W = SQUARE_W + 1;
+  localparam int SUM_W = H_W + 1;
+  localparam int ZPROD_W = SUM_W + 16;
+  localparam int SCALED_W = 20;
+  localparam int CSI_PROD_W = SCALED_W + 16;
+  localparam int RECIP_LATENCY = 6;
+  localparam int CSI_DELAY = RECIP_LATENCY;
+
+  // round(2^16 / sqrt(2))
+  localparam logic [16:0] ROOT_HALF = 17'd46341;
+
+  // ---------------------------------------------------------------------------
+  // Coefficient store
+  // ---------------------------------------------------------------------------
+  bin_t [PILOT_MAX-1:0] coef_store;
+  logic [PILOT_MAX-1:0] coef_ready;
+  logic [PILOT_MAX-1:0] coef_sent;
+  logic [PILOT_MAX-1:0] coef_pending;
+  logic [PILOT_MAX-1:0] coef_in_use;
+  logic [  PILOT_W-1:0] coef_next;
+  logic [          5:0] coef_count;
+  logic                 coef_any;
+  logic                 coef_finished;
+
+  always_comb begin
+    for (int p = 0; p < PILOT_MAX; p++) coef_in_use[p] = 6'(p) < pilot_count;
+  end
+
+  assign coef_pending = coef_ready & ~coef_sent & coef_in_use;
+  assign coef_any     = |coef_pending;
+
+  always_comb begin
+    coef_next = '0;
+    for (int p = PILOT_MAX - 1; p >= 0; p--) begin
+      if (coef_pending[p]) coef_next = PILOT_W'(p);
+    end
+  end
+
+  // A pilot missing from the occupied table is sent once the channel is
+  // complete, so the last flag always comes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_ready    <= '0;
+      coef_sent     <= '0;
+      coef_count    <= '0;
+      coef_finished <= 1'b0;
+    end else if (clear) begin
+      coef_ready    <= '0;
+      coef_sent     <= '0;
+      coef_count    <= '0;
+      coef_finished <= 1'b0;
+    end else begin
+      for (int l = 0; l < ENGINE_LANES; l++) begin
+        if (coef_en[l]) coef_ready[coef_pilot[l]] <= 1'b1;
+      end
+      if (channel_done) coef_ready <= '1;
+      if (coef_any) begin
+        coef_sent[coef_next] <= 1'b1;
+        coef_count           <= coef_count + 1'b1;
+        if (coef_count == pilot_count - 1'b1) coef_finished <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) coef_store <= '0;
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      if (coef_en[l]) coef_store[coef_pilot[l]] <= coef_value[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) coef_valid <= 1'b0;
+    else coef_valid <= coef_any & ~clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (coef_any) begin
+      coef_wr.ctx   <= ctx;
+      coef_wr.pilot <= coef_next;
+      coef_wr.coef  <= coef_store[coef_next];
+      coef_wr.last  <= coef_count == pilot_count - 1'b1;
+    end
+  end
+
+  assign coef_done = coef_finished;
+
+  // ---------------------------------------------------------------------------
+  // Energy reciprocal
+  // ---------------------------------------------------------------------------
+  logic               energy_recip_valid;
+  logic        [15:0] energy_mant;
+  logic        [ 5:0] energy_exp;
+  logic        [15:0] energy_mant_q;
+  logic signed [ 7:0] csi_shift_q;
+
+  ks_recip #(
+    .IN_W (E_W),
+    .OUT_W(16)
+  ) u_energy_recip (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (energy_valid),
+    .in_value (energy),
+    .out_valid(energy_recip_valid),
+    .out_mant (energy_mant),
+    .out_exp  (energy_exp)
+  );
+
+  // csi = |H'|^2 mant >> (3 + exp + 2 H_FRAC + 2 scale - 2 log2n)
+  always_ff @(posedge clk) begin
+    if (energy_recip_valid) begin
+      energy_mant_q <= energy_mant;
+      csi_shift_q   <= 8'sd3 + 8'(energy_exp) + 8'(2 * H_FRAC) + 8'({scale, 1'b0}) - 8'({log2n, 1'b0});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inverse stream reads
+  // ---------------------------------------------------------------------------
+  logic              reading;
+  logic [BEAT_W-1:0] beat;
+  logic [BEAT_W-1:0] last_beat;
+  logic [       8:0] bin       [LANES];
+
+  assign last_beat = BEAT_W'((1 << (log2n - 4'd2)) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading <= 1'b0;
+      beat    <= '0;
+    end else if (start_inverse) begin
+      reading <= 1'b1;
+      beat    <= '0;
+    end else if (reading) begin
+      beat <= beat + 1'b1;
+      if (beat == last_beat) reading <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rd_en   = '0;
+    rd_bank = '0;
+    rd_addr = '0;
+    for (int l = 0; l < LANES; l++) begin
+      bin[l]     = {beat, 2'(l)};
+      rd_en[l]   = reading;
+      rd_bank[l] = bank_of(bin[l]);
+      rd_addr[l] = bin[l][8:3];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Magnitudes
+  // ---------------------------------------------------------------------------
+  localparam int STAGES = 12;
+
+  logic [STAGES-1:0] stage_valid;
+  logic [BEAT_W-1:0] stage_beat  [STAGES];
+  logic [ LANES-1:0] stage_null  [STAGES];
+  logic [STAGES-1:0] stage_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= {stage_valid[STAGES-2:0], reading};
+  end
+
+  always_ff @(posedge clk) begin
+    stage_beat[0] <= beat;
+    stage_last[0] <= beat == last_beat;
+    for (int l = 0; l < LANES; l++) stage_null[0][l] <= occ_table[bin[l]].kind == SC_NULL;
+    for (int s = 1; s < STAGES; s++) begin
+      stage_beat[s] <= stage_beat[s-1];
+      stage_null[s] <= stage_null[s-1];
+      stage_last[s] <= stage_last[s-1];
+    end
+  end
+
+  logic signed [SQUARE_W-1:0] square_re[LANES];
+  logic signed [SQUARE_W-1:0] square_im[LANES];
+  logic signed [   SUM_W-1:0] cross_re [LANES];
+  logic signed [   SUM_W-1:0] cross_im [LANES];
+  logic        [ POWER_W-1:0] power    [LANES];
+
+  // Stage 1: squares, and conj(H') (1 + j) for the reciprocal's numerator
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      square_re[l] <= SQUARE_W'(rd_data[l].re) * SQUARE_W'(rd_data[l].re);
+      square_im[l] <= SQUARE_W'(rd_data[l].im) * SQUARE_W'(rd_data[l].im);
+      cross_re[l]  <= SUM_W'(rd_data[l].re) + SUM_W'(rd_data[l].im);
+      cross_im[l]  <= SUM_W'(rd_data[l].re) - SUM_W'(rd_data[l].im);
+    end
+  end
+
+  // Stage 2: |H'|^2
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) power[l] <= POWER_W'(square_re[l]) + POWER_W'(square_im[l]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reciprocals
+  // ---------------------------------------------------------------------------
+  logic [15:0] mant[LANES];
+  logic [5:0] exponent[LANES];
+  logic [LANES-1:0] recip_valid;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_recip
+    ks_recip #(
+      .IN_W (POWER_W),
+      .OUT_W(16)
+    ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid[2]),
+      .in_value (power[l]),
+      .out_valid(recip_valid[l]),
+      .out_mant (mant[l]),
+      .out_exp  (exponent[l])
+    );
+  end
+
+  // Numerator and power wait beside the reciprocal
+  localparam int NUM_DELAY = RECIP_LATENCY + 2;
+
+  logic signed [SUM_W-1:0] num_re[NUM_DELAY][LANES];
+  logic signed [SUM_W-1:0] num_im[NUM_DELAY][LANES];
+
+  always_ff @(posedge clk) begin
+    num_re[0] <= cross_re;
+    num_im[0] <= cross_im;
+    for (int s = 1; s < NUM_DELAY; s++) begin
+      num_re[s] <= num_re[s-1];
+      num_im[s] <= num_im[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CSI, beside the reciprocal
+  // ---------------------------------------------------------------------------
+  logic [  SCALED_W-1:0] csi_scaled [    LANES];
+  logic [CSI_PROD_W-1:0] csi_product[    LANES];
+  logic [     CSI_W-1:0] csi_value  [    LANES];
+  logic [     CSI_W-1:0] csi_hold   [CSI_DELAY] [LANES];
+  logic [           5:0] csi_pre;
+  logic [           4:0] csi_post;
+
+  // The power is cut to 20 bits before the multiply, losing at most half an
+  // LSB of the result, and a power above 20 bits saturates the weight anyway.
+  always_comb begin
+    if (csi_shift_q <= 8'sd0) begin
+      csi_pre  = '0;
+      csi_post = '0;
+    end else if (csi_shift_q > 8'sd16) begin
+      csi_pre  = 6'(csi_shift_q - 8'sd16);
+      csi_post = 5'd16;
+    end else begin
+      csi_pre  = '0;
+      csi_post = 5'(csi_shift_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [POWER_W-1:0] cut;
+      cut = power[l] >> csi_pre;
+      csi_scaled[l] <= cut >= POWER_W'(1 << SCALED_W) ? '1 : SCALED_W'(cut);
+      csi_product[l] <= CSI_PROD_W'(csi_scaled[l]) * CSI_PROD_W'(energy_mant_q);
+      csi_value[l]   <= (csi_product[l] >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
+                        : CSI_W'(csi_product[l] >> csi_post);
+    end
+    csi_hold[0] <= csi_value;
+    for (int s = 1; s < CSI_DELAY; s++) csi_hold[s] <= csi_hold[s-1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mantissa and shift
+  // ---------------------------------------------------------------------------
+  // 1/H = conj(H') (1 + j) / (sqrt(2) |H'|^2) 2^H_FRAC. With |H'|^2 in
+  // [2^e, 2^(e+1)) the shift is ceil(e/2) - H_FRAC, and M lands in
+  // [2^13, 2^15).
+  logic        [       15:0] mant_half[LANES];
+  logic        [        5:0] exp_q    [    2] [LANES];
+  logic signed [ZPROD_W-1:0] z_re     [LANES];
+  logic signed [ZPROD_W-1:0] z_im     [LANES];
+  logic signed [  BIN_W-1:0] m_re     [LANES];
+  logic signed [  BIN_W-1:0] m_im     [LANES];
+  logic        [SHIFT_W-1:0] m_shift  [LANES];
+
+  function automatic logic signed [BIN_W-1:0] place(input logic signed [ZPROD_W-1:0] value,
+                                                    input logic signed [6:0] right);
+    logic signed [ZPROD_W+15:0] moved;
+    if (right >= 0) moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< right) / 2) >>> right;
+    else moved = (ZPROD_W + 16)'(value) <<< (-right);
+    if (moved > (ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
+    if (moved < -(ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'(-((1 << (BIN_W - 1)) - 1));
+    return BIN_W'(moved);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      mant_half[l] <= 16'((33'(mant[l]) * 33'(ROOT_HALF) + 33'(1 << 15)) >> 16);
+      exp_q[0][l]  <= exponent[l];
+      exp_q[1][l]  <= exp_q[0][l];
+      z_re[l]      <= ZPROD_W'(num_re[NUM_DELAY-1][l]) * ZPROD_W'($signed({1'b0, mant_half[l]}));
+      z_im[l]      <= ZPROD_W'(num_im[NUM_DELAY-1][l]) * ZPROD_W'($signed({1'b0, mant_half[l]}));
+    end
+  end
+
+  // Stage: place the mantissa
+  logic signed [6:0] shift_wanted[LANES];
+  logic signed [6:0] shift_used  [LANES];
+  logic signed [6:0] right       [LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      shift_wanted[l] = 7'((exp_q[1][l] + 6'd1) >> 1) - 7'(H_FRAC);
+      shift_used[l]   = shift_wanted[l] < 0 ? '0 : shift_wanted[l];
+      right[l]        = 7'sd1 + 7'(exp_q[1][l]) - 7'(H_FRAC) - shift_used[l];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      m_re[l]    <= place(z_re[l], right[l]);
+      m_im[l]    <= place(z_im[l], right[l]);
+      m_shift[l] <= SHIFT_W'(shift_used[l]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_valid    <= 1'b0;
+      inverse_done <= 1'b0;
+    end else begin
+      inv_valid    <= stage_valid[STAGES-1];
+      inverse_done <= stage_valid[STAGES-1] & stage_last[STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inv_wr.ctx  <= ctx;
+    inv_wr.beat <= stage_beat[STAGES-1];
+    inv_wr.last <= stage_last[STAGES-1];
+    for (int l = 0; l < LANES; l++) begin
+      if (stage_null[STAGES-1][l]) begin
+        inv_wr.entry[l] <= '0;
+      end else begin
+        inv_wr.entry[l].inv.mant.i <= m_re[l];
+        inv_wr.entry[l].inv.mant.q <= m_im[l];
+        inv_wr.entry[l].inv.shift  <= SHIFT_W'(m_shift[l]);
+        inv_wr.entry[l].csi        <= csi_hold[CSI_DELAY-1][l];
+      end
+    end
+  end
+
+  assign busy = coef_any | coef_valid | reading | (|stage_valid) | inv_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilator lint_off SYNCASYNCNET
+  a_coef_one_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coef_valid |-> coef_wr.pilot < PILOT_W'(pilot_count) || pilot_count == 6'd32);
+
+  a_coef_before_inverse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_inverse |-> coef_finished && !coef_any);
+
+  a_inverse_beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_valid && !inv_wr.last |=> !inv_valid || inv_wr.beat == $past(
+    inv_wr.beat
+  ) + 1'b1);
+
+  a_reciprocals_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |recip_valid |-> &recip_valid && stage_valid[RECIP_LATENCY+2]);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
