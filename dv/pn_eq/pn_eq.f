@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/pn_eq/pn_eq.f
+dv/pn_eq/tb_pn_eq.sv
