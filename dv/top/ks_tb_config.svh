@@ -207,13 +207,13 @@ class ks_tb_pkt_cfg;
   int backoff;
   int nsym_limit;
 
-  rand int unsigned   modulation;
-  rand int unsigned   q;
-  rand int unsigned   chan_len;
+  rand int            modulation;
+  rand int            q;
+  rand int            chan_len;
   rand bit            two_fp;
-  rand int unsigned   nsym;
+  rand int            nsym;
   rand bit [1:0]      flags;
-  rand int unsigned   llr_scale;
+  rand int            llr_scale;
 
   // Link
   real           snr_db;
@@ -228,10 +228,7 @@ class ks_tb_pkt_cfg;
 
   constraint c_modulation {modulation inside {[MOD_BPSK : MOD_QAM256]};}
   constraint c_q {q inside {0, 2, 4};}
-  constraint c_length {
-    chan_len >= 1;
-    chan_len + backoff <= prefix;
-  }
+  constraint c_length {chan_len inside {[1 : prefix - backoff]};}
   constraint c_nsym {nsym inside {[1 : nsym_limit]};}
   constraint c_scale {llr_scale inside {[16 : 255]};}
 

@@ -105,7 +105,18 @@ class ks_tb_tests;
       list.push_back(pkt);
       outcomes.push_back(EXPECT_OK);
 
-      env.send(list, outcomes, 512, 4096, sent);
+      // The status output stalls for a while in the first setting, short
+      // enough that the status FIFO never refuses a confirmation
+      fork
+        env.send(list, outcomes, 512, 4096, sent);
+        if (batch == 0) begin
+          wait (sent.size() == list.size());
+          env.wait_position(sent[2].air_start);
+          env.status_sink.control.stall = 1'b1;
+          repeat (1500) @(posedge env.vif.clk);
+          env.status_sink.control.stall = 1'b0;
+        end
+      join
       env.drain();
     end
     env.source.gap_probability = 0.0;
