@@ -96,6 +96,29 @@ cycles with a set probability. A beat offered in reset is lost, because the
 ADC cannot be held. The accepted-sample count since reset gives the
 expected ``timing`` field.
 
+2.4 Settings
+------------
+
+Every test programs ``FE_GAIN`` to the nominal word of 32. The synchronizer
+settings are listed below, and the plusargs ``+sync_energy``,
+``+sync_detect`` and ``+sync_search`` (hexadecimal words) override them.
+
+.. list-table:: Synchronizer settings
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``ENERGY_THRESH``
+     - 600
+   * - ``STEP_THRESH``
+     - 1024
+   * - ``AUTO_THRESH``
+     - 16384
+   * - ``XCORR_THRESH``
+     - 10486
+   * - ``SEARCH_WINDOW``
+     - 2048
+
 3. Reference receiver
 =====================
 

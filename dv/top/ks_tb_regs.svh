@@ -119,21 +119,19 @@ class ks_tb_programmer;
 
   ks_tb_apb apb;
 
-  // Synchronizer settings, taken from plusargs when given
+  // Synchronizer settings, which plusargs can override
   bit [31:0] sync_energy;
   bit [31:0] sync_detect;
   bit [31:0] sync_search;
-  bit        sync_given;
 
   function new(ks_tb_apb apb);
     this.apb = apb;
-    sync_given = 1'b0;
-    sync_energy = 32'h0;
-    sync_detect = 32'h0;
-    sync_search = 32'h800;
-    if ($value$plusargs("sync_energy=%h", sync_energy)) sync_given = 1'b1;
-    if ($value$plusargs("sync_detect=%h", sync_detect)) sync_given = 1'b1;
-    if ($value$plusargs("sync_search=%h", sync_search)) sync_given = 1'b1;
+    sync_energy = {16'd1024, 16'd600};
+    sync_detect = {16'd10486, 16'd16384};
+    sync_search = 32'd2048;
+    void'($value$plusargs("sync_energy=%h", sync_energy));
+    void'($value$plusargs("sync_detect=%h", sync_detect));
+    void'($value$plusargs("sync_search=%h", sync_search));
   endfunction
 
   static function bit [31:0] frame_word(ks_tb_static_cfg cfg);
