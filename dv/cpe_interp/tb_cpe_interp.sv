@@ -17,6 +17,10 @@ module tb_cpe_interp;
   // rotator rounding.
   localparam real COMP_TOL = 5.0;
 
+  // A flat trajectory from noise-free pilots: the pilots' own rounding moves
+  // the CPE by about one angle LSB, 1.6 LSB of Q1.14.
+  localparam real FLAT_TOL = 6.0;
+
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
@@ -171,22 +175,20 @@ module tb_cpe_interp;
     bin_t       pilots[PILOT_MAX];
   } offer_t;
 
-  offer_t  offer_queue   [       $];
-  expect_t expect_queue  [       $];
-  int      release_queue [       $];
+  offer_t  offer_queue  [       $];
+  expect_t expect_queue [       $];
+  int      release_queue[       $];
   longint  cycle;
   int      errors;
   int      checked;
   real     worst;
-  longint  hdr_cycle     [CONTEXTS];
-  bit      hold_data     [CONTEXTS];
+  longint  hdr_cycle    [CONTEXTS];
+  bit      hold_data    [CONTEXTS];
   int      next_entry;
-  longint  latency_sum;
-  int      latency_count;
-  longint  latency_max;
-  longint  accept_cycle  [       $];
-  longint  traj_cycle    [       $];
-  int      int_sizes     [       2] = '{6, 9};
+  longint  accept_cycle [       $];
+  longint  traj_cycle   [       $];
+  int      int_sizes    [       2] = '{6, 9};
+  real     flat_angle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -275,10 +277,31 @@ module tb_cpe_interp;
             end
           end
         end
+        // The header ramps up from the reference angle 0, so only data symbols
+        // are flat
+        if (flat_angle > -4.0 && e.desc.kind == SYM_DATA) check_flat(traj.comp);
         checked++;
       end
     end
   end
+
+  // Flat trajectory, checked without the DFT model: P_0 = exp(j phi)
+  function automatic void check_flat(bin_t [PN_TAPS-1:0] comp);
+    real want_i;
+    real want_q;
+    want_i = COMP_SCALE * $cos(flat_angle);
+    want_q = COMP_SCALE * $sin(flat_angle);
+    for (int t = 0; t < PN_TAPS; t++) begin
+      real err_i;
+      real err_q;
+      err_i = real'(comp[t].i) - (t == 2 ? want_i : 0.0);
+      err_q = real'(comp[t].q) - (t == 2 ? want_q : 0.0);
+      if (err_i * err_i + err_q * err_q > FLAT_TOL * FLAT_TOL) begin
+        $error("flat trajectory: tap %0d is (%0d, %0d)", t - 2, comp[t].i, comp[t].q);
+        errors++;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Packet builder
@@ -291,6 +314,7 @@ module tb_cpe_interp;
     int  q_half;
     int  framed_last;   // -1 while framing goes on
     bit  aborted;
+    real noise;
     real cpe[$];
   } packet_t;
 
@@ -336,18 +360,12 @@ module tb_cpe_interp;
         real c_angle;
         real angle;
         c_angle = $atan2(real'(coef_store[p.ctx][k].q), real'(coef_store[p.ctx][k].i));
+        real noise_i;
+        real noise_q;
         angle = p.cpe[m] - c_angle;
-        pilots[k] = to_bin(
-          amplitude * $cos(
-            angle
-          ) + real'($urandom_range(
-            100
-          )) - 50.0,
-          amplitude * $sin(
-            angle
-          ) + real'($urandom_range(
-            100)) - 50.0
-        );
+        noise_i = p.noise * (real'($urandom_range(1000)) / 500.0 - 1.0);
+        noise_q = p.noise * (real'($urandom_range(1000)) / 500.0 - 1.0);
+        pilots[k] = to_bin(amplitude * $cos(angle) + noise_i, amplitude * $sin(angle) + noise_q);
       end
       // Unwrapped against the previous CPE of the packet
       phi_prev = m == 0 ? 0.0 : phi[m-1];
@@ -438,6 +456,7 @@ module tb_cpe_interp;
     p.q_half       = q_half;
     p.framed_last  = -1;
     p.aborted      = 1'b0;
+    p.noise        = 50.0;
     angle          = start;
     for (int m = 0; m <= data_symbols; m++) begin
       p.cpe.push_back(wrap(angle));
@@ -511,7 +530,10 @@ module tb_cpe_interp;
     foreach (int_sizes[i]) begin
       set_size(int_sizes[i], 1'b1, 8);
       p = make_packet(1, 4, 2, 1.1, 0.0);
+      p.noise = 0.0;
+      flat_angle = 1.1;
       run_packet(p, 20);
+      flat_angle = -10.0;
     end
     $display("flat: done");
   endtask
@@ -623,6 +645,7 @@ module tb_cpe_interp;
     checked     = 0;
     worst       = 0.0;
     next_entry  = 0;
+    flat_angle  = -10.0;
     for (int c = 0; c < CONTEXTS; c++) begin
       hdr_cycle[c] = 0;
       hold_data[c] = 1'b0;

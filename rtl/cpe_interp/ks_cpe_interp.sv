@@ -125,20 +125,17 @@ module ks_cpe_interp
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_traj_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    traj_valid && !traj_ready |=> traj_valid && $stable(
-    traj
-  ));
+  a_traj_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    traj_valid && !traj_ready |=> traj_valid && $stable(traj));
 
-  a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-    {pilot_req_valid, release_valid, traj_valid, busy}
-  ));
+  a_controls_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({pilot_req_valid, release_valid, traj_valid, busy}));
 
-  a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) avail_valid |-> !$isunknown(avail_ready));
+  a_ready_known : assert property (@(posedge clk) disable iff (!rst_n)
+    avail_valid |-> !$isunknown(avail_ready));
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -412,32 +412,26 @@ module ks_cpe_interp_comp
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(
-    job_desc
-  ) && $stable(
-    job_phase
-  ));
+  a_job_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(job_desc) && $stable(job_phase));
 
-  a_traj_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    traj_valid && !traj_ready |=> traj_valid && $stable(
-    traj
-  ));
+  a_traj_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    traj_valid && !traj_ready |=> traj_valid && $stable(traj));
 
-  a_output_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready && pending_valid);
+  a_output_room : assert property (@(posedge clk) disable iff (!rst_n)
+    out_push |-> out_ready && pending_valid);
 
-  a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= (COUNT_W + 1)'(DEPTH));
+  a_credit : assert property (@(posedge clk) disable iff (!rst_n)
+    held <= (COUNT_W + 1)'(DEPTH));
 
-  a_terms_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_valid && !out_term[0] |=> rot_valid);
+  a_terms_whole : assert property (@(posedge clk) disable iff (!rst_n)
+    rot_valid && !out_term[0] |=> rot_valid);
 
-  a_log2n_range :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> log2n >= 4'd6 && log2n <= 4'd9);
+  a_log2n_range : assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> log2n >= 4'd6 && log2n <= 4'd9);
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -81,9 +81,9 @@ module ks_cpe_interp_cos (
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_value_range :
-  assert property (@(posedge clk) !$isunknown(
-    value
-  ) |-> value <= 18'sd65536 && value >= -18'sd65536);
+  // verilog_format: off
+  a_value_range : assert property (@(posedge clk)
+    !$isunknown(value) |-> value <= 18'sd65536 && value >= -18'sd65536);
+  // verilog_format: on
 
 endmodule

@@ -292,27 +292,26 @@ module ks_cpe_interp_front
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_avail_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    avail_valid && !avail_ready |=> avail_valid && $stable(
-    avail
-  ));
+  a_avail_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    avail_valid && !avail_ready |=> avail_valid && $stable(avail));
 
-  a_response_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot_req_valid |-> ##2 pilot_rsp_valid);
+  a_response_timing : assert property (@(posedge clk) disable iff (!rst_n)
+    pilot_req_valid |-> ##2 pilot_rsp_valid);
 
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot_rsp_valid |-> request_d2.valid);
+  a_response_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    pilot_rsp_valid |-> request_d2.valid);
 
-  a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= (COUNT_W + 1)'(DEPTH));
+  a_credit : assert property (@(posedge clk) disable iff (!rst_n)
+    held <= (COUNT_W + 1)'(DEPTH));
 
-  a_angle_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cpe_valid |-> pending_valid);
+  a_angle_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    cpe_valid |-> pending_valid);
 
-  a_group_range :
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> group <= last_group);
+  a_group_range : assert property (@(posedge clk) disable iff (!rst_n)
+    active |-> group <= last_group);
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

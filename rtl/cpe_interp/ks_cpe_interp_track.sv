@@ -155,24 +155,20 @@ module ks_cpe_interp_track
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cpe_valid |-> fifo_ready);
+  a_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
+    cpe_valid |-> fifo_ready);
 
-  a_next_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> head_valid);
+  a_next_behind_head : assert property (@(posedge clk) disable iff (!rst_n)
+    next_valid |-> head_valid);
 
-  a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(
-    job_desc
-  ) && $stable(
-    job_phase
-  ));
+  a_job_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(job_desc) && $stable(job_phase));
 
-  a_no_full_pilot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_full_pilot : assert property (@(posedge clk) disable iff (!rst_n)
     head_valid |-> head.desc.kind != SYM_FULL_PILOT);
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

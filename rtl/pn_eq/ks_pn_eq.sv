@@ -275,27 +275,24 @@ module ks_pn_eq
     end
   end
 
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_slot_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !slot_held[admit_slot]);
+  a_slot_not_overwritten : assert property (@(posedge clk) disable iff (!rst_n)
+    admit |-> !slot_held[admit_slot]);
 
-  a_slot_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) store_read_valid |-> slot_held[read_slot]);
+  a_slot_read_held : assert property (@(posedge clk) disable iff (!rst_n)
+    store_read_valid |-> slot_held[read_slot]);
 
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
-    out_beat
-  ));
+  a_out_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(out_beat));
 
-  a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-    {avail_valid, traj_ready, out_valid, pilot_rsp_valid, overflow_valid, quality_valid, busy}
-  ));
+  a_controls_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({avail_valid, traj_ready, out_valid, pilot_rsp_valid, overflow_valid,
+      quality_valid, busy}));
 
-  a_slots_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_slots_used : assert property (@(posedge clk) disable iff (!rst_n)
     slots_used <= (SLOT_W + 1)'(STORE_BINS / 64));
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

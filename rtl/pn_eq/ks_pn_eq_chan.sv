@@ -59,16 +59,16 @@ module ks_pn_eq_chan
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_check
-    a_natural_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    a_natural_order : assert property (@(posedge clk) disable iff (!rst_n)
       inv_valid && inv_wr.ctx == CTX_W'(c) |-> {1'b0, inv_wr.beat} == written[c]);
   end
 
-  a_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_written : assert property (@(posedge clk) disable iff (!rst_n)
     read_valid && inv_valid |-> read_ctx != inv_wr.ctx || read_beat != inv_wr.beat);
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -280,21 +280,18 @@ module ks_pn_eq_datapath
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
-    out_beat
-  ));
+  a_out_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(out_beat));
 
-  a_param_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_param_apart : assert property (@(posedge clk) disable iff (!rst_n)
     param_write |-> !(step.valid && step.emit && step.id == param_id) &&
       !(valid5_q && meta5_q.id == param_id) && !(valid6_q && meta6_q.id == param_id));
 
-  a_shift_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_shift_floor : assert property (@(posedge clk) disable iff (!rst_n)
     valid6_q && meta6_q.emit |-> amount_q[0] >= AMOUNT_W'(3));
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

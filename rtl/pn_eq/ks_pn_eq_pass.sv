@@ -351,34 +351,30 @@ module ks_pn_eq_pass
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_pass_has_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) prepare |-> prepare_mask != '0);
+  a_pass_has_beats : assert property (@(posedge clk) disable iff (!rst_n)
+    prepare |-> prepare_mask != '0);
 
-  a_traj_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    traj_valid && !traj_ready |=> traj_valid && $stable(
-    traj
-  ));
+  a_traj_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    traj_valid && !traj_ready |=> traj_valid && $stable(traj));
 
-  a_prepare_free :
-  assert property (@(posedge clk) disable iff (!rst_n) prepare |-> !pend_valid);
+  a_prepare_free : assert property (@(posedge clk) disable iff (!rst_n)
+    prepare |-> !pend_valid);
 
-  a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) param_done |-> set_busy[param_done_id]);
+  a_done_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    param_done |-> set_busy[param_done_id]);
 
-  a_beats_increase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_beats_increase : assert property (@(posedge clk) disable iff (!rst_n)
     go && act_reads && !act_pre && act_prev_emit |-> rest_first > act_prev_beat);
 
-  a_read_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_range : assert property (@(posedge clk) disable iff (!rst_n)
     store_read_valid |-> store_read_beat <= last_beat);
 
-  a_emit_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_emit_written : assert property (@(posedge clk) disable iff (!rst_n)
     chan_read_valid && !ctx_state[chan_read_ctx].aborted |->
       written[chan_read_ctx] > {1'b0, chan_read_beat});
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -86,13 +86,14 @@ module ks_pn_eq_pilot
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_response_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot_req_valid |-> ##2 pilot_rsp_valid);
+  a_response_timing : assert property (@(posedge clk) disable iff (!rst_n)
+    pilot_req_valid |-> ##2 pilot_rsp_valid);
 
-  a_write_read_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_read_apart : assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && pilot_req_valid |-> write_entry != pilot_req.entry);
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -283,13 +283,14 @@ module ks_pn_eq_quality
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) done_q |-> ##3 quality_valid);
+  a_one_result : assert property (@(posedge clk) disable iff (!rst_n)
+    done_q |-> ##3 quality_valid);
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_count_range : assert property (@(posedge clk) disable iff (!rst_n)
     done_q |-> total_count_q <= COUNT_W'(PILOT_MAX));
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule

@@ -99,21 +99,22 @@ module ks_pn_eq_store
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   for (genvar a = 0; a < LANES; a++) begin : g_check
     for (genvar c = a + 1; c < LANES; c++) begin : g_pair
-      a_write_banks_differ :
-      assert property (@(posedge clk) write_valid |-> write_bank[a] != write_bank[c]);
+      a_write_banks_differ : assert property (@(posedge clk)
+        write_valid |-> write_bank[a] != write_bank[c]);
 
-      a_read_banks_differ :
-      assert property (@(posedge clk) read_valid |-> (2'(a) ^ read_turn) != (2'(c) ^ read_turn));
+      a_read_banks_differ : assert property (@(posedge clk)
+        read_valid |-> (2'(a) ^ read_turn) != (2'(c) ^ read_turn));
     end
   end
 
-  a_write_row_range :
-  assert property (@(posedge clk)
+  a_write_row_range : assert property (@(posedge clk)
     write_valid |-> write_base + ROW_W'(1 << (log2n - 2)) <= ROW_W'(BANK_DEPTH));
 
-  a_read_row_range :
-  assert property (@(posedge clk) read_valid |-> int'(read_row) < BANK_DEPTH);
+  a_read_row_range : assert property (@(posedge clk)
+    read_valid |-> int'(read_row) < BANK_DEPTH);
+  // verilog_format: on
 
 endmodule

@@ -292,39 +292,35 @@ module ks_pn_eq_write
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   // verilator lint_off SYNCASYNCNET
-  a_release_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_order : assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> release_entry == release_next && entries_used != '0);
 
-  a_slot_release :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> slots_used != '0);
+  a_slot_release : assert property (@(posedge clk) disable iff (!rst_n)
+    slot_release |-> slots_used != '0);
 
-  a_slots_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_slots_bound : assert property (@(posedge clk) disable iff (!rst_n)
     slots_used <= (SLOT_W + 1)'(slot_last) + 1'b1);
 
-  a_entries_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) entries_used <= ENTRY_CNT_W'(PILOT_SYMBOLS));
+  a_entries_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    entries_used <= ENTRY_CNT_W'(PILOT_SYMBOLS));
 
-  a_avail_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) avail_count <= entries_used);
+  a_avail_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    avail_count <= entries_used);
 
-  a_avail_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    avail_valid && !avail_ready |=> avail_valid && $stable(
-    avail
-  ));
+  a_avail_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    avail_valid && !avail_ready |=> avail_valid && $stable(avail));
 
-  a_drain_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_q |-> !draining);
+  a_drain_apart : assert property (@(posedge clk) disable iff (!rst_n)
+    copy_q |-> !draining);
 
-  a_restart_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> slots_used == '0 && !capturing);
+  a_restart_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    restart |-> slots_used == '0 && !capturing);
 
-  a_symbol_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_symbol_length : assert property (@(posedge clk) disable iff (!rst_n)
     beat_kept && in_beat_q.eop |-> in_beat_q.beat == BEAT_W'((1 << (log2n - 4'd2)) - 1));
   // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
 
 endmodule
