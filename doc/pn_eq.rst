@@ -303,3 +303,8 @@ The tests are listed below.
      - Guard bands that empty whole beats, empty first and last beats, the
        symbol rate at N = 64 with every beat occupied and Q = 4, latencies
        and following the channel writer
+   * - ``test-pn_eq_cpe_nobuf``, ``test-pn_eq_cpe_buf``
+     - The equalizer and the CPE unit wired together in each build, over a
+       channel with a CPE that steps by 0.05 rad per symbol at N = 64, 128
+       and 512. Every delivered value must be within 0.08 of the sent QPSK
+       point and every SNR estimate above 25 dB.

@@ -702,11 +702,12 @@ module tb_pn_eq;
   endtask
 
   task automatic open_context(int ctx, int q_half, bit two_fp);
-    ctx_state[ctx]            = '0;
-    ctx_state[ctx].active     = 1'b1;
-    ctx_state[ctx].set.q_half = 2'(q_half);
-    ctx_state[ctx].set.two_fp = two_fp;
-    ctx_state[ctx].coef_ready = 1'b1;
+    ctx_state[ctx]            <= '0;
+    ctx_state[ctx].active     <= 1'b1;
+    ctx_state[ctx].set.q_half <= 2'(q_half);
+    ctx_state[ctx].set.two_fp <= two_fp;
+    ctx_state[ctx].coef_ready <= 1'b1;
+    @(posedge clk);
   endtask
 
   task automatic wait_idle();

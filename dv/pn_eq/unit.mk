@@ -10,3 +10,9 @@ test-pn_eq_fade:     ; @$(call run_sim,pn_eq_fade,dv/pn_eq/pn_eq.f,tb_pn_eq,22,+
 test-pn_eq_wrap:     ; @$(call run_sim,pn_eq_wrap,dv/pn_eq/pn_eq.f,tb_pn_eq,23,+test=wrap)
 test-pn_eq_overflow: ; @$(call run_sim,pn_eq_overflow,dv/pn_eq/pn_eq.f,tb_pn_eq,24,+test=overflow)
 test-pn_eq_skip:     ; @$(call run_sim,pn_eq_skip,dv/pn_eq/pn_eq.f,tb_pn_eq,25,+test=skip)
+
+# The equalizer and the CPE unit wired together
+TESTS += pn_eq_cpe_nobuf pn_eq_cpe_buf
+
+test-pn_eq_cpe_nobuf: ; @$(call run_sim,pn_eq_cpe_nobuf,dv/pn_eq/pn_eq_cpe.f,tb_pn_eq_cpe,26,-GBUFFERED=0)
+test-pn_eq_cpe_buf:   ; @$(call run_sim,pn_eq_cpe_buf,dv/pn_eq/pn_eq_cpe.f,tb_pn_eq_cpe,27,-GBUFFERED=1)
