@@ -99,7 +99,8 @@ values. The pilot entry is released in the cycle after the last response.
 The sum is shifted right until its larger part fits in 16 bits and goes
 through an 18-bit vectoring CORDIC of 16 stages. The angle is a 16-bit binary
 angle. Symbols of an aborted context go through without waiting for
-coefficients, so that they drain.
+coefficients, so that they drain. If the coefficients were not ready, the
+pilots count as zero and the angle has no meaning.
 
 3.2 Steps and trajectory rule
 -----------------------------

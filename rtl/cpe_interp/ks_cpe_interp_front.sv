@@ -59,7 +59,9 @@ module ks_cpe_interp_front
   // ---------------------------------------------------------------------------
   // A symbol is taken only when its angle is sure of a place downstream,
   // because the vectoring pipeline cannot stall. Symbols of an aborted
-  // context go ahead without coefficients so that they drain.
+  // context go ahead without coefficients so that they drain, and their
+  // pilots then count as zero because the coefficients may never have been
+  // written.
   logic               active;
   logic               accept;
   logic               pending_ready;
@@ -72,6 +74,7 @@ module ks_cpe_interp_front
   logic [GROUP_W-1:0] groups_needed;
   logic [  CTX_W-1:0] req_ctx;
   logic [ENTRY_W-1:0] req_entry;
+  logic               req_coefs;
 
   assign held        = {1'b0, in_flight} + {1'b0, queued};
   assign coef_ok     = ctx_state[avail.desc.ctx].coef_ready || ctx_state[avail.desc.ctx].aborted;
@@ -114,12 +117,14 @@ module ks_cpe_interp_front
       last_group <= '0;
       req_ctx    <= '0;
       req_entry  <= '0;
+      req_coefs  <= 1'b0;
     end else if (accept) begin
       active     <= 1'b1;
       group      <= '0;
       last_group <= groups_needed;
       req_ctx    <= avail.desc.ctx;
       req_entry  <= avail.entry;
+      req_coefs  <= ctx_state[avail.desc.ctx].coef_ready;
     end else if (active) begin
       group <= group + 1'b1;
       if (group == last_group) active <= 1'b0;
@@ -135,7 +140,7 @@ module ks_cpe_interp_front
     request.last  = group == last_group;
     request.entry = req_entry;
     for (int l = 0; l < LANES; l++) begin
-      request.lanes[l] = 6'({group, 2'(l)}) < pilot_count;
+      request.lanes[l] = req_coefs && 6'({group, 2'(l)}) < pilot_count;
     end
   end
 
