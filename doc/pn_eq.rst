@@ -291,13 +291,13 @@ The tests are listed below.
        contexts, one and two full-pilot symbols, random exponents, and every
        pair of exponents on clean QPSK
    * - ``test-pn_eq_fade``
-     - Zero channel at a pilot and at a data subcarrier: saturated ``1/H``
-       gives saturated outputs
+     - Zero channel at a pilot and at a data subcarrier, where the saturated
+       ``1/H`` must give saturated outputs
    * - ``test-pn_eq_wrap``
      - Over two rings of symbols at every N, with the channel written
        behind the passes
    * - ``test-pn_eq_overflow``
-     - Demapper stalled: the twelve slots at N = 512, and the 32 pilot
+     - Demapper stalled until the twelve slots at N = 512, or the 32 pilot
        entries at N = 64 with the CPE held, run out and the rest overflow
    * - ``test-pn_eq_skip``
      - Guard bands that empty whole beats, empty first and last beats, the
