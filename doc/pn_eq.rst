@@ -48,8 +48,8 @@ The source files are listed below.
      - Pilot EVM and SNR estimate per symbol
 
 The ports are those of the unit's instance in ``ks_ofdm_rx``. Only
-``log2n`` and ``pilot_count`` of ``static_set`` are read, and they must not
-change while ``busy`` is high. ``busy`` is high while any symbol is being
+``log2n`` of ``static_set`` is read, and it must not change while ``busy``
+is high. The pilots are found through ``occ_table``. ``busy`` is high while any symbol is being
 written, is stored, or is in the pass or its quality sums.
 
 2. Memories
