@@ -225,8 +225,8 @@ from ``occ_table`` go with each subcarrier unchanged.
 5. Quality
 ==========
 
-Each sent symbol gives one ``quality_valid`` pulse with its descriptor, six
-cycles after its last beat is taken by the demapper. The pilot error
+Each sent symbol gives one ``quality_valid`` pulse with its descriptor,
+seven cycles after its last beat is taken by the demapper. The pilot error
 is taken against the nearest QPSK point ``(+-1 +-j)/sqrt(2)``, because the
 pilot values are not at the unit's ports. Above about 10 dB SNR the decision
 is the pilot sent. The measures are::
@@ -259,7 +259,7 @@ always ready.
    * - ``traj`` taken, last output beat (128 beats)
      - 137
    * - Last output beat taken, ``quality_valid``
-     - 6
+     - 7
 
 Synthesis at 96 MHz on the slow corner estimates 0.07 ns of slack after
 layout. The longest path is a de-convolution multiplier. The unit is about

@@ -186,6 +186,7 @@ module ks_pn_eq_quality
   // they saturate before the multiply.
   logic                              f1_q;
   logic                              f2_q;
+  logic                              f3_q;
   logic                              evm_over_q;
   logic      [         EVM_IN_W-1:0] evm_in_q;
   logic      [          RECIP_W-1:0] recip_q;
@@ -225,11 +226,13 @@ module ks_pn_eq_quality
     if (!rst_n) begin
       f1_q          <= 1'b0;
       f2_q          <= 1'b0;
+      f3_q          <= 1'b0;
       quality_valid <= 1'b0;
     end else begin
       f1_q          <= done_q;
       f2_q          <= f1_q;
-      quality_valid <= f2_q;
+      f3_q          <= f2_q;
+      quality_valid <= f3_q;
     end
   end
 
@@ -258,27 +261,35 @@ module ks_pn_eq_quality
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  logic signed [LOG_W+17:0] snr_prod;
+  logic signed [LOG_W+17:0] snr_prod_q;
   logic signed [LOG_W+17:0] snr_scaled;
-
-  assign snr_prod   = ratio_log_q * $signed({1'b0, DB_PER_OCTAVE});
-  assign snr_scaled = (snr_prod + (LOG_W + 18)'(1 <<< 15)) >>> 16;
+  logic                     zero3_q;
+  sym_desc_t                f3_desc_q;
+  logic        [      15:0] evm_q;
 
   always_ff @(posedge clk) begin
     if (f2_q) begin
-      quality_desc <= f2_desc_q;
-      if (evm_over2_q || evm_prod_q > (EVM_IN_W + RECIP_W - 20)'(16'hffff)) begin
-        quality.evm <= 16'hffff;
-      end else begin
-        quality.evm <= evm_prod_q[15:0];
-      end
-      if (zero2_q || snr_scaled > (LOG_W + 18)'(32767)) quality.snr <= 16'h7fff;
+      snr_prod_q <= ratio_log_q * $signed({1'b0, DB_PER_OCTAVE});
+      zero3_q    <= zero2_q;
+      f3_desc_q  <= f2_desc_q;
+      if (evm_over2_q || evm_prod_q > (EVM_IN_W + RECIP_W - 20)'(16'hffff)) evm_q <= 16'hffff;
+      else evm_q <= evm_prod_q[15:0];
+    end
+  end
+
+  assign snr_scaled = (snr_prod_q + (LOG_W + 18)'(1 <<< 15)) >>> 16;
+
+  always_ff @(posedge clk) begin
+    if (f3_q) begin
+      quality_desc <= f3_desc_q;
+      quality.evm  <= evm_q;
+      if (zero3_q || snr_scaled > (LOG_W + 18)'(32767)) quality.snr <= 16'h7fff;
       else if (snr_scaled < -(LOG_W + 18)'(32768)) quality.snr <= 16'h8000;
       else quality.snr <= snr_scaled[15:0];
     end
   end
 
-  assign busy = beat_valid || taken_q || squared_q || open_q || done_q || f1_q || f2_q;
+  assign busy = beat_valid || taken_q || squared_q || open_q || done_q || f1_q || f2_q || f3_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -286,7 +297,7 @@ module ks_pn_eq_quality
   // verilog_format: off
   // verilator lint_off SYNCASYNCNET
   a_one_result : assert property (@(posedge clk) disable iff (!rst_n)
-    done_q |-> ##3 quality_valid);
+    done_q |-> ##4 quality_valid);
 
   a_count_range : assert property (@(posedge clk) disable iff (!rst_n)
     done_q |-> total_count_q <= COUNT_W'(PILOT_MAX));
