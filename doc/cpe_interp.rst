@@ -198,7 +198,7 @@ shortest symbol period of 18 cycles at N = 64, C = 8 and catches up on a
 backlog. In the buffered build a data symbol's ``traj`` leaves one symbol
 later than in the no-buffer build, because it waits for the next CPE.
 
-Synthesis at 96 MHz on the slow corner estimates 0.36 ns of slack after
+Synthesis at 96 MHz on the slow corner estimates 0.25 ns of slack after
 layout. The unit is about 67,000 cells, of which 5,700 are registers. The
 longest path is a pilot product behind ``pilot_rsp``.
 

@@ -261,9 +261,9 @@ always ready.
    * - Last output beat taken, ``quality_valid``
      - 7
 
-Synthesis at 96 MHz on the slow corner estimates 0.07 ns of slack after
+Synthesis at 96 MHz on the slow corner estimates 0.15 ns of slack after
 layout. The longest path is a de-convolution multiplier. The unit is about
-195,000 cells, of which 11,900 are registers, and 19 SRAM macros. The
+195,000 cells, of which 12,000 are registers, and 19 SRAM macros. The
 de-convolution takes 80 of its multipliers.
 
 7. Verification
