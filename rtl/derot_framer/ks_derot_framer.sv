@@ -1,0 +1,182 @@
+// =============================================================================
+// ks_derot_framer.sv
+// Delay line, start capture, derotation and framing
+// =============================================================================
+module ks_derot_framer
+  import ks_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_NOBUF
+) (
+  input  logic                     clk,
+  input  logic                     clk_core,
+  input  logic                     rst_n,
+  input  static_set_t              static_set,
+  input  logic                     in_valid,
+  input  fe_beat_t                 in_beat,
+  input  logic                     start,
+  input  logic        [ CTX_W-1:0] start_ctx,
+  input  sync_det_t                start_det,
+  input  logic                     start_two_fp,
+  input  logic                     stop,
+  input  logic                     nsym_valid,
+  input  logic        [NSYM_W-1:0] nsym,
+  output logic                     framing,
+  output logic                     out_valid,
+  output frame_beat_t              out_beat
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int DEPTH = CFG.delay_line / LANES;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_W = LANES * $bits(sample_t);
+  localparam int DELAY = LANES * (DEPTH - 1);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Requests from the sequencer, captured on clk
+  // ---------------------------------------------------------------------------
+  // Each pulse flips a request bit and the core flips its own copy when it
+  // takes the request, so a pulse is held while clk_core is gated.
+  logic                   start_request_q;
+  logic                   stop_request_q;
+  logic                   nsym_request_q;
+  logic      [ CTX_W-1:0] start_ctx_q;
+  sync_det_t              start_det_q;
+  logic                   start_two_fp_q;
+  logic      [NSYM_W-1:0] nsym_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_request_q <= 1'b0;
+      stop_request_q  <= 1'b0;
+      nsym_request_q  <= 1'b0;
+      start_ctx_q     <= '0;
+      start_det_q     <= '0;
+      start_two_fp_q  <= 1'b0;
+      nsym_q          <= '0;
+    end else begin
+      if (start) begin
+        start_request_q <= !start_request_q;
+        start_ctx_q     <= start_ctx;
+        start_det_q     <= start_det;
+        start_two_fp_q  <= start_two_fp;
+      end
+      if (stop) stop_request_q <= !stop_request_q;
+      if (nsym_valid) begin
+        nsym_request_q <= !nsym_request_q;
+        nsym_q         <= nsym;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+  // Each beat is read back DEPTH - 1 beats after it was written, in the cycle
+  // in which the entry is next written, so a read never meets its own write.
+  addr_t              write_addr_q;
+  logic               filled_q;
+  logic  [WORD_W-1:0] read_word;
+  logic               delayed_valid_q;
+  logic  [TIME_W-1:0] delayed_stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr_q    <= '0;
+      filled_q        <= 1'b0;
+      delayed_valid_q <= 1'b0;
+      delayed_stamp_q <= '0;
+    end else begin
+      delayed_valid_q <= in_valid && filled_q;
+      if (in_valid) begin
+        write_addr_q    <= write_addr_q + 1'b1;
+        delayed_stamp_q <= in_beat.time_stamp - DELAY;
+        if (write_addr_q == addr_t'(DEPTH - 1)) filled_q <= 1'b1;
+      end
+    end
+  end
+
+  ks_ram_2p #(
+    .WIDTH(WORD_W),
+    .DEPTH(DEPTH)
+  ) u_delay_line (
+    .clk  (clk),
+    .we   (in_valid),
+    .waddr(write_addr_q),
+    .wdata(in_beat.lane),
+    .re   (in_valid),
+    .raddr(write_addr_q + 1'b1),
+    .rdata(read_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Framing control and derotation
+  // ---------------------------------------------------------------------------
+  logic                    emit_valid;
+  sample_t   [  LANES-1:0] emit_lanes;
+  logic      [PHASE_W-1:0] emit_phase;
+  logic      [PHASE_W-1:0] emit_step;
+  logic                    emit_sop;
+  logic                    emit_eop;
+  sym_desc_t               emit_desc;
+  logic                    rotate_busy;
+
+  ks_derot_framer_ctrl u_ctrl (
+    .clk          (clk_core),
+    .rst_n        (rst_n),
+    .static_set   (static_set),
+    .delayed_valid(delayed_valid_q),
+    .delayed_lanes(read_word),
+    .delayed_stamp(delayed_stamp_q),
+    .start_request(start_request_q),
+    .start_ctx    (start_ctx_q),
+    .start_det    (start_det_q),
+    .start_two_fp (start_two_fp_q),
+    .stop_request (stop_request_q),
+    .nsym_request (nsym_request_q),
+    .nsym         (nsym_q),
+    .rotate_busy  (rotate_busy),
+    .framing      (framing),
+    .emit_valid   (emit_valid),
+    .emit_lanes   (emit_lanes),
+    .emit_phase   (emit_phase),
+    .emit_step    (emit_step),
+    .emit_sop     (emit_sop),
+    .emit_eop     (emit_eop),
+    .emit_desc    (emit_desc)
+  );
+
+  ks_derot_framer_rotate u_rotate (
+    .clk      (clk_core),
+    .rst_n    (rst_n),
+    .in_valid (emit_valid),
+    .in_lanes (emit_lanes),
+    .in_phase (emit_phase),
+    .in_step  (emit_step),
+    .in_sop   (emit_sop),
+    .in_eop   (emit_eop),
+    .in_desc  (emit_desc),
+    .busy     (rotate_busy),
+    .out_valid(out_valid),
+    .out_beat (out_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  if (DEPTH != (1 << ADDR_W) || DEPTH < 16) begin : g_depth_check
+    $error("ks_derot_framer: the delay line must be a power of two of 16 beats or more");
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_delayed_known : assert property (@(posedge clk) disable iff (!rst_n)
+    delayed_valid_q |-> !$isunknown(read_word));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule
