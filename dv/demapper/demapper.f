@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/demapper/demapper.f
+dv/demapper/tb_demapper_pkg.sv
+dv/demapper/tb_demapper.sv

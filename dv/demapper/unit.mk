@@ -1,0 +1,10 @@
+# =============================================================================
+# unit.mk
+# Demapper tests
+# =============================================================================
+
+TESTS += demapper_llr demapper_admission demapper_latency
+
+test-demapper_llr:       ; @$(call run_sim,demapper_llr,dv/demapper/demapper.f,tb_demapper,21,+test=llr)
+test-demapper_admission: ; @$(call run_sim,demapper_admission,dv/demapper/demapper.f,tb_demapper,22,+test=admission)
+test-demapper_latency:   ; @$(call run_sim,demapper_latency,dv/demapper/demapper.f,tb_demapper,23,+test=latency)
