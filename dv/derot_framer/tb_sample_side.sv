@@ -137,15 +137,18 @@ module tb_sample_side;
   // Windows are the model's derotated windows from the detected start and
   // CFO. The full-pilot window is also compared with the transmitted body,
   // half against half, to measure the residual CFO after derotation.
-  int  sample_i       [longint];
-  int  sample_q       [longint];
-  real body_re        [];
-  real body_im        [];
-  int  windows;
-  int  beat_index;
-  int  window_k;
-  real worst_error;
-  real worst_residual;
+  int     sample_i       [longint];
+  int     sample_q       [longint];
+  longint beat_cycle     [longint];
+  longint cycle;
+  int     worst_latency;
+  real    body_re        [];
+  real    body_im        [];
+  int     windows;
+  int     beat_index;
+  int     window_k;
+  real    worst_error;
+  real    worst_residual;
 
   typedef struct {
     real re;
@@ -163,7 +166,9 @@ module tb_sample_side;
     real    re;
     real    im;
     real    error;
+    cycle++;
     if (rst_n && fe_valid) begin
+      beat_cycle[longint'(fe_beat.time_stamp)] = cycle;
       for (int l = 0; l < LANES; l++) begin
         sample_i[longint'(fe_beat.time_stamp)+l] = fe_beat.lane[l].i;
         sample_q[longint'(fe_beat.time_stamp)+l] = fe_beat.lane[l].q;
@@ -209,6 +214,11 @@ module tb_sample_side;
       end
       beat_index++;
       if (out_beat.eop) begin
+        longint last;
+        last = first + n - 1;
+        last = last - (last % LANES);
+        if (cycle - beat_cycle[last] > worst_latency)
+          worst_latency = int'(cycle - beat_cycle[last]);
         windows++;
         if (window_k == 0) begin
           real advance;
@@ -339,6 +349,7 @@ module tb_sample_side;
     end
     $display("sample side: %0d windows, worst error %.2f LSB, worst residual CFO %.0f Hz", windows,
              worst_error, worst_residual);
+    $display("sample side: last window sample to eop, at most %0d cycles", worst_latency);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

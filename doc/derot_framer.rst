@@ -1,0 +1,230 @@
+.. ============================================================================
+.. derot_framer.rst
+.. Derotator and framer: delay line, NCO and symbol windows
+.. ============================================================================
+
+===========================================
+Kinsale-OFDM receiver: derotator and framer
+===========================================
+
+1. Design
+=========
+
+``ks_derot_framer`` delays the front-end stream by 252 samples, so that the
+detection of a packet arrives before its first full-pilot symbol leaves the
+delay line. It then cuts the stream into FFT windows, removes the prefixes,
+realigns the lanes to the window start, derotates every sample by the NCO and
+sends each window with its descriptor. It serves both builds.
+
+The unit holds the parts below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Part
+     - Clock
+     - Function
+   * - ``ks_derot_framer``
+     - ``clk``
+     - Request capture, delay line in ``ks_ram_2p``
+   * - ``ks_derot_framer_ctrl``
+     - ``clk_core``
+     - Packet timeline, windows, lane realignment, NCO, descriptors
+   * - ``ks_derot_framer_rotate``
+     - ``clk_core``
+     - Lane phases, four 14-stage CORDIC rotators, output
+
+The delay line and the capture of ``start``, ``stop`` and ``nsym_valid`` are
+always clocked. Each of these pulses flips a request bit on ``clk``, and the
+core takes the request when the bit differs from its own copy, so a pulse
+that arrives while ``clk_core`` is gated waits for the first core edge.
+``clk_core`` must run while ``framing`` is high, because the windows are cut
+from the live stream.
+
+2. Ports
+========
+
+The ports are those of the instance in ``ks_ofdm_rx``.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``, ``clk_core``
+     - in
+     - Free-running clock and the gated back-end clock
+   * - ``rst_n``
+     - in
+     - Synchronized reset
+   * - ``static_set``
+     - in
+     - ``log2n``, ``cp_quarter`` and ``backoff``
+   * - ``in_valid``, ``in_beat``
+     - in
+     - Front-end beats with their time stamps
+   * - ``start``
+     - in
+     - Pulse, frame a packet from ``start_det`` with ``start_ctx`` and
+       ``start_two_fp``
+   * - ``stop``
+     - in
+     - Pulse, end framing now
+   * - ``nsym_valid``, ``nsym``
+     - in
+     - Pulse with the data-symbol count of the header
+   * - ``framing``
+     - out
+     - High while a packet is being framed or its windows are in flight
+   * - ``out_valid``, ``out_beat``
+     - out
+     - Derotated window beats with ``sop``, ``eop`` and the descriptor
+
+3. Start timing
+===============
+
+The delay line holds 64 beats. Each beat is read back in the cycle in which
+its entry is written again, 63 beats after its own write, so the read never
+meets a write of the same address. A request is taken one cycle after its
+pulse. The first window starts at ``W0 = det.start - b``, with ``b`` the
+static back-off, and it must not have passed the realignment stage when the
+start is taken. ``frame_start`` must therefore pulse no later than the cycle
+in which the front end presents the beat with time stamp ``W0 + 252``.
+
+The synchronizer raises ``det_valid`` while the front end is at most at
+``det.start + 175``. With a sequencer delay of ``d`` cycles from
+``det_valid`` to ``frame_start``, any back-off up to ``77 - 4d`` samples is
+met. A start that comes too late frames nothing, ``framing`` falls again, and
+an assertion fires.
+
+4. Windows
+==========
+
+Window ``k`` of a packet starts at ``W0 + k (N + C)`` and holds ``N``
+samples. It leaves as ``N/4`` beats, beat ``j`` carrying window samples
+``4j`` to ``4j + 3`` on lanes 0 to 3, with ``sop`` on the first beat and
+``eop`` on the last. The samples between windows (the prefix less the
+back-off, and the back-off before the next window) are dropped. Because
+``N + C`` is a multiple of four, every window of a packet starts on the same
+input lane, and the realignment takes the upper lanes of one input beat and
+the lower lanes of the next.
+
+The descriptors follow the order below, each with ``start_ctx`` and the
+back-off.
+
+.. list-table:: Window order
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Window
+     - Descriptor
+     - Condition
+   * - 0
+     - ``SYM_FULL_PILOT``, 0
+     - Always
+   * - 1
+     - ``SYM_FULL_PILOT``, 1
+     - ``start_two_fp`` set
+   * - next
+     - ``SYM_HEADER``, 0
+     - Always
+   * - then
+     - ``SYM_DATA``, 1 upward
+     - Until framing ends
+
+Framing ends by the rules below. A window that has started is always sent in
+full, so the FFT only receives whole symbols.
+
+.. list-table:: End of framing
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Result
+   * - ``nsym_valid``
+     - No window after data symbol ``nsym`` is opened. If that symbol or a
+       later one is already being sent, framing ends with it, and if it is
+       already sent, framing ends at once.
+   * - ``stop``
+     - No further window is opened.
+   * - Data symbol 255
+     - No further window is opened.
+   * - ``start`` while framing
+     - The current packet ends as for ``stop``, and the new packet waits for
+       its first window.
+
+``framing`` rises within two cycles of ``start`` and falls one cycle after
+the ``eop`` of the last window leaves the unit, so the sequencer can count
+windows up to the fall.
+
+When a new start arrives during a window of the previous packet, that window
+is still sent in full with its own descriptor. A window of the new packet
+that starts before it is finished is not sent, though its descriptor is used
+up, so a lost first full-pilot symbol leaves the packet to open with its
+second full-pilot symbol or its header. The samples of the old window after
+the new first window start are not derotated with the old NCO and are not
+meaningful. The sequencer only sends a start while framing when the header
+of the old packet is still pending, and then discards the old window. The
+front-end power step normally ends such a packet earlier, when the training
+of the next packet arrives over the noise.
+
+5. NCO and derotation
+=====================
+
+The NCO phase of the sample with time stamp ``n`` of a packet is::
+
+    phase(n) = (n - W0) * det.cfo   mod 2^32
+
+from the first window start on, prefixes included. The phase of lane ``l`` of
+an aligned beat is the beat phase plus ``l`` times the CFO word, and the beat
+phase advances by four times the word every beat. Each lane is rotated by
+minus its phase rounded to a 16-bit binary angle. The CORDIC works on the
+14-bit samples with two more fraction bits, and the result is rounded to the
+nearest integer and saturated to the 14-bit range. The error against the
+exact rotation is at most 2 LSB, and 1.05 LSB was the worst seen in the unit
+test.
+
+6. Latency
+==========
+
+From the front-end beat that holds the last sample of a window to the
+``eop`` of that window takes at most 85 cycles, mostly the 63 beats of the
+delay line and the 18 cycles of the rotator.
+
+7. Verification
+===============
+
+``make test-derot_framer`` runs ``tb_derot_framer``, which checks every
+output sample against the exact derotation of the recorded input at the
+window positions, within 2 LSB, and every descriptor, ``sop``, ``eop`` and
+window count against a model of Section 4. ``make test-sample_side`` runs the
+front end, the synchronizer and the framer together with a sequencer that
+starts framing two cycles after ``det_valid``, at back-offs up to 64 samples,
+and checks the windows and the residual CFO after derotation.
+
+.. list-table:: Framer test cases
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Content
+   * - Count in the header
+     - ``N`` 64, count 3 given during the header
+   * - Late count
+     - ``N`` 128, two full-pilot symbols, count 2 given during data 3
+   * - Stops
+     - ``N`` 256 stopped inside data 3, ``N`` 512 stopped in a prefix
+   * - Gated starts
+     - Three packets at ``N`` 64 and ``C`` 8, each start pulsed with
+       ``clk_core`` gated
+   * - Start while framing
+     - New first window inside the window being sent, and in a prefix
+   * - No count
+     - Framing ends after data symbol 255
+   * - Saturation
+     - Full-scale corners under a CFO of an eighth of a turn per sample
+   * - Gaps and reset
+     - Input gaps in a packet, reset inside a window, then a clean packet

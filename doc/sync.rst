@@ -1,0 +1,292 @@
+.. ============================================================================
+.. sync.rst
+.. Synchronizer: detection, timing and CFO
+.. ============================================================================
+
+=====================================
+Kinsale-OFDM receiver: synchronizer
+=====================================
+
+1. Design
+=========
+
+``ks_sync`` finds packets in the front-end stream, measures the start of the
+first full-pilot body and the CFO, and rejects triggers that no full-pilot
+symbol confirms. It runs on ``clk``, never stalls and holds no RAM. It serves
+both builds.
+
+The unit holds five parts, each in its own module.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ks_sync``
+     - Input register with the energy gate, search control, outputs
+   * - ``ks_sync_auto``
+     - Lag-16 autocorrelation, window power and trigger metric
+   * - ``ks_sync_coarse``
+     - Coarse CFO from eight autocorrelation blocks, vectoring CORDIC
+   * - ``ks_sync_xcorr``
+     - Coarse derotation, three-bit levels, four-lane cross-correlation
+   * - ``ks_sync_peak``
+     - Peak window, first-path timing, fine CFO, vectoring CORDIC
+
+The input register saturates each component to 12 bits and holds its value
+while the synchronizer sleeps, so nothing behind it toggles. Both correlators
+work on the register, the autocorrelation always and the cross-correlation
+only during a search.
+
+2. Ports
+========
+
+The ports are those of the instance in ``ks_ofdm_rx``.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronized reset
+   * - ``rx_enable``
+     - in
+     - Low stops the search at once, with no detection and no false alarm
+   * - ``static_set``
+     - in
+     - ``log2n`` and ``cp_quarter`` give ``N`` and ``C``
+   * - ``sync_set``
+     - in
+     - ``energy_gate``, ``auto_thresh``, ``xcorr_thresh``, ``search_window``
+   * - ``sync_ref``
+     - in
+     - QPSK sign codes of the first 64 full-pilot body samples
+   * - ``in_valid``, ``in_beat``
+     - in
+     - Front-end beats with their time stamps
+   * - ``energy_wake``, ``power_step``
+     - in
+     - From the front-end energy detector
+   * - ``det_valid``, ``det``
+     - out
+     - One-cycle pulse per confirmed detection, with start, CFO and metric
+   * - ``false_alarm``
+     - out
+     - One-cycle pulse per rejected trigger
+
+3. Trigger
+==========
+
+For every beat the autocorrelation unit forms, over the 64 samples of the
+last 16 beats,
+
+* ``C = sum r(n) conj(r(n-16))``, and
+* ``P = sum |r(n)|^2 + |r(n-16)|^2``, the power of both windows.
+
+Since ``|C|`` never exceeds ``P/2``, the metric ``|C|^2 / (P/2)^2`` lies
+between zero and one, also on a falling edge of the power. It is compared in
+the form ``|C|^2 * 2^18 > auto_thresh * P^2`` after both sides are scaled by
+the same power of two so that ``P`` fits 16 bits. The threshold is therefore
+Q0.16 in the metric. The same comparison at half the threshold gives the
+plateau level, and at 0.75 it gives the clean flag, which marks a training
+SNR above about 8 dB.
+
+A trigger is the first beat above the threshold while the unit is armed.
+After reset, after ``rx_enable`` rises and after every sleep of the energy
+gate the moving sums hold old samples, so triggers wait for 24 fresh beats.
+
+4. Coarse CFO
+=============
+
+The 64-sample value of ``C`` at every sixteenth beat is a block. After a
+trigger the first block, which can reach back before the trigger, is
+skipped, and the next eight blocks (512 settled samples) are summed. The sum
+is scaled to 14 bits, its angle ``A`` is taken by a 14-stage CORDIC, and the
+coarse word is ``A * 2^12`` (``A`` a 16-bit binary angle over 16 samples, the
+word in units of ``2^-32`` cycles per sample). The range is +-12 MHz.
+
+When the plateau ends before eight blocks are summed, the newest block is
+dropped, because it can hold samples past the training, and the angle is
+taken from the blocks before it. The plateau ends after eight consecutive
+beats below half the threshold.
+
+5. Cross-correlation
+====================
+
+During a search every sample is derotated by the upper 16 bits of the coarse
+word (zero until the coarse word is done), with a 16-bit phase accumulator
+and a quarter-wave table of 64 eight-bit entries addressed by the top eight
+phase bits. Each derotated component is then quantized to one of the eight
+levels ``2m + 1`` (``m`` from -4 to 3) in units of ``2^s``. The step follows
+the training power, ``s = (floor(log2 P) + 7) / 2`` rounded down, taken at the
+trigger and at every plateau beat, which puts it between 0.35 and 0.7 of the
+RMS of a component.
+
+For each beat the unit correlates four lags, one per lane, against the
+reference signs ``c_k``::
+
+    X = sum_(k=0..63) q(tau + k) conj(c_k)
+
+with ``c_k = +-1 +-j`` and ``tau`` the first sample of the lag. The halves
+``X1`` (``k`` below 32) and ``X2`` are kept for the fine CFO. With ``P_q`` the
+level power of the window, the lag is above the threshold when::
+
+    |X|^2 * 2^9 > xcorr_thresh * P_q
+
+which is a normalized metric ``|X|^2 / (128 P_q)`` above ``xcorr_thresh`` in
+Q0.16, one for a perfect match.
+
+A crossing counts only after the autocorrelation has fallen below its
+threshold, and only for beats at least ``C - 16`` samples after that fall.
+The full-pilot body follows the training by ``C`` samples, so an earlier
+crossing is a noise peak of the training or of its multipath tail.
+
+6. Timing
+=========
+
+The beat with the first counted crossing opens a window of 24 lags, two beats
+before it and three after it. The peak is the largest ``|X|^2`` in the window,
+the earliest one on a tie. ``det.start`` is the earliest lag of the window,
+up to the peak, whose ``|X|^2`` is at least a quarter of the peak (within
+6 dB). A strong path up to 12 lags after the first crossing therefore does
+not push the start past a first path within 6 dB of it.
+
+``det.metric`` is ``|X|^2 / 32`` of the peak, saturated to 16 bits.
+
+7. Fine CFO
+===========
+
+The fine word is the derotation step plus the phase advance between the
+halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. The sign
+reference leaves each half with a phase error of about 0.1 rad whatever the
+SNR, which spreads the fine word by some 300 kHz, while the coarse word is
+better than 10 kHz above 12 dB. The fine word is therefore used only when the
+clean flag was low at the last summed block. ``det.cfo`` is then the coarse
+word plus one eighth of the difference, near the inverse-variance weight at
+5 dB. An advance beyond an eighth of a turn is taken as an outlier and
+ignored. Otherwise ``det.cfo`` is the coarse word.
+
+A second full-pilot symbol would give a far better fine word, but its
+correlation ends ``N + C + 64`` samples after ``det.start``, past the
+detection deadline of Section 9.
+
+8. Search control
+=================
+
+A search ends in one of the ways below, each measured in samples of the
+autocorrelation time stamps from the trigger.
+
+.. list-table:: End of a search
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Result
+   * - Counted crossing
+     - Peak window, then ``det_valid``
+   * - ``search_window`` samples without a crossing
+     - ``false_alarm``
+   * - 384 samples after the plateau end without a crossing
+     - ``false_alarm``
+   * - ``power_step`` 256 samples or more after the trigger
+     - ``false_alarm``
+
+The step mask covers the power rise of the packet that caused the trigger.
+After a false alarm the unit is armed at once, so a packet whose training is
+still on the air triggers again. After a detection, triggers are held off
+until the time stamps pass ``det.start + N + C``, which covers the full-pilot
+symbol and keeps a second full-pilot symbol from being found again.
+
+With ``energy_gate`` set the input register loads only while
+``energy_wake`` is high or a search is running. With ``rx_enable`` low the
+unit is idle and outputs nothing.
+
+9. Latency
+==========
+
+With an unbroken input stream, ``det_valid`` comes 25 cycles after the
+crossing beat enters the input register. The front-end time stamp in that
+cycle is at most ``det.start + 175``, inside the 192 samples that the framer
+allows. Of the 25 cycles, the cross-correlation takes 7, the rest of the
+peak window 3, the refinement 2, the fine CORDIC 12 and the output register
+one.
+
+10. Settings
+============
+
+The tests use the settings below, with a noise floor of 16 LSB RMS.
+
+.. list-table:: Test settings
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``auto_thresh``
+     - 16384
+     - Trigger metric 0.25
+   * - ``xcorr_thresh``
+     - 10486
+     - Cross-correlation metric 0.16
+   * - ``search_window``
+     - 2048
+     - Must cover the training after the trigger, ``C`` and 64 samples
+   * - ``energy_thresh``
+     - 600
+     - Mean power in LSB^2
+   * - ``step_thresh``
+     - 1024
+     - Power step of 6 dB
+
+11. Verification
+================
+
+``make test-sync`` runs ``tb_sync`` with the front end ahead of the
+synchronizer. A packet model builds the training, one or two full-pilot
+symbols, the header and data symbols per the interface specification, and a
+channel model applies multipath, CFO and noise. Every packet must be found
+once, within two samples of its first path, with the coarse and final CFO
+within five standard deviations of the lag-16 estimate, and with
+``det_valid`` before the deadline.
+
+.. list-table:: Test cases
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Content
+   * - Sweep
+     - 16 packets, ``N`` from 64 to 512, both prefixes, SNR 5 to 30 dB, CFO
+       over +-5 MHz, flat, two-path, four-path and late-path channels
+   * - Random
+     - 8 packets with random settings and gaps in the input
+   * - False triggers
+     - Truncated trainings before a packet, a weak false lock before a packet
+       30 dB over the noise, a training running into a stronger packet, a
+       noise burst
+   * - Noise only
+     - 40,000 samples of noise and a 20 dB noise burst, no detection and no
+       false alarm
+   * - Energy gate
+     - No load of the input register while asleep, packet found
+   * - Disabled
+     - No detection while ``rx_enable`` is low
+   * - Back to back
+     - Four packets with two full-pilot symbols at the minimum gap
+
+The test prints the worst detection latency and the worst CFO errors per
+SNR. With the committed seed the latency is 167 samples, the coarse error is
+below 7 kHz from 12 dB up, 47 kHz at 10 dB and 137 kHz at 5 dB.
+
+The timing rule has limits that follow from the sidelobes of a 64-sample
+correlation. With four paths at low SNR a sidelobe a few samples ahead of the
+first path can pass the 6 dB test, which gives an early start and only
+shortens the usable prefix. A first path 3 dB under a later one can fall
+below a quarter of the peak, which moves the start to the later path. Over
+six seeds of the test, one packet of about 200 started 10 samples early.
