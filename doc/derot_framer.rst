@@ -205,6 +205,9 @@ front end, the synchronizer and the framer together with a sequencer that
 starts framing two cycles after ``det_valid``, at back-offs up to 64 samples,
 and checks the windows and the residual CFO after derotation.
 
+``make test-derot_framer_random_state`` runs the same testbench with every register
+of ``ks_derot_framer`` starting from a random value before reset.
+
 .. list-table:: Framer test cases
    :header-rows: 1
    :widths: 34 66

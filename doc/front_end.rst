@@ -145,3 +145,6 @@ coefficients (both saturation limits), rounding ties on both signs, 20,000
 random beats with random settings and input gaps, noise bursts at several
 step ratios, and a reset in mid-traffic followed by a beat in the first cycle
 after it. The correction settings change only while the pipeline is empty.
+
+``make test-front_end_random_state`` runs the same testbench with every register
+of ``ks_front_end`` starting from a random value before reset.

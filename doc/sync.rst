@@ -255,6 +255,9 @@ once, within two samples of its first path, with the coarse and final CFO
 within five standard deviations of the lag-16 estimate, and with
 ``det_valid`` before the deadline.
 
+``make test-sync_random_state`` runs the same testbench with every register
+of ``ks_sync`` starting from a random value before reset.
+
 .. list-table:: Test cases
    :header-rows: 1
    :widths: 34 66
