@@ -261,7 +261,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        the air, then a short packet. Overflow outcome and counter.
    * - ``test-top-timeout``
      - no-buffer
-     - ``timeout`` of 300 cycles and a 1,500-cycle stall after the first beat
+     - ``timeout`` of 300 cycles and an 800-cycle stall after the first beat
        of a 20-symbol packet, then a short packet. Timeout outcome and
        counter.
    * - ``test-top-reset``

@@ -20,6 +20,9 @@ class ks_tb_env;
   int                packets;
   bit                enabled;
 
+  // Packets of the batch being sent, set before its first sample goes out
+  ks_tb_packet       batch[$];
+
   function new(virtual ks_tb_if vif, bit buffered, longint unsigned seed,
                longint unsigned cycle_limit);
     this.vif         = vif;
@@ -82,17 +85,18 @@ class ks_tb_env;
     watchdog.progress("reset released");
   endtask
 
-  // The access starts at the next rising edge, so its setup phase is the cycle
-  // after that edge
+  // Called before the third rising edge. The setup phase is the cycle after
+  // that edge, so a transfer with no wait state completes two edges later.
   task automatic check_build_register();
     bit [31:0] value;
-    longint unsigned started = vif.cycle;
+    longint unsigned third_edge = vif.cycle + 1;
     apb.read(REG_BUILD, value);
     if (value[31:16] != BUILD_ID || value[12] != buffered || value[11:0] != NMAX) begin
       scoreboard.fail($sformatf("BUILD reads 0x%08h", value));
     end
-    if (vif.cycle - started != 3) begin
-      scoreboard.fail($sformatf("first access after reset took %0d cycles", vif.cycle - started));
+    if (apb.completed != third_edge + 2) begin
+      scoreboard.fail($sformatf("first access after reset completed %0d edges after the third",
+                                apb.completed - third_edge));
     end
   endtask
 
@@ -136,6 +140,7 @@ class ks_tb_env;
     int offset;
 
     sent.delete();
+    batch.delete();
     channel.append_silence(lead);
     foreach (list[p]) begin
       ks_tb_packet packet = tx.build(list[p]);
@@ -153,6 +158,7 @@ class ks_tb_env;
       sent[p].air_start   += offset;
       sent[p].air_fp_body += offset;
       scoreboard.add(sent[p], outcomes[p]);
+      batch.push_back(sent[p]);
       $display("[%0d] sending %s at air %0d, expecting %s", vif.cycle, sent[p].describe(),
                sent[p].air_start, expect_name(outcomes[p]));
     end
@@ -189,6 +195,18 @@ class ks_tb_env;
     end else begin
       $display("[%0d] counter %s reads %0d", vif.cycle, name, value);
     end
+  endtask
+
+  task automatic show_counters();
+    string names[9] = '{"packets", "header errors", "overflows", "timeouts", "truncations",
+                        "false alarms", "drops", "disables", "misses"};
+    string text = "";
+    foreach (names[c]) begin
+      int value;
+      programmer.read_counter(counter_e'(c), value);
+      text = {text, $sformatf(" %s %0d", names[c], value)};
+    end
+    $display("[%0d] counters:%s", vif.cycle, text);
   endtask
 
   // ---------------------------------------------------------------------------

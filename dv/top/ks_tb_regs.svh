@@ -49,6 +49,7 @@ class ks_tb_apb;
   semaphore        lock;
   int              errors;
   int              transfers;
+  longint unsigned completed;
 
   function new(virtual ks_tb_if vif);
     this.vif       = vif;
@@ -83,6 +84,7 @@ class ks_tb_apb;
     end
     rdata = vif.prdata;
     error = vif.pslverr;
+    completed = vif.cycle + 1;
     @(posedge vif.clk);
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;

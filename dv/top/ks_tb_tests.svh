@@ -23,6 +23,7 @@ class ks_tb_tests;
       "latency":       latency();
       default:         $fatal(1, "unknown test %s", name);
     endcase
+    env.show_counters();
     env.report(name);
   endtask
 
@@ -110,8 +111,8 @@ class ks_tb_tests;
       fork
         env.send(list, outcomes, 512, 4096, sent);
         if (batch == 0) begin
-          wait (sent.size() == list.size());
-          env.wait_position(sent[2].air_start);
+          wait (env.batch.size() == list.size());
+          env.wait_position(env.batch[2].air_start);
           env.status_sink.control.stall = 1'b1;
           repeat (1500) @(posedge env.vif.clk);
           env.status_sink.control.stall = 1'b0;
@@ -174,8 +175,8 @@ class ks_tb_tests;
       env.send(list, '{EXPECT_OVERFLOW, EXPECT_OK}, 512, 4096, sent);
       begin
         // Released once the long packet has ended in the air
-        wait (sent.size() == 2);
-        env.wait_position(sent[0].air_start + sent[0].samples.size());
+        wait (env.batch.size() == 2);
+        env.wait_position(env.batch[0].air_start + env.batch[0].samples.size());
         env.llr_sink.control.stall = 1'b0;
       end
     join
@@ -191,14 +192,16 @@ class ks_tb_tests;
     ks_tb_pkt_cfg list[$];
     ks_tb_packet sent[$];
     ks_tb_pkt_cfg pkt;
-    int stall_cycles = 1500;
+    int stall_cycles = 800;
 
+    // The stall ends long before the second packet arrives
     cfg.timeout = 300;
     env.configure(cfg);
     pkt = env.new_pkt();
     pkt.modulation = MOD_QPSK;
     pkt.nsym       = 20;
     pkt.flags      = 2'b10;
+    pkt.gap        = 4 * MIN_GAP;
     list.push_back(pkt);
     pkt = env.new_pkt();
     pkt.modulation = MOD_QPSK;
@@ -209,8 +212,8 @@ class ks_tb_tests;
       env.send(list, '{EXPECT_TIMEOUT, EXPECT_OK}, 512, 4096, sent);
       begin
         // Stall once the first data symbol has started to leave
-        wait (sent.size() == 2);
-        env.wait_position(sent[0].air_data_end(1));
+        wait (env.batch.size() == 2);
+        env.wait_position(env.batch[0].air_data_end(1));
         while (env.llr_sink.last_beat_cycle == 0) @(posedge env.vif.clk);
         env.llr_sink.control.stall = 1'b1;
         repeat (stall_cycles) @(posedge env.vif.clk);
@@ -243,8 +246,8 @@ class ks_tb_tests;
     fork
       env.send(list, '{EXPECT_OK, EXPECT_NONE}, 512, 256, sent);
       begin
-        wait (sent.size() == 2);
-        env.wait_position(sent[1].air_body(sent[1].pkt.fp_count() + 10));
+        wait (env.batch.size() == 2);
+        env.wait_position(env.batch[1].air_body(env.batch[1].pkt.fp_count() + 10));
         env.reset(20, 1'b0, 1'b1);
       end
     join
