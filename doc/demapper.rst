@@ -394,3 +394,6 @@ tests are listed below.
      - Symbols at the symbol period of N = 512 (prefix 64 and 128) and of
        N = 64 (prefix 8), the latency of every data symbol against 130
        cycles at N = 512 and 40 at N = 64
+   * - ``test-demapper_random_state``
+     - The admission test with every register and buffer word of
+       ``ks_demapper`` starting from a random value before reset

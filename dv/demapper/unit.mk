@@ -3,8 +3,9 @@
 # Demapper tests
 # =============================================================================
 
-TESTS += demapper_llr demapper_admission demapper_latency
+TESTS += demapper_llr demapper_admission demapper_latency demapper_random_state
 
-test-demapper_llr:       ; @$(call run_sim,demapper_llr,dv/demapper/demapper.f,tb_demapper,21,+test=llr)
-test-demapper_admission: ; @$(call run_sim,demapper_admission,dv/demapper/demapper.f,tb_demapper,22,+test=admission)
-test-demapper_latency:   ; @$(call run_sim,demapper_latency,dv/demapper/demapper.f,tb_demapper,23,+test=latency)
+test-demapper_llr:          ; @$(call run_sim,demapper_llr,dv/demapper/demapper.f,tb_demapper,21,+test=llr)
+test-demapper_admission:    ; @$(call run_sim,demapper_admission,dv/demapper/demapper.f,tb_demapper,22,+test=admission)
+test-demapper_latency:      ; @$(call run_sim,demapper_latency,dv/demapper/demapper.f,tb_demapper,23,+test=latency)
+test-demapper_random_state: ; @$(call run_sim,demapper_random_state,dv/demapper/demapper.f,tb_demapper,24,+test=admission --two-state=random:24 --two-state-module ks_demapper)

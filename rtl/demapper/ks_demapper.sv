@@ -283,6 +283,8 @@ module ks_demapper
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     ks_demapper_lane u_lane (
       .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (ctrl_valid_q[0]),
       .in_z         (z_q[l]),
       .in_csi       (csi_q[l]),
       .in_modulation(lane_modulation_q),

@@ -7,6 +7,11 @@ module ks_demapper_lane
   import ks_demapper_pkg::*;
 (
   input  logic                 clk,
+  // The reset and valid serve the assertions only
+  // verilator lint_off SYNCASYNCNET
+  input  logic                 rst_n,
+  // verilator lint_on SYNCASYNCNET
+  input  logic                 in_valid,
   input  bin_t                 in_z,
   input  logic  [   CSI_W-1:0] in_csi,
   input  mod_e                 in_modulation,
@@ -272,14 +277,21 @@ module ks_demapper_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [2:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[1:0], in_valid};
+  end
+
   // verilog_format: off
   // The sliced level lies on its own side of every boundary, so the sign of D
-  // is the hard decision. The datapath has no reset, hence the guard.
+  // is the hard decision
   for (genvar a = 0; a < AXES; a++) begin : g_check
     for (genvar k = 0; k < AXIS_BITS; k++) begin : g_bit
-      a_slicer_side : assert property (@(posedge clk)
-        !$isunknown({hard_3[a][k], g_round[a].g_bit[k].product})
-          |-> hard_3[a][k] ? g_round[a].g_bit[k].product >= 0 : g_round[a].g_bit[k].product <= 0);
+      a_slicer_side : assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[2] |-> hard_3[a][k] ? g_round[a].g_bit[k].product >= 0
+          : g_round[a].g_bit[k].product <= 0);
     end
   end
   // verilog_format: on
