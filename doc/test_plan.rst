@@ -156,7 +156,10 @@ its LLR stream have arrived. The checks are listed below.
      - Equal to the data symbols received in full on ``m_axis``, and to
        ``nsym`` for an ok packet.
    * - ``timing``
-     - Within 2 samples of the first full-pilot body sample.
+     - An error ``e`` from the first full-pilot body sample within ``C/2``,
+       for which the channel taps outside delays ``e - b`` to ``L - 1 + e``
+       hold at most ``10^-3`` of the channel energy. These windows keep the
+       channel inside the projection window of ``algorithm.rst`` Section 3.3.
    * - ``cfo``
      - Within ``0.02/N + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)`` cycles per
        sample of the applied CFO.
@@ -166,10 +169,12 @@ its LLR stream have arrived. The checks are listed below.
    * - ``evm``
      - Within 3 dB of the reference pilot EVM over the header and data
        symbols when that exceeds ``10^-4``, otherwise at most
-       ``2 x 10^-4``.
+       ``2 x 10^-4``. Not compared when a pilot's CSI weight is below 0.1,
+       because one faded pilot then sets the figure.
    * - ``snr``
      - Within 3 dB of minus the reference pilot EVM in dB, or at least
-       37 dB when that EVM is below ``10^-4``.
+       37 dB when that EVM is below ``10^-4``. With a pilot below a CSI
+       weight of 0.1, within 3 dB of minus the record's own EVM in dB.
    * - Reserved bits
      - Zero.
    * - Sideband
@@ -251,6 +256,13 @@ simulator exits cleanly with the pass line. The tests are listed below.
        samples), an unsaturated 15 dB QPSK packet and a drifting packet whose
        CPE crosses ``+-pi``. Random ready on both outputs, input gaps on the
        second setting.
+   * - ``test-top-random-wide``
+     - no-buffer
+     - One static setting at each ``N`` of 128, 256 and 512 (either prefix,
+       ``b`` up to ``C/4``, guards, 4 to 32 pilots), four random packets per
+       setting with every ``Q``, 1 to 6 data symbols, 28 to 45 dB SNR, phase
+       noise up to 20 kHz and CFO up to 300 kHz, random ready on both
+       outputs.
    * - ``test-top-header-error``
      - no-buffer
      - Bad CRC, ``nsym`` zero and ``nsym`` above ``max_nsym`` = 20 between

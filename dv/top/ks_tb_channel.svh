@@ -87,7 +87,7 @@ class ks_tb_channel;
     end
     packet.air_start   = start;
     packet.air_fp_body = start + packet.fp_body;
-    packet.taps_count  = taps.size();
+    packet.taps        = taps;
     cursor = start + packet.samples.size();
   endfunction
 

@@ -6,12 +6,13 @@
 // -----------------------------------------------------------------------------
 // Tolerances
 // -----------------------------------------------------------------------------
-localparam int  TIMING_TOLERANCE = 2;
+localparam real TIMING_LOSS      = 1.0e-3;
 localparam real CFO_TOLERANCE    = 0.02;
 localparam real EQ_TOLERANCE     = 0.02;
 localparam real CSI_TOLERANCE    = 0.05;
 localparam real QUALITY_DB       = 3.0;
 localparam real QUALITY_FLOOR    = 1.0e-4;
+localparam real QUALITY_WEAK     = 0.1;
 localparam real SINR_TOLERANCE   = 0.5;
 localparam real CLEAN_SNR_DB     = 40.0;
 localparam int  REPORT_LIMIT     = 5;
@@ -341,12 +342,18 @@ class ks_tb_scoreboard;
     real cfo = packet.pkt.cfo_hz / SAMPLE_RATE;
     int dut_fp_body = int'(record.timing) + source.reset_base;
     int symbols = packet.symbols_sent;
-    if (design_sync && abs_real(dut_fp_body - fp_body) <= TIMING_TOLERANCE) begin
+    if (design_sync && timing_ok(packet, dut_fp_body - fp_body)) begin
       fp_body = dut_fp_body;
       cfo = real'(record.cfo) / 4294967296.0;
     end
     if (packet.header_nsym < symbols) symbols = packet.header_nsym;
     return receiver.receive(source.samples(1'b0), fp_body, cfo, packet.pkt, symbols);
+  endfunction
+
+  // The window may start anywhere that keeps the channel in the projection window
+  static function bit timing_ok(ks_tb_packet packet, int error);
+    return error <= packet.cfg.prefix / 2 && error >= -packet.cfg.prefix / 2
+           && packet.lost_energy(error) <= TIMING_LOSS;
   endfunction
 
   function void check_record(ks_tb_expected entry);
@@ -386,9 +393,10 @@ class ks_tb_scoreboard;
     if (record.reserved != 0) fail($sformatf("%s: reserved record bits set", name));
 
     // Measurements
-    if (timing_error > TIMING_TOLERANCE || timing_error < -TIMING_TOLERANCE) begin
-      fail($sformatf("%s: timing %0d is %0d samples from the first full-pilot body sample",
-                     name, record.timing, timing_error));
+    if (!timing_ok(packet, timing_error)) begin
+      fail($sformatf(
+          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window",
+          name, record.timing, timing_error, packet.lost_energy(timing_error)));
     end
     cfo_limit = CFO_TOLERANCE / packet.cfg.n
               + 4.0 * $sqrt(2.0 * PI * packet.pkt.pn_bandwidth / SAMPLE_RATE * 512.0)
@@ -587,28 +595,48 @@ class ks_tb_scoreboard;
     end
   endfunction
 
-  // Pilot EVM and SNR of the record against the reference pilots
+  // Pilot EVM and SNR of the record against the reference pilots. A pilot in
+  // a deep fade dominates an unweighted EVM, so such a packet is checked only
+  // for an SNR that agrees with its own EVM.
   function void check_quality(ks_tb_expected entry, ks_tb_reception reference);
     status_t record = entry.item.record;
+    ks_tb_static_cfg cfg = entry.packet.cfg;
     string name = entry.packet.describe();
     real evm_ref = reference.evm();
     real evm_dut = record.evm / 65536.0;
     real snr_dut = $signed(record.snr) / 256.0;
-    real floor_ref = evm_ref > QUALITY_FLOOR ? evm_ref : QUALITY_FLOOR;
+    real weakest = 1.0e30;
 
     if (record.outcome != OUT_OK) return;
+    foreach (cfg.pilot_pos[p]) begin
+      if (reference.csi[cfg.pilot_pos[p]] < weakest) weakest = reference.csi[cfg.pilot_pos[p]];
+    end
+
+    if (weakest < QUALITY_WEAK) begin
+      if (evm_dut > QUALITY_FLOOR && abs_real(snr_dut + db10(evm_dut)) > QUALITY_DB) begin
+        fail($sformatf("%s: record SNR %0.2f dB against its own EVM %0.3g (pilot weight %0.3g)",
+                       name, snr_dut, evm_dut, weakest));
+      end
+      return;
+    end
+
     if (evm_ref > QUALITY_FLOOR) begin
       if (evm_dut <= 0.0 || abs_real(db10(evm_dut / evm_ref)) > QUALITY_DB) begin
         fail($sformatf("%s: record EVM %0.3g, reference %0.3g", name, evm_dut, evm_ref));
       end
-    end else if (evm_dut > 2.0 * QUALITY_FLOOR) begin
-      fail($sformatf("%s: record EVM %0.3g, reference %0.3g below %0.1g", name, evm_dut, evm_ref,
-                     QUALITY_FLOOR));
-    end
-    if (evm_ref > QUALITY_FLOOR ? abs_real(snr_dut + db10(evm_ref)) > QUALITY_DB
-                                : snr_dut < -db10(floor_ref) - QUALITY_DB) begin
-      fail($sformatf("%s: record SNR %0.2f dB, reference pilot SNR %0.2f dB", name, snr_dut,
-                     -db10(floor_ref)));
+      if (abs_real(snr_dut + db10(evm_ref)) > QUALITY_DB) begin
+        fail($sformatf("%s: record SNR %0.2f dB, reference pilot SNR %0.2f dB", name, snr_dut,
+                       -db10(evm_ref)));
+      end
+    end else begin
+      if (evm_dut > 2.0 * QUALITY_FLOOR) begin
+        fail($sformatf("%s: record EVM %0.3g, reference %0.3g below %0.1g", name, evm_dut,
+                       evm_ref, QUALITY_FLOOR));
+      end
+      if (snr_dut < -db10(QUALITY_FLOOR) - QUALITY_DB) begin
+        fail($sformatf("%s: record SNR %0.2f dB, reference pilot SNR above %0.1f dB", name,
+                       snr_dut, -db10(QUALITY_FLOOR)));
+      end
     end
   endfunction
 

@@ -14,6 +14,7 @@ class ks_tb_tests;
     case (name)
       "smoke":         smoke();
       "random":        random_packets();
+      "random_wide":   random_wide();
       "header_error":  header_error();
       "overflow":      overflow();
       "timeout":       timeout();
@@ -121,6 +122,41 @@ class ks_tb_tests;
       env.drain();
     end
     env.source.gap_probability = 0.0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random packets at N = 128 to 512 with every Q
+  // ---------------------------------------------------------------------------
+  task automatic random_wide();
+    ks_tb_packet sent[$];
+    for (int batch = 0; batch < 3; batch++) begin
+      int n = 128 << batch;
+      int prefix = env.rng.coin() ? n / 4 : n / 8;
+      int backoff = env.rng.integer_in(0, prefix / 4);
+      int guard = env.rng.integer_in(1, n / 16);
+      int pilots = env.rng.integer_in(4, 32);
+      ks_tb_pkt_cfg list[$];
+      expect_e outcomes[$];
+
+      env.configure(env.new_cfg(n, prefix, backoff, pilots, guard));
+      env.llr_sink.control.ready_probability    = env.rng.range(0.6, 1.0);
+      env.status_sink.control.ready_probability = env.rng.range(0.3, 1.0);
+      for (int p = 0; p < 4; p++) begin
+        ks_tb_pkt_cfg pkt = env.new_pkt();
+        pkt.nsym_limit = 6;
+        if (!pkt.randomize()) $fatal(1, "packet settings did not randomize");
+        pkt.snr_db       = env.rng.range(28.0, 45.0);
+        pkt.pn_bandwidth = env.rng.coin() ? 0.0 : env.rng.range(1.0e3, 20.0e3);
+        pkt.cfo_hz       = env.rng.range(-300.0e3, 300.0e3);
+        pkt.flat         = env.rng.integer_in(0, 3) == 0;
+        pkt.decay        = env.rng.range(0.2, 0.5) * pkt.chan_len;
+        pkt.gap          = MIN_GAP + 4 * env.rng.integer_in(0, 512);
+        list.push_back(pkt);
+        outcomes.push_back(EXPECT_OK);
+      end
+      env.send(list, outcomes, 512, 4096, sent);
+      env.drain();
+    end
   endtask
 
   // ---------------------------------------------------------------------------

@@ -175,7 +175,7 @@ class ks_tb_packet;
   // Set when the packet is placed in the air stream
   int              air_start;
   int              air_fp_body;
-  int              taps_count;
+  cplx_t           taps[];
 
   function int total_symbols();
     return pkt.fp_count() + 1 + symbols_sent;
@@ -189,6 +189,18 @@ class ks_tb_packet;
   // Air index of the last body sample of data symbol i (1 upward)
   function int air_data_end(int i);
     return air_body(pkt.fp_count() + i) + cfg.n - 1;
+  endfunction
+
+  // Share of the channel energy that an FFT window starting error samples
+  // late (negative for early) leaves outside the projection window
+  function real lost_energy(int error);
+    real total = 0.0;
+    real lost = 0.0;
+    foreach (taps[t]) begin
+      total += cabs2(taps[t]);
+      if (t < error - cfg.backoff || t > pkt.chan_len - 1 + error) lost += cabs2(taps[t]);
+    end
+    return lost / total;
   endfunction
 
   function int beats_per_symbol();

@@ -12,6 +12,7 @@ TOP_RUNS := \
   top-smoke:top_nobuf:smoke:22 \
   top-smoke-buf:top_buf:smoke:23 \
   top-random:top_nobuf:random:24 \
+  top-random-wide:top_nobuf:random_wide:33 \
   top-header-error:top_nobuf:header_error:25 \
   top-overflow:top_nobuf:overflow:26 \
   top-timeout:top_nobuf:timeout:27 \
