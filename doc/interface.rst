@@ -226,7 +226,7 @@ are listed below.
      - ``N/8`` or ``N/4``
      - while disabled and idle
    * - Timing back-off ``b``
-     - 0 to ``C - L``
+     - 0 to ``min(64, C - L)``
      - while disabled and idle
    * - Scattered pilots ``P``
      - 4 to 32
