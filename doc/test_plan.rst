@@ -291,9 +291,11 @@ simulator exits cleanly with the pass line. The tests are listed below.
        records and at least two false alarms.
    * - ``test-top-latency-nobuf``
      - no-buffer
-     - Two 64-QAM packets of 10 data symbols at ``N`` = 512, ``C`` = 64,
-       ``b`` = 8, 16 pilots, ``Q`` = 2, ``L`` = 48, no backpressure. Every data
-       symbol against 640 cycles, each figure printed.
+     - Two 64-QAM packets of 24 data symbols at ``N`` = 512, ``C`` = 64,
+       ``b`` = 8, 16 pilots, ``Q`` = 2, ``L`` = 48 with a decay of 6 samples,
+       no backpressure. Every data symbol against 640 cycles, each figure
+       printed, so that the start-of-packet backlog and the steady state can
+       both be read.
    * - ``test-top-latency-buf``
      - buffered
      - As above against 784 cycles.

@@ -294,7 +294,7 @@ class ks_tb_scoreboard;
 
     if (header_passed(record) && record.outcome != OUT_DROPPED) begin
       reference = receive(entry, 1'b1);
-      $display("  %s: tag %0d outcome %0d delivered %0d, timing %+0d, CFO %+0.3g of spacing, gain %0d, SNR %0.2f dB, EVM %0.3g (reference %0.3g)",
+      $display("  %s: tag %0d outcome %0d delivered %0d, timing %0d, CFO %0.3g of spacing, gain %0d, SNR %0.2f dB, EVM %0.3g (reference %0.3g)",
                packet.describe(), record.tag, record.outcome, record.delivered,
                int'(record.timing) + source.reset_base - packet.air_fp_body,
                (real'(record.cfo) / 4294967296.0 - packet.pkt.cfo_hz / SAMPLE_RATE) * packet.cfg.n,

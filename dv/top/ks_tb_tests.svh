@@ -369,6 +369,7 @@ class ks_tb_tests;
     ks_tb_packet sent[$];
     int target = BUILD_LATENCY[env.buffered];
     int worst = 0;
+    int best = 1 << 30;
     int over = 0;
 
     env.configure(env.new_cfg(512, 64, 8, 16, 16));
@@ -377,9 +378,9 @@ class ks_tb_tests;
       pkt.modulation = MOD_QAM64;
       pkt.q          = 2;
       pkt.chan_len   = 48;
-      pkt.nsym       = 10;
+      pkt.nsym       = 24;
       pkt.flat       = 1'b0;
-      pkt.decay      = 12.0;
+      pkt.decay      = 6.0;
       pkt.snr_db     = 40.0;
       list.push_back(pkt);
       outcomes.push_back(EXPECT_OK);
@@ -392,11 +393,12 @@ class ks_tb_tests;
       $display("latency %s: %0d cycles%s", env.scoreboard.latency_text[i], value,
                value > target ? " (over the target)" : "");
       if (value > worst) worst = value;
+      if (value < best) best = value;
       if (value > target) over++;
     end
-    $display("latency %s build: worst %0d cycles, %0d of %0d symbols over %0d",
-             env.buffered ? "buffered" : "no-buffer", worst, over, env.scoreboard.latency.size(),
-             target);
+    $display("latency %s build: worst %0d cycles, best %0d, %0d of %0d symbols over %0d",
+             env.buffered ? "buffered" : "no-buffer", worst, best, over,
+             env.scoreboard.latency.size(), target);
     if (env.scoreboard.latency.size() == 0) env.scoreboard.fail("no latency measured");
     if (over > 0) env.scoreboard.fail($sformatf("%0d symbols over %0d cycles", over, target));
   endtask

@@ -1,3 +1,7 @@
+// =============================================================================
+// top_buf.f
+// Source list, top-level testbench, buffered build
+// =============================================================================
 -f rtl/ks_ofdm_rx_buf.f
 +define+KS_TB_BUFFERED
 +incdir+dv/top

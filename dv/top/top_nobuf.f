@@ -1,3 +1,7 @@
+// =============================================================================
+// top_nobuf.f
+// Source list, top-level testbench, no-buffer build
+// =============================================================================
 -f rtl/ks_ofdm_rx_nobuf.f
 +incdir+dv/top
 dv/top/ks_tb_if.sv
