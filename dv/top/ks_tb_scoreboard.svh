@@ -376,8 +376,9 @@ class ks_tb_scoreboard;
       default:             outcome_expected = -1;
     endcase
     if (record.outcome != outcome_expected) begin
-      fail($sformatf("%s: record tag %0d outcome %0d, expected %0d (%s)", name, record.tag,
-                     record.outcome, outcome_expected, expect_name(entry.outcome)));
+      fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (%s)",
+                     name, record.tag, record.outcome, record.flags, record.nsym, record.delivered,
+                     outcome_expected, expect_name(entry.outcome)));
     end
 
     // Header fields
