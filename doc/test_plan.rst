@@ -124,7 +124,9 @@ settings are listed below, and the plusargs ``+sync_energy``,
 
 The reference receiver implements ``algorithm.rst`` in double precision,
 with the FFT scaling and block exponent of Section 1.1. It takes the
-recorded ADC codes without IQ imbalance or DC offset. For the LLR and status
+front-end output of the recorded ADC codes, computed in the integer
+arithmetic that ``registers.rst`` gives for ``FE_DC`` and ``FE_IQ``. For the
+LLR and status
 checks it uses the design's reported timing and CFO when the timing is
 within tolerance, so that both receivers transform the same windows. For
 the hard decisions of the loopback test it uses the true values. The header
@@ -255,7 +257,9 @@ simulator exits cleanly with the pass line. The tests are listed below.
        SNR, phase noise up to 30 kHz, CFO up to 200 kHz, gaps from 2048
        samples), an unsaturated 15 dB QPSK packet and a drifting packet whose
        CPE crosses ``+-pi``. Random ready on both outputs, input gaps on the
-       second setting.
+       second setting. In the third setting the RF model adds a DC offset of
+       (17, -9) LSB and an IQ imbalance of ``a`` = 0.05 and ``phi`` = 3 degrees,
+       and ``FE_DC`` and ``FE_IQ`` are programmed to remove them.
    * - ``test-top-random-wide``
      - no-buffer
      - One static setting at each ``N`` of 128, 256 and 512 (either prefix,

@@ -25,7 +25,6 @@ class ks_tb_source;
 
   // Per air sample, once sent
   cplx_t           adc[$];
-  cplx_t           clean[$];
   longint unsigned taken[$];
   int              gain_used[$];
 
@@ -111,12 +110,11 @@ class ks_tb_source;
           logic [LANES*2*ADC_W-1:0] data;
           int gain = $isunknown(vif.rf_gain) ? GAIN_NOMINAL : int'(vif.rf_gain);
           for (int l = 0; l < LANES; l++) begin
-            int i_code, q_code, clean_i, clean_q;
-            rf.convert(air_sample(position + l), gain, i_code, q_code, clean_i, clean_q);
+            int i_code, q_code;
+            rf.convert(air_sample(position + l), gain, i_code, q_code);
             data[2*ADC_W*l +: ADC_W]         = i_code;
             data[2*ADC_W*l + ADC_W +: ADC_W] = q_code;
             adc.push_back(cx(i_code, q_code));
-            clean.push_back(cx(clean_i, clean_q));
             taken.push_back(0);
             gain_used.push_back(gain);
           end
@@ -132,10 +130,10 @@ class ks_tb_source;
     join_none
   endtask
 
-  // Received samples as complex values for the reference receiver
-  function cplx_array_t samples(bit with_impairments);
+  // Front-end output of every sample sent, for the reference receiver
+  function cplx_array_t samples();
     cplx_t result[] = new[adc.size()];
-    foreach (result[i]) result[i] = with_impairments ? adc[i] : clean[i];
+    foreach (result[i]) result[i] = rf.corrected(adc[i]);
     return result;
   endfunction
 

@@ -124,11 +124,37 @@ class ks_tb_rf;
   real dc_i;
   real dc_q;
 
+  // Front-end correction words as programmed
+  int  dc_i_word;
+  int  dc_q_word;
+  int  iq_gain_word;
+  int  iq_phase_word;
+
   function new();
-    iq_gain  = 0.0;
-    iq_phase = 0.0;
-    dc_i     = 0.0;
-    dc_q     = 0.0;
+    iq_gain       = 0.0;
+    iq_phase      = 0.0;
+    dc_i          = 0.0;
+    dc_q          = 0.0;
+    dc_i_word     = 0;
+    dc_q_word     = 0;
+    iq_gain_word  = 16384;
+    iq_phase_word = 0;
+  endfunction
+
+  static function int sat14(longint value);
+    if (value > 8191) return 8191;
+    if (value < -8192) return -8192;
+    return int'(value);
+  endfunction
+
+  // Front-end output for an ADC code, in its exact integer arithmetic
+  function cplx_t corrected(cplx_t code);
+    longint i_value = longint'($rtoi(code.re)) - dc_i_word;
+    longint q_value = longint'($rtoi(code.im)) - dc_q_word;
+    longint numerator = 2 * longint'(iq_gain_word) * q_value + longint'(iq_phase_word) * i_value;
+    longint magnitude = numerator < 0 ? -numerator : numerator;
+    longint rounded = (magnitude + (1 << 14)) >>> 15;
+    return cx(sat14(i_value), sat14(numerator < 0 ? -rounded : rounded));
   endfunction
 
   static function int clip12(real value);
@@ -142,17 +168,14 @@ class ks_tb_rf;
     return from_db20(gain_word - GAIN_NOMINAL);
   endfunction
 
-  // ADC codes with the front-end impairments, and without them
-  function void convert(cplx_t sample, int gain_word, output int i_code, output int q_code,
-                        output int clean_i, output int clean_q);
+  // ADC codes with the front-end impairments
+  function void convert(cplx_t sample, int gain_word, output int i_code, output int q_code);
     cplx_t scaled = cscale(sample, gain_factor(gain_word));
     real i_value = (1.0 + iq_gain / 2.0) * scaled.re + dc_i;
     real q_value = (1.0 - iq_gain / 2.0) * (scaled.im * $cos(iq_phase) - scaled.re * $sin(iq_phase))
                  + dc_q;
-    i_code  = clip12(i_value);
-    q_code  = clip12(q_value);
-    clean_i = clip12(scaled.re);
-    clean_q = clip12(scaled.im);
+    i_code = clip12(i_value);
+    q_code = clip12(q_value);
   endfunction
 
 endclass

@@ -222,6 +222,24 @@ class ks_tb_programmer;
     end
   endtask
 
+  // Front-end correction that undoes the RF model's DC offset and IQ imbalance,
+  // leaving a common gain of 1 + a/2
+  task automatic correct_front_end(ks_tb_rf rf);
+    real gain = (1.0 + rf.iq_gain / 2.0) / ((1.0 - rf.iq_gain / 2.0) * $cos(rf.iq_phase));
+    bit [31:0] dc = '0;
+    bit [31:0] iq = '0;
+    rf.dc_i_word     = round_int(rf.dc_i);
+    rf.dc_q_word     = round_int(rf.dc_q);
+    rf.iq_phase_word = round_int($tan(rf.iq_phase) * 32768.0);
+    rf.iq_gain_word  = round_int(gain * 16384.0);
+    dc[27:16] = rf.dc_q_word;
+    dc[11:0]  = rf.dc_i_word;
+    iq[31:16] = rf.iq_phase_word;
+    iq[15:0]  = rf.iq_gain_word;
+    apb.write(REG_FE_DC, dc);
+    apb.write(REG_FE_IQ, iq);
+  endtask
+
   task automatic write_packet(ks_tb_pkt_cfg pkt);
     apb.write(REG_PACKET, packet_word(pkt));
   endtask

@@ -347,7 +347,7 @@ class ks_tb_scoreboard;
       cfo = real'(record.cfo) / 4294967296.0;
     end
     if (packet.header_nsym < symbols) symbols = packet.header_nsym;
-    return receiver.receive(source.samples(1'b0), fp_body, cfo, packet.pkt, symbols);
+    return receiver.receive(source.samples(), fp_body, cfo, packet.pkt, symbols);
   endfunction
 
   // The window may start anywhere that keeps the channel in the projection window

@@ -76,6 +76,15 @@ class ks_tb_tests;
       env.llr_sink.control.ready_probability    = env.rng.range(0.4, 1.0);
       env.status_sink.control.ready_probability = env.rng.range(0.2, 1.0);
       env.source.gap_probability = batch == 1 ? 0.05 : 0.0;
+
+      // DC offset and IQ imbalance in the last setting, removed by the front end
+      if (batch == 2) begin
+        env.source.rf.iq_gain  = 0.05;
+        env.source.rf.iq_phase = 3.0 * PI / 180.0;
+        env.source.rf.dc_i     = 17.0;
+        env.source.rf.dc_q     = -9.0;
+        env.programmer.correct_front_end(env.source.rf);
+      end
       for (int p = 0; p < 6; p++) begin
         pkt = env.new_pkt();
         pkt.nsym_limit = 8;

@@ -37,9 +37,9 @@ module tb_loopback;
 
     samples = new[channel.air.size()];
     foreach (samples[i]) begin
-      int i_code, q_code, clean_i, clean_q;
-      rf.convert(channel.air[i], GAIN_NOMINAL, i_code, q_code, clean_i, clean_q);
-      samples[i] = cx(clean_i, clean_q);
+      int i_code, q_code;
+      rf.convert(channel.air[i], GAIN_NOMINAL, i_code, q_code);
+      samples[i] = cx(i_code, q_code);
     end
     cfo = own_cfo ? rx.estimate_cfo(samples, packet.air_fp_body) : pkt.cfo_hz / SAMPLE_RATE;
     return rx.receive(samples, packet.air_fp_body, cfo, pkt, pkt.nsym);
