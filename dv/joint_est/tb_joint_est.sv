@@ -98,6 +98,7 @@ module tb_joint_est;
     bit       noiseless;
     int       budget;
     bit       invariant;
+    bit       intruder;
   } case_t;
 
   // ---------------------------------------------------------------------------
@@ -488,7 +489,7 @@ module tb_joint_est;
     idle(1);
   endtask
 
-  task automatic send_bins(case_t c, int index, bit gaps);
+  task automatic send_bins(case_t c, int index, bit gaps, bit measured = 1'b1);
     for (int j = 0; j < size / LANES; j++) begin
       @(negedge clk);
       fft_valid             = 1'b1;
@@ -507,7 +508,7 @@ module tb_joint_est;
         fft_beat.lane[l].i = BIN_W'(bin_re[k]);
         fft_beat.lane[l].q = BIN_W'(bin_im[k]);
       end
-      if (j == size / LANES - 1) last_bin_cycle = cycle;
+      if (measured && j == size / LANES - 1) last_bin_cycle = cycle;
       if (gaps && $urandom_range(5) == 0) idle(1);
     end
     idle(1);
@@ -569,8 +570,10 @@ module tb_joint_est;
       for (int qi = 2 - c.qhalf; qi <= 2 + c.qhalf; qi++) begin
         cplx_t got;
         real   difference;
-        got = cx(real'(u_dut.u_solve.pbar[qi].re) / 2.0 ** 22,
-                 real'(u_dut.u_solve.pbar[qi].im) / 2.0 ** 22);
+        got = cx(
+          real'(u_dut.u_solve.pbar[qi].re) / 2.0 ** ks_joint_est_pkg::PBAR_FRAC,
+          real'(u_dut.u_solve.pbar[qi].im) / 2.0 ** ks_joint_est_pkg::PBAR_FRAC
+        );
         difference = $sqrt(cabs2(csub(got, model_pbar[qi])));
         if (difference > worst_pbar) worst_pbar = difference;
         if (c.invariant && qi != 2) begin
@@ -706,9 +709,12 @@ module tb_joint_est;
       "  components: max error %0.2e; coefficients: max error %0.3f FFT units (rms |H| %0.1f)",
       worst_pbar, worst_coef, rms);
     $display(
-      "  H from 1/H: max error %0.2e of rms; CSI: max error %0.2e; channel vs model %0.1f dB, vs truth %0.1f dB",
-      worst_inverse, worst_csi, db(error_energy / reference_energy), db(
-      true_error / reference_energy));
+      "  H from 1/H: max error %0.2e of rms; CSI: max error %0.2e; channel vs model %0.1f dB",
+      worst_inverse, worst_csi, db(error_energy / reference_energy));
+    // The true channel is only a reference without phase noise
+    if (c.pn_bandwidth == 0.0) begin
+      $display("  channel vs the true channel %0.1f dB", db(true_error / reference_energy));
+    end
     if (db(error_energy / reference_energy) > CHANNEL_NMSE_DB) begin
       $error("%s: channel error %0.1f dB against the model", c.name, db(
              error_energy / reference_energy));
@@ -760,6 +766,21 @@ module tb_joint_est;
     end
     send_bins(c, index, gaps);
 
+    // Another context's last full-pilot symbol while busy is ignored
+    if (c.intruder) begin
+      case_t other;
+      other     = c;
+      other.ctx = c.ctx ^ 1;
+      idle(2);
+      if (!busy) begin
+        $error("%s: idle before the other context's symbol", c.name);
+        errors++;
+      end
+      send_frames(other, index, 1'b0);
+      idle(4);
+      send_bins(other, index, 1'b0, 1'b0);
+    end
+
     fork
       begin
         wait (inverses.size() == size / LANES);
@@ -796,6 +817,36 @@ module tb_joint_est;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset in mid-estimate
+  // ---------------------------------------------------------------------------
+  // The estimate is cut during its projections; nothing may be written after
+  // the reset, and the next case shows the unit working again.
+  task automatic run_reset(case_t c, int delay);
+    $display("%s: N=%0d Q=%0d, reset %0d cycles after the last bin", c.name, 1 << c.log2n,
+             2 * c.qhalf, delay);
+    make_tables(c);
+    make_symbol(c);
+    coefs.delete();
+    inverses.delete();
+    stray       = 0;
+    writes_open = 1'b0;
+    send_frames(c, 0, 1'b0);
+    idle(12);
+    send_bins(c, 0, 1'b0);
+    idle(delay);
+    rst_n = 1'b0;
+    stray = 0;
+    idle(3);
+    rst_n = 1'b1;
+    idle(400);
+    if (stray != 0 || busy) begin
+      $error("%s: %0d writes after the reset, busy %0b", c.name, stray, busy);
+      errors++;
+    end
+    stray = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   function automatic case_t base_case(string name, int log2n, int prefix, int taps, int backoff,
@@ -817,6 +868,7 @@ module tb_joint_est;
     c.noiseless    = 1'b0;
     c.budget       = 0;
     c.invariant    = 1'b0;
+    c.intruder     = 1'b0;
     return c;
   endfunction
 
@@ -837,7 +889,9 @@ module tb_joint_est;
     fp_table     = '0;
     occ_table    = '0;
     pilot_table  = '0;
-    rst_n        = 1'b0;
+    // A falling edge before the first clock applies the asynchronous reset
+    rst_n        = 1'b1;
+    #1 rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (4) @(negedge clk);
@@ -897,7 +951,14 @@ module tb_joint_est;
     c.ctx = 1;
     c.pn_bandwidth = 100.0e3;
     c.guard = 1'b0;
+    c.intruder = 1'b1;
     run_case(c, 1'b1);
+
+    // Reset during the projections and during the reciprocal stream
+    c = base_case("reset", 9, 64, 48, 16, 1);
+    run_reset(c, 40);
+    c = base_case("reset late", 6, 16, 12, 4, 2);
+    run_reset(c, 270);
 
     // Random settings on the fixed seed
     for (int r = 0; r < 3; r++) begin
@@ -915,6 +976,14 @@ module tb_joint_est;
       c.snr_db = real'($urandom_range(40, 20));
       c.guard = $urandom_range(1);
       run_case(c, 1'b1);
+    end
+
+    // Nothing further may be written
+    writes_open = 1'b0;
+    idle(500);
+    if (stray != 0 || busy) begin
+      $error("%0d writes after the last case, busy %0b", stray, busy);
+      errors++;
     end
 
     $display("budget rows run: %0d, over twice the budget: %0d", budget_rows, budget_fails);

@@ -35,7 +35,7 @@ module ks_joint_est
   end
 
   localparam int H_DEPTH = NMAX / BANKS;
-  localparam int V_DEPTH = (TAP_SLOT + 1) * (TAP_MAX / BANKS);
+  localparam int V_DEPTH = V_SLOTS * (TAP_MAX / BANKS);
 
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,

@@ -2,7 +2,9 @@
 // ks_joint_est_cmul.sv
 // Pipelined complex multiplier, full-width product
 // =============================================================================
-module ks_joint_est_cmul #(
+module ks_joint_est_cmul
+  import ks_joint_est_pkg::*;
+#(
   parameter int A_W = 18,
   parameter int B_W = 18
 ) (
@@ -17,35 +19,63 @@ module ks_joint_est_cmul #(
   output logic signed [A_W+B_W:0] p_im
 );
 
-  localparam int P_W = A_W + B_W;
+  localparam int P_W = A_W + B_W + 2;
 
-  logic                  en_q;
-  logic signed [P_W-1:0] rr_q;
-  logic signed [P_W-1:0] ii_q;
-  logic signed [P_W-1:0] ri_q;
-  logic signed [P_W-1:0] ir_q;
+  // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd).
+  // The sums are registered ahead of the multipliers at their exact widths.
+  logic        [    1:0] en_q;
+  logic signed [A_W-1:0] a_re_q;
+  logic signed [A_W-1:0] a_im_q;
+  logic signed [B_W-1:0] b_re_q;
+  logic signed [  A_W:0] a_sum_q;
+  logic signed [  B_W:0] b_diff_q;
+  logic signed [  B_W:0] b_sum_q;
+  logic signed [P_W-1:0] both_q;
+  logic signed [P_W-1:0] real_q;
+  logic signed [P_W-1:0] imag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) en_q <= 1'b0;
-    else en_q <= en;
+    if (!rst_n) en_q <= '0;
+    else en_q <= {en_q[0], en};
   end
 
-  // Partial products
   always_ff @(posedge clk) begin
     if (en) begin
-      rr_q <= P_W'(a_re) * P_W'(b_re);
-      ii_q <= P_W'(a_im) * P_W'(b_im);
-      ri_q <= P_W'(a_re) * P_W'(b_im);
-      ir_q <= P_W'(a_im) * P_W'(b_re);
+      a_re_q   <= a_re;
+      a_im_q   <= a_im;
+      b_re_q   <= b_re;
+      a_sum_q  <= (A_W + 1)'(a_re) + (A_W + 1)'(a_im);
+      b_diff_q <= (B_W + 1)'(b_im) - (B_W + 1)'(b_re);
+      b_sum_q  <= (B_W + 1)'(b_re) + (B_W + 1)'(b_im);
     end
   end
 
-  // Sums
   always_ff @(posedge clk) begin
-    if (en_q) begin
-      p_re <= (P_W + 1)'(rr_q) - (P_W + 1)'(ii_q);
-      p_im <= (P_W + 1)'(ri_q) + (P_W + 1)'(ir_q);
+    if (en_q[0]) begin
+      both_q <= P_W'(b_re_q) * P_W'(a_sum_q);
+      real_q <= P_W'(a_re_q) * P_W'(b_diff_q);
+      imag_q <= P_W'(a_im_q) * P_W'(b_sum_q);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (en_q[1]) begin
+      p_re <= (A_W + B_W + 1)'(both_q - imag_q);
+      p_im <= (A_W + B_W + 1)'(both_q + real_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilator lint_off SYNCASYNCNET
+  a_operands_known :
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> !$isunknown(
+    {a_re, a_im, b_re, b_im}
+  ));
+
+  a_latency_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> ##(CMUL_LATENCY-1) en_q[1]);
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

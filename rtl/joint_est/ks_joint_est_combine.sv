@@ -50,6 +50,12 @@ module ks_joint_est_combine
   localparam int SUM_W = V_W + 1;
   localparam int WIDE_W = OUT_W + H_FRAC + 1;
 
+  // The products leave the multiplier in stage SUM_STAGE, where the running
+  // sum is read; the scaled product meets it one stage later
+  localparam int ACC_STAGES = CMUL_LATENCY + 1;
+  localparam int SUM_STAGE = CMUL_LATENCY - 1;
+  localparam int ADD_STAGE = CMUL_LATENCY;
+
   // ---------------------------------------------------------------------------
   // Input register and class twiddles
   // ---------------------------------------------------------------------------
@@ -69,30 +75,49 @@ module ks_joint_est_combine
     else in_valid_q <= in_valid;
   end
 
+  // The angle is registered before the table read
+  logic       [L-1:0][8:0] angle_q;
+  logic                    class_valid_q;
+  job_tag_t                class_tag_q;
+  out_lanes_t              class_data_q;
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
       in_tag_q  <= in_tag;
       in_data_q <= in_data;
       for (int l = 0; l < L; l++) begin
-        factor_q[l] <= twiddle(9'((class_step * {2'b0, in_tag.step, 3'(l)}) << (4'd9 - log2n)));
+        angle_q[l] <= 9'((class_step * {2'b0, in_tag.step, 3'(l)}) << (4'd9 - log2n));
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) class_valid_q <= 1'b0;
+    else class_valid_q <= in_valid_q & ~in_tag_q.hpass;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q && !in_tag_q.hpass) begin
+      class_tag_q  <= in_tag_q;
+      class_data_q <= in_data_q;
+      for (int l = 0; l < L; l++) factor_q[l] <= twiddle(angle_q[l]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Projection products
   // ---------------------------------------------------------------------------
-  logic                                 project_q;
-  logic        [       2:0]             acc_valid;
-  job_tag_t                             acc_tag   [3];
-  logic signed [PROD_W-1:0]             prod_re   [L];
-  logic signed [PROD_W-1:0]             prod_im   [L];
-  v_lanes_t                             scaled_q;
-  v_lanes_t                             sum_q;
-  logic        [     L-1:0][BANK_W-1:0] lane_bank [3];
-  logic        [     L-1:0][       6:0] lane_addr [3];
+  logic                                     project_q;
+  logic        [ACC_STAGES-1:0]             acc_valid;
+  job_tag_t                                 acc_tag   [ACC_STAGES];
+  logic signed [    PROD_W-1:0]             prod_re   [         L];
+  logic signed [    PROD_W-1:0]             prod_im   [         L];
+  v_lanes_t                                 scaled_q;
+  v_lanes_t                                 sum_q;
+  logic        [         L-1:0][BANK_W-1:0] lane_bank [ACC_STAGES];
+  logic        [         L-1:0][       6:0] lane_addr [ACC_STAGES];
 
-  assign project_q = in_valid_q & ~in_tag_q.hpass;
+  assign project_q = class_valid_q;
 
   for (genvar l = 0; l < L; l++) begin : g_class
     ks_joint_est_cmul #(
@@ -102,8 +127,8 @@ module ks_joint_est_combine
       .clk  (clk),
       .rst_n(rst_n),
       .en   (project_q),
-      .a_re (in_data_q[l].re),
-      .a_im (in_data_q[l].im),
+      .a_re (class_data_q[l].re),
+      .a_im (class_data_q[l].im),
       .b_re (factor_q[l].re),
       .b_im (factor_q[l].im),
       .p_re (prod_re[l]),
@@ -114,21 +139,20 @@ module ks_joint_est_combine
   // Tag pipeline beside the multiplier, then the read of the running sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) acc_valid <= '0;
-    else acc_valid <= {acc_valid[1:0], project_q};
+    else acc_valid <= {acc_valid[ACC_STAGES-2:0], project_q};
   end
 
   always_ff @(posedge clk) begin
-    acc_tag[0] <= in_tag_q;
-    acc_tag[1] <= acc_tag[0];
-    acc_tag[2] <= acc_tag[1];
+    acc_tag[0] <= class_tag_q;
+    for (int s = 1; s < ACC_STAGES; s++) acc_tag[s] <= acc_tag[s-1];
     for (int l = 0; l < L; l++) begin
-      lane_bank[0][l] <= bank_of({2'b0, in_tag_q.step, 3'(l)});
-      lane_addr[0][l] <= {in_tag_q.slot, in_tag_q.step};
+      lane_bank[0][l] <= bank_of({2'b0, class_tag_q.step, 3'(l)});
+      lane_addr[0][l] <= {class_tag_q.slot, class_tag_q.step};
     end
-    lane_bank[1] <= lane_bank[0];
-    lane_addr[1] <= lane_addr[0];
-    lane_bank[2] <= lane_bank[1];
-    lane_addr[2] <= lane_addr[1];
+    for (int s = 1; s < ACC_STAGES; s++) begin
+      lane_bank[s] <= lane_bank[s-1];
+      lane_addr[s] <= lane_addr[s-1];
+    end
   end
 
   function automatic logic signed [V_W-1:0] saturate_v(input logic signed [PROD_W-1:0] value);
@@ -145,7 +169,7 @@ module ks_joint_est_combine
   assign half = PROD_W'(1) <<< (drop - 6'd1);
 
   always_ff @(posedge clk) begin
-    if (acc_valid[1]) begin
+    if (acc_valid[SUM_STAGE]) begin
       for (int l = 0; l < L; l++) begin
         scaled_q[l].re <= saturate_v((prod_re[l] + half) >>> drop);
         scaled_q[l].im <= saturate_v((prod_im[l] + half) >>> drop);
@@ -155,9 +179,9 @@ module ks_joint_est_combine
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      v_rd_en[l]   = acc_valid[1] & ~acc_tag[1].first;
-      v_rd_bank[l] = lane_bank[1][l];
-      v_rd_addr[l] = lane_addr[1][l];
+      v_rd_en[l]   = acc_valid[SUM_STAGE] & ~acc_tag[SUM_STAGE].first;
+      v_rd_bank[l] = lane_bank[SUM_STAGE][l];
+      v_rd_addr[l] = lane_addr[SUM_STAGE][l];
     end
   end
 
@@ -180,8 +204,8 @@ module ks_joint_est_combine
       write_q      <= 1'b0;
       write_last_q <= 1'b0;
     end else begin
-      write_q      <= acc_valid[2];
-      write_last_q <= acc_valid[2] && acc_tag[2].last && acc_tag[2].step == last_step;
+      write_q <= acc_valid[ADD_STAGE];
+      write_last_q <= acc_valid[ADD_STAGE] && acc_tag[ADD_STAGE].last && acc_tag[ADD_STAGE].step == last_step;
     end
   end
 
@@ -193,9 +217,9 @@ module ks_joint_est_combine
   end
 
   always_ff @(posedge clk) begin
-    if (acc_valid[2]) begin
+    if (acc_valid[ADD_STAGE]) begin
       for (int l = 0; l < L; l++) begin
-        if (acc_tag[2].first) begin
+        if (acc_tag[ADD_STAGE].first) begin
           sum_q[l] <= scaled_q[l];
         end else begin
           sum_q[l].re <= clip_v(total_re[l]);
@@ -209,9 +233,9 @@ module ks_joint_est_combine
   logic [L-1:0][       6:0] write_addr_q;
 
   always_ff @(posedge clk) begin
-    if (acc_valid[2]) begin
-      write_bank_q <= lane_bank[2];
-      write_addr_q <= lane_addr[2];
+    if (acc_valid[ADD_STAGE]) begin
+      write_bank_q <= lane_bank[ADD_STAGE];
+      write_addr_q <= lane_addr[ADD_STAGE];
     end
   end
 
@@ -313,13 +337,25 @@ module ks_joint_est_combine
     return BIN_W'(rounded);
   endfunction
 
+  // The rotation is registered before the rounding, to keep the table read,
+  // the negation and the saturation out of one cycle
+  logic        [L-1:0]              turn_en;
+  logic        [L-1:0][PILOT_W-1:0] turn_pilot;
+  logic signed [H_W:0]              turn_re     [L];
+  logic signed [H_W:0]              turn_im     [L];
+  logic                             turn_last_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      turn_en     <= '0;
+      turn_last_q <= 1'b0;
       coef_en     <= '0;
       coef_last_q <= 1'b0;
     end else begin
-      coef_en     <= store_q ? pilot_q : '0;
-      coef_last_q <= store_last_q;
+      turn_en     <= store_q ? pilot_q : '0;
+      turn_last_q <= store_last_q;
+      coef_en     <= turn_en;
+      coef_last_q <= turn_last_q;
     end
   end
 
@@ -349,22 +385,28 @@ module ks_joint_est_combine
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
       if (store_q && pilot_q[l]) begin
-        coef_pilot[l]   <= pilot_index_q[l];
-        coef_value[l].i <= round_bin(turned_re[l]);
-        coef_value[l].q <= round_bin(turned_im[l]);
+        turn_pilot[l] <= pilot_index_q[l];
+        turn_re[l]    <= turned_re[l];
+        turn_im[l]    <= turned_im[l];
+      end
+      if (turn_en[l]) begin
+        coef_pilot[l]   <= turn_pilot[l];
+        coef_value[l].i <= round_bin(turn_re[l]);
+        coef_value[l].q <= round_bin(turn_im[l]);
       end
     end
   end
 
   assign channel_done = coef_last_q;
-  assign busy = in_valid_q | (|acc_valid) | write_q | store_q | (|coef_en) | coef_last_q;
+  assign busy = in_valid_q | class_valid_q | (|acc_valid) | write_q | store_q | (|turn_en) | turn_last_q | (|coef_en)
+              | coef_last_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   // verilator lint_off SYNCASYNCNET
   a_first_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) v_rd_en[0] |-> !acc_tag[1].first);
+  assert property (@(posedge clk) disable iff (!rst_n) v_rd_en[0] |-> !acc_tag[SUM_STAGE].first);
 
   a_no_write_read_clash :
   assert property (@(posedge clk) disable iff (!rst_n)

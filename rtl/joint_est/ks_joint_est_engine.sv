@@ -168,20 +168,20 @@ module ks_joint_est_engine
   // Lane twiddles
   // ---------------------------------------------------------------------------
   // Lane t0 of element m1 = bitrev(step) takes exp(+j 2 pi m1 t0 / W)
-  localparam int SPIN_STAGES = 4;
+  localparam int SPIN_STAGES = CMUL_LATENCY + 2;
 
   logic        [SPIN_STAGES-1:0] spin_valid;
-  job_tag_t                      spin_tag    [SPIN_STAGES];
-  logic signed [         W4-1:0] spin_re     [          L];
-  logic signed [         W4-1:0] spin_im     [          L];
-  twiddle_t                      spin_factor [          L];
+  job_tag_t                      spin_tag    [ SPIN_STAGES];
+  logic signed [         W4-1:0] spin_re     [           L];
+  logic signed [         W4-1:0] spin_im     [           L];
+  twiddle_t                      spin_factor [           L];
   logic        [            8:0] spin_point;
-  logic signed [      W4+TW_W:0] spin_prod_re[          L];
-  logic signed [      W4+TW_W:0] spin_prod_im[          L];
-  logic signed [         W4-1:0] spin_hold_re[          2];
-  logic signed [         W4-1:0] spin_hold_im[          2];
-  logic signed [         W4-1:0] f_re        [          L];
-  logic signed [         W4-1:0] f_im        [          L];
+  logic signed [      W4+TW_W:0] spin_prod_re[           L];
+  logic signed [      W4+TW_W:0] spin_prod_im[           L];
+  logic signed [         W4-1:0] spin_hold_re[CMUL_LATENCY];
+  logic signed [         W4-1:0] spin_hold_im[CMUL_LATENCY];
+  logic signed [         W4-1:0] f_re        [           L];
+  logic signed [         W4-1:0] f_im        [           L];
 
   assign spin_point = reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'd3);
 
@@ -200,8 +200,10 @@ module ks_joint_est_engine
     end
     spin_hold_re[0] <= spin_re[0];
     spin_hold_im[0] <= spin_im[0];
-    spin_hold_re[1] <= spin_hold_re[0];
-    spin_hold_im[1] <= spin_hold_im[0];
+    for (int s = 1; s < CMUL_LATENCY; s++) begin
+      spin_hold_re[s] <= spin_hold_re[s-1];
+      spin_hold_im[s] <= spin_hold_im[s-1];
+    end
   end
 
   for (genvar l = 1; l < L; l++) begin : g_spin
@@ -225,8 +227,8 @@ module ks_joint_est_engine
   assign spin_prod_im[0] = '0;
 
   always_ff @(posedge clk) begin
-    f_re[0] <= spin_hold_re[1];
-    f_im[0] <= spin_hold_im[1];
+    f_re[0] <= spin_hold_re[CMUL_LATENCY-1];
+    f_im[0] <= spin_hold_im[CMUL_LATENCY-1];
     for (int l = 1; l < L; l++) begin
       f_re[l] <= W4'((spin_prod_re[l] + (W4 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
       f_im[l] <= W4'((spin_prod_im[l] + (W4 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
@@ -400,25 +402,39 @@ module ks_joint_est_engine
   // ---------------------------------------------------------------------------
   // Delay-feedback stage, span 8
   // ---------------------------------------------------------------------------
-  // Second-half elements take exp(+j 2 pi (step mod 8) / 16)
-  logic                      use8;
-  logic                      x3_valid;
-  job_tag_t                  x3_tag;
-  logic signed [   S3_W-1:0] x3_re     [L];
-  logic signed [   S3_W-1:0] x3_im     [L];
-  logic        [        3:0] r8_valid;
-  job_tag_t                  r8_tag    [4];
-  logic signed [   S3_W-1:0] r8_a_re   [L];
-  logic signed [   S3_W-1:0] r8_a_im   [L];
-  twiddle_t                  r8_factor;
-  logic signed [S3_W+TW_W:0] r8_prod_re[L];
-  logic signed [S3_W+TW_W:0] r8_prod_im[L];
-  logic signed [   S3_W-1:0] r8_re     [L];
-  logic signed [   S3_W-1:0] r8_im     [L];
-  logic                      s4_valid;
-  job_tag_t                  s4_tag;
-  logic signed [   S4_W-1:0] s4_re     [L];
-  logic signed [   S4_W-1:0] s4_im     [L];
+  // Second-half elements take exp(+j pi k / 8), k = step mod 8. The factors
+  // are the constants cos(pi/8), sin(pi/8) and 1/sqrt(2) in Q.16, so the
+  // products are constant multiplications.
+  localparam logic signed [ROOT_W:0] COS_EIGHTH = 18'sd60547;
+  localparam logic signed [ROOT_W:0] SIN_EIGHTH = 18'sd25080;
+  localparam int C8_W = S3_W + ROOT_W + 1;
+
+  logic                   use8;
+  logic                   x3_valid;
+  job_tag_t               x3_tag;
+  logic signed [S3_W-1:0] x3_re    [L];
+  logic signed [S3_W-1:0] x3_im    [L];
+  logic        [     3:0] r8_valid;
+  job_tag_t               r8_tag   [4];
+  logic        [     2:0] r8_kind  [3];
+  logic signed [S3_W-1:0] r8_a_re  [L];
+  logic signed [S3_W-1:0] r8_a_im  [L];
+  logic signed [C8_W-1:0] r8_ac    [L];
+  logic signed [C8_W-1:0] r8_as    [L];
+  logic signed [C8_W-1:0] r8_ar    [L];
+  logic signed [C8_W-1:0] r8_a1    [L];
+  logic signed [C8_W-1:0] r8_bc    [L];
+  logic signed [C8_W-1:0] r8_bs    [L];
+  logic signed [C8_W-1:0] r8_br    [L];
+  logic signed [C8_W-1:0] r8_b1    [L];
+  logic signed [  C8_W:0] r8_sum_re[L];
+  logic signed [  C8_W:0] r8_sum_im[L];
+  logic signed [S3_W-1:0] r8_re    [L];
+  logic signed [S3_W-1:0] r8_im    [L];
+  logic                   s4_valid;
+  job_tag_t               s4_tag;
+  logic signed [S4_W-1:0] s4_re    [L];
+  logic signed [S4_W-1:0] s4_im    [L];
 
   assign use8 = wlog == 3'd7;
 
@@ -445,34 +461,72 @@ module ks_joint_est_engine
   end
 
   always_ff @(posedge clk) begin
-    r8_tag[0] <= x3_tag;
+    r8_tag[0]  <= x3_tag;
+    r8_kind[0] <= x3_tag.step[3] ? x3_tag.step[2:0] : 3'd0;
     for (int s = 1; s < 4; s++) r8_tag[s] <= r8_tag[s-1];
-    r8_a_re   <= x3_re;
-    r8_a_im   <= x3_im;
-    r8_factor <= twiddle(x3_tag.step[3] ? {1'b0, x3_tag.step[2:0], 5'd0} : 9'd0);
+    for (int s = 1; s < 3; s++) r8_kind[s] <= r8_kind[s-1];
+    r8_a_re <= x3_re;
+    r8_a_im <= x3_im;
   end
 
-  for (genvar l = 0; l < L; l++) begin : g_span8
-    ks_joint_est_cmul #(
-      .A_W(S3_W),
-      .B_W(TW_W)
-    ) u_cmul (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (r8_valid[0]),
-      .a_re (r8_a_re[l]),
-      .a_im (r8_a_im[l]),
-      .b_re (r8_factor.re),
-      .b_im (r8_factor.im),
-      .p_re (r8_prod_re[l]),
-      .p_im (r8_prod_im[l])
-    );
+  // Constant products
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      r8_ac[l] <= C8_W'(r8_a_re[l]) * C8_W'(COS_EIGHTH);
+      r8_as[l] <= C8_W'(r8_a_re[l]) * C8_W'(SIN_EIGHTH);
+      r8_ar[l] <= C8_W'(r8_a_re[l]) * C8_W'(ROOT_HALF);
+      r8_a1[l] <= C8_W'(r8_a_re[l]) <<< ROOT_FRAC;
+      r8_bc[l] <= C8_W'(r8_a_im[l]) * C8_W'(COS_EIGHTH);
+      r8_bs[l] <= C8_W'(r8_a_im[l]) * C8_W'(SIN_EIGHTH);
+      r8_br[l] <= C8_W'(r8_a_im[l]) * C8_W'(ROOT_HALF);
+      r8_b1[l] <= C8_W'(r8_a_im[l]) <<< ROOT_FRAC;
+    end
+  end
+
+  // Rotation by exp(+j pi k / 8) from the products of (a + jb)
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      case (r8_kind[1])
+        3'd1: begin
+          r8_sum_re[l] <= (C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_as[l]) + (C8_W + 1)'(r8_bc[l]);
+        end
+        3'd2: begin
+          r8_sum_re[l] <= (C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_ar[l]) + (C8_W + 1)'(r8_br[l]);
+        end
+        3'd3: begin
+          r8_sum_re[l] <= (C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_ac[l]) + (C8_W + 1)'(r8_bs[l]);
+        end
+        3'd4: begin
+          r8_sum_re[l] <= -(C8_W + 1)'(r8_b1[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_a1[l]);
+        end
+        3'd5: begin
+          r8_sum_re[l] <= -(C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
+        end
+        3'd6: begin
+          r8_sum_re[l] <= -(C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
+        end
+        3'd7: begin
+          r8_sum_re[l] <= -(C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
+        end
+        default: begin
+          r8_sum_re[l] <= (C8_W + 1)'(r8_a1[l]);
+          r8_sum_im[l] <= (C8_W + 1)'(r8_b1[l]);
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
-      r8_re[l] <= S3_W'((r8_prod_re[l] + (S3_W + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
-      r8_im[l] <= S3_W'((r8_prod_im[l] + (S3_W + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
+      r8_re[l] <= S3_W'((r8_sum_re[l] + (C8_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
+      r8_im[l] <= S3_W'((r8_sum_im[l] + (C8_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
     end
   end
 

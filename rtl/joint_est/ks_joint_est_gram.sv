@@ -121,6 +121,7 @@ module ks_joint_est_gram
   logic  [      SLOT_W-1:0] first_slot;
   logic  [      SLOT_W-1:0] last_slot;
   logic  [GRAM_INDEX_W-1:0] last_cycle;
+  logic  [GRAM_INDEX_W-1:0] period_end;
   logic  [             4:0] gram_groups;
   logic  [             4:0] tap_groups;
   logic  [     CLASS_W-1:0] last_job;
@@ -131,7 +132,10 @@ module ks_joint_est_gram
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
   assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : GRAM_INDEX_W'(4);
   assign gram_groups = 5'((9'(taps) + 9'd7) >> 3);
-  assign tap_groups  = 5'(1 << (wlog - 3'd3));
+
+  // The first period only loads, so it ends once the last slot has landed
+  assign period_end  = group == '0 ? GRAM_INDEX_W'(2 * qhalf + 1) : last_cycle;
+  assign tap_groups  = gram_groups;
   assign class_bits  = log2n - 4'(wlog);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
   assign last_step   = STEP_W'((1 << (wlog - 3'd3)) - 1);
@@ -169,7 +173,7 @@ module ks_joint_est_gram
       case (mode)
         MODE_GRAM: begin
           cycle <= cycle + 1'b1;
-          if (cycle == last_cycle) begin
+          if (cycle == period_end) begin
             cycle <= '0;
             group <= group + 1'b1;
             if (group == gram_groups) running <= 1'b0;
@@ -330,8 +334,14 @@ module ks_joint_est_gram
         op_b_re[l] <= pbar[in_slots(read_slot_q)].re;
         op_b_im[l] <= pbar[in_slots(read_slot_q)].im;
       end else begin
-        op_a_re[l] <= A_W'(rd_data[l].re);
-        op_a_im[l] <= -A_W'(rd_data[l].im);
+        // Taps past the window were never written and count as zero
+        if (9'(read_tap_q[l]) < 9'(taps)) begin
+          op_a_re[l] <= A_W'(rd_data[l].re);
+          op_a_im[l] <= -A_W'(rd_data[l].im);
+        end else begin
+          op_a_re[l] <= '0;
+          op_a_im[l] <= '0;
+        end
         op_b_re[l] <= PBAR_W'(factor[l].re);
         op_b_im[l] <= PBAR_W'(factor[l].im);
       end
@@ -362,7 +372,7 @@ module ks_joint_est_gram
   end
 
   // Side information beside the two multiplier stages
-  localparam int SIDE = 2;
+  localparam int SIDE = CMUL_LATENCY;
 
   logic     [        SIDE-1:0] side_gram;
   logic     [        SIDE-1:0] side_tap;

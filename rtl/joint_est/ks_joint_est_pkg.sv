@@ -8,6 +8,7 @@ package ks_joint_est_pkg;
   // Sizes and widths
   // ---------------------------------------------------------------------------
   localparam int unsigned ENGINE_LANES = 8;
+  localparam int unsigned CMUL_LATENCY = 3;
   localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_W = 3;
   localparam int unsigned IN_W = 18;
@@ -17,12 +18,14 @@ package ks_joint_est_pkg;
   localparam int unsigned H_FRAC = 4;
   localparam int unsigned TW_W = 18;
   localparam int unsigned TW_FRAC = 16;
+  localparam int unsigned COARSE_W = 14;
+  localparam int unsigned COARSE_FRAC = 12;
   localparam int unsigned G_W = 42;
   localparam int unsigned G_FRAC = 4;
   localparam int unsigned T_W = 40;
   localparam int unsigned E_W = 43;
-  localparam int unsigned PBAR_W = 25;
-  localparam int unsigned PBAR_FRAC = 22;
+  localparam int unsigned PBAR_W = 19;
+  localparam int unsigned PBAR_FRAC = 16;
   localparam int unsigned WLOG_MIN = 5;
   localparam int unsigned WLOG_MAX = 7;
   localparam int unsigned TAP_MAX = 128;
@@ -30,7 +33,8 @@ package ks_joint_est_pkg;
   localparam int unsigned LAGS = 4;
   localparam int unsigned UNKNOWNS = 4;
   localparam int unsigned SLOT_W = 3;
-  localparam int unsigned TAP_SLOT = 5;
+  localparam int unsigned TAP_SLOT = 2;
+  localparam int unsigned V_SLOTS = 5;
   localparam int unsigned CLASS_W = 4;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned SCALE_W = 5;
@@ -67,6 +71,11 @@ package ks_joint_est_pkg;
     logic signed [TW_W-1:0] im;
     logic signed [TW_W-1:0] re;
   } twiddle_t;
+
+  typedef struct packed {
+    logic signed [COARSE_W-1:0] im;
+    logic signed [COARSE_W-1:0] re;
+  } coarse_t;
 
   typedef struct packed {
     logic signed [G_W-1:0] im;
@@ -260,6 +269,172 @@ package ks_joint_est_pkg;
     r      = {1'b0, index[6:0]};
     sine   = TW_W'(quarter_sine(r));
     cosine = TW_W'(quarter_sine(8'd128 - r));
+    case (index[8:7])
+      2'd0: begin
+        result.re = cosine;
+        result.im = sine;
+      end
+      2'd1: begin
+        result.re = -sine;
+        result.im = cosine;
+      end
+      2'd2: begin
+        result.re = -cosine;
+        result.im = -sine;
+      end
+      default: begin
+        result.re = sine;
+        result.im = -cosine;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // round(2^12 sin(2 pi r / 512)), r = 0..128
+  function automatic logic [12:0] coarse_sine(input logic [7:0] r);
+    case (r)
+      8'd0: coarse_sine = 13'd0;
+      8'd1: coarse_sine = 13'd50;
+      8'd2: coarse_sine = 13'd101;
+      8'd3: coarse_sine = 13'd151;
+      8'd4: coarse_sine = 13'd201;
+      8'd5: coarse_sine = 13'd251;
+      8'd6: coarse_sine = 13'd301;
+      8'd7: coarse_sine = 13'd351;
+      8'd8: coarse_sine = 13'd401;
+      8'd9: coarse_sine = 13'd451;
+      8'd10: coarse_sine = 13'd501;
+      8'd11: coarse_sine = 13'd551;
+      8'd12: coarse_sine = 13'd601;
+      8'd13: coarse_sine = 13'd651;
+      8'd14: coarse_sine = 13'd700;
+      8'd15: coarse_sine = 13'd750;
+      8'd16: coarse_sine = 13'd799;
+      8'd17: coarse_sine = 13'd848;
+      8'd18: coarse_sine = 13'd897;
+      8'd19: coarse_sine = 13'd946;
+      8'd20: coarse_sine = 13'd995;
+      8'd21: coarse_sine = 13'd1044;
+      8'd22: coarse_sine = 13'd1092;
+      8'd23: coarse_sine = 13'd1141;
+      8'd24: coarse_sine = 13'd1189;
+      8'd25: coarse_sine = 13'd1237;
+      8'd26: coarse_sine = 13'd1285;
+      8'd27: coarse_sine = 13'd1332;
+      8'd28: coarse_sine = 13'd1380;
+      8'd29: coarse_sine = 13'd1427;
+      8'd30: coarse_sine = 13'd1474;
+      8'd31: coarse_sine = 13'd1521;
+      8'd32: coarse_sine = 13'd1567;
+      8'd33: coarse_sine = 13'd1614;
+      8'd34: coarse_sine = 13'd1660;
+      8'd35: coarse_sine = 13'd1706;
+      8'd36: coarse_sine = 13'd1751;
+      8'd37: coarse_sine = 13'd1797;
+      8'd38: coarse_sine = 13'd1842;
+      8'd39: coarse_sine = 13'd1886;
+      8'd40: coarse_sine = 13'd1931;
+      8'd41: coarse_sine = 13'd1975;
+      8'd42: coarse_sine = 13'd2019;
+      8'd43: coarse_sine = 13'd2062;
+      8'd44: coarse_sine = 13'd2106;
+      8'd45: coarse_sine = 13'd2149;
+      8'd46: coarse_sine = 13'd2191;
+      8'd47: coarse_sine = 13'd2234;
+      8'd48: coarse_sine = 13'd2276;
+      8'd49: coarse_sine = 13'd2317;
+      8'd50: coarse_sine = 13'd2359;
+      8'd51: coarse_sine = 13'd2399;
+      8'd52: coarse_sine = 13'd2440;
+      8'd53: coarse_sine = 13'd2480;
+      8'd54: coarse_sine = 13'd2520;
+      8'd55: coarse_sine = 13'd2559;
+      8'd56: coarse_sine = 13'd2598;
+      8'd57: coarse_sine = 13'd2637;
+      8'd58: coarse_sine = 13'd2675;
+      8'd59: coarse_sine = 13'd2713;
+      8'd60: coarse_sine = 13'd2751;
+      8'd61: coarse_sine = 13'd2788;
+      8'd62: coarse_sine = 13'd2824;
+      8'd63: coarse_sine = 13'd2861;
+      8'd64: coarse_sine = 13'd2896;
+      8'd65: coarse_sine = 13'd2932;
+      8'd66: coarse_sine = 13'd2967;
+      8'd67: coarse_sine = 13'd3001;
+      8'd68: coarse_sine = 13'd3035;
+      8'd69: coarse_sine = 13'd3068;
+      8'd70: coarse_sine = 13'd3102;
+      8'd71: coarse_sine = 13'd3134;
+      8'd72: coarse_sine = 13'd3166;
+      8'd73: coarse_sine = 13'd3198;
+      8'd74: coarse_sine = 13'd3229;
+      8'd75: coarse_sine = 13'd3260;
+      8'd76: coarse_sine = 13'd3290;
+      8'd77: coarse_sine = 13'd3320;
+      8'd78: coarse_sine = 13'd3349;
+      8'd79: coarse_sine = 13'd3378;
+      8'd80: coarse_sine = 13'd3406;
+      8'd81: coarse_sine = 13'd3433;
+      8'd82: coarse_sine = 13'd3461;
+      8'd83: coarse_sine = 13'd3487;
+      8'd84: coarse_sine = 13'd3513;
+      8'd85: coarse_sine = 13'd3539;
+      8'd86: coarse_sine = 13'd3564;
+      8'd87: coarse_sine = 13'd3588;
+      8'd88: coarse_sine = 13'd3612;
+      8'd89: coarse_sine = 13'd3636;
+      8'd90: coarse_sine = 13'd3659;
+      8'd91: coarse_sine = 13'd3681;
+      8'd92: coarse_sine = 13'd3703;
+      8'd93: coarse_sine = 13'd3724;
+      8'd94: coarse_sine = 13'd3745;
+      8'd95: coarse_sine = 13'd3765;
+      8'd96: coarse_sine = 13'd3784;
+      8'd97: coarse_sine = 13'd3803;
+      8'd98: coarse_sine = 13'd3822;
+      8'd99: coarse_sine = 13'd3839;
+      8'd100: coarse_sine = 13'd3857;
+      8'd101: coarse_sine = 13'd3873;
+      8'd102: coarse_sine = 13'd3889;
+      8'd103: coarse_sine = 13'd3905;
+      8'd104: coarse_sine = 13'd3920;
+      8'd105: coarse_sine = 13'd3934;
+      8'd106: coarse_sine = 13'd3948;
+      8'd107: coarse_sine = 13'd3961;
+      8'd108: coarse_sine = 13'd3973;
+      8'd109: coarse_sine = 13'd3985;
+      8'd110: coarse_sine = 13'd3996;
+      8'd111: coarse_sine = 13'd4007;
+      8'd112: coarse_sine = 13'd4017;
+      8'd113: coarse_sine = 13'd4027;
+      8'd114: coarse_sine = 13'd4036;
+      8'd115: coarse_sine = 13'd4044;
+      8'd116: coarse_sine = 13'd4052;
+      8'd117: coarse_sine = 13'd4059;
+      8'd118: coarse_sine = 13'd4065;
+      8'd119: coarse_sine = 13'd4071;
+      8'd120: coarse_sine = 13'd4076;
+      8'd121: coarse_sine = 13'd4081;
+      8'd122: coarse_sine = 13'd4085;
+      8'd123: coarse_sine = 13'd4088;
+      8'd124: coarse_sine = 13'd4091;
+      8'd125: coarse_sine = 13'd4093;
+      8'd126: coarse_sine = 13'd4095;
+      8'd127: coarse_sine = 13'd4096;
+      8'd128: coarse_sine = 13'd4096;
+      default: coarse_sine = 13'd0;
+    endcase
+  endfunction
+
+  // exp(+j 2 pi index / 512) in Q2.12, for sums whose errors average out
+  function automatic coarse_t coarse_twiddle(input logic [8:0] index);
+    logic        [         7:0] r;
+    logic signed [COARSE_W-1:0] sine;
+    logic signed [COARSE_W-1:0] cosine;
+    coarse_t                    result;
+    r      = {1'b0, index[6:0]};
+    sine   = COARSE_W'(coarse_sine(r));
+    cosine = COARSE_W'(coarse_sine(8'd128 - r));
     case (index[8:7])
       2'd0: begin
         result.re = cosine;

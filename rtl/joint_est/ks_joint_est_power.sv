@@ -18,10 +18,10 @@ module ks_joint_est_power
 );
 
   localparam int POWER_W = 2 * SAMPLE_W;
-  localparam int PROD_W = POWER_W + TW_W + 1;
+  localparam int PROD_W = POWER_W + COARSE_W + 1;
   localparam int PAIR_W = PROD_W + 1;
   localparam int QUAD_W = PROD_W + 2;
-  localparam int DROP = TW_FRAC - G_FRAC;
+  localparam int DROP = COARSE_FRAC - G_FRAC;
   localparam int STAGES = 6;
 
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -53,10 +53,10 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Squares and twiddles
   // ---------------------------------------------------------------------------
-  logic     [LANES-1:0][POWER_W-1:0] square_i_q;
-  logic     [LANES-1:0][POWER_W-1:0] square_q_q;
-  twiddle_t [LANES-1:0][   LAGS-1:0] twiddle_q;
-  logic     [      3:0]              scale;
+  logic    [LANES-1:0][POWER_W-1:0] square_i_q;
+  logic    [LANES-1:0][POWER_W-1:0] square_q_q;
+  coarse_t [LANES-1:0][   LAGS-1:0] twiddle_q;
+  logic    [      3:0]              scale;
 
   assign scale = 4'(LOG2_NMAX) - log2n;
 
@@ -66,7 +66,7 @@ module ks_joint_est_power
         square_i_q[l] <= POWER_W'(sample_q[l].i * sample_q[l].i);
         square_q_q[l] <= POWER_W'(sample_q[l].q * sample_q[l].q);
         for (int d = 0; d < LAGS; d++) begin
-          twiddle_q[l][d] <= twiddle(9'((11'(index_q[l]) * 11'(d + 1)) << scale));
+          twiddle_q[l][d] <= coarse_twiddle(9'((11'(index_q[l]) * 11'(d + 1)) << scale));
         end
       end
     end
@@ -75,8 +75,8 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
-  logic     [LANES-1:0][POWER_W-1:0] power_q;
-  twiddle_t [LANES-1:0][   LAGS-1:0] twiddle_power_q;
+  logic    [LANES-1:0][POWER_W-1:0] power_q;
+  coarse_t [LANES-1:0][   LAGS-1:0] twiddle_power_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin

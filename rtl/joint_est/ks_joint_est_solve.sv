@@ -17,14 +17,14 @@ module ks_joint_est_solve
   output logic                           busy
 );
 
-  localparam int REG_W = 28;
+  localparam int REG_W = 24;
   localparam int REGS = 32;
   localparam int REG_ID_W = 5;
   localparam int M_W = 48;
   localparam int PROD_W = 2 * REG_W + 1;
   localparam int ACC_W = 44;
-  localparam int FIXED_SHIFT = 20;
-  localparam int DIAG_LEAD = 22;
+  localparam int FIXED_SHIFT = 18;
+  localparam int DIAG_LEAD = 20;
   localparam int RECIP_MIN = 256;
 
   typedef struct packed {
@@ -50,10 +50,9 @@ module ks_joint_est_solve
 
   typedef struct packed {
     op_kind_e            kind;
-    logic                first;
-    logic                last;
     logic                negate;
     logic                conj_y;
+    logic                conj_z;
     logic                scale;
     logic [1:0]          recip;
     logic [2:0]          offset;
@@ -71,9 +70,9 @@ module ks_joint_est_solve
   localparam logic [REG_ID_W-1:0] L30 = 5'd18, L31 = 5'd19, L32 = 5'd20;
   localparam logic [REG_ID_W-1:0] U0 = 5'd21, U1 = 5'd22, U2 = 5'd23, U3 = 5'd24;
 
-  // Reciprocal scalings: L in Q.20 takes exp - 5, results in Q.22 take exp - 7
-  localparam logic [2:0] TO_FACTOR = 3'd5;
-  localparam logic [2:0] TO_RESULT = 3'd7;
+  // Reciprocal scalings: L in Q.18 takes exp - 3, results in Q.20 take exp - 5
+  localparam logic [2:0] TO_FACTOR = 3'd3;
+  localparam logic [2:0] TO_RESULT = 3'd5;
 
   function automatic op_t recip_op(input logic [1:0] index, input logic [REG_ID_W-1:0] source);
     recip_op       = '0;
@@ -87,8 +86,6 @@ module ks_joint_est_solve
                                    input logic [2:0] offset);
     scale_op        = '0;
     scale_op.kind   = OP_MAC;
-    scale_op.first  = 1'b1;
-    scale_op.last   = 1'b1;
     scale_op.scale  = 1'b1;
     scale_op.recip  = index;
     scale_op.offset = offset;
@@ -97,81 +94,82 @@ module ks_joint_est_solve
     scale_op.y      = source;
   endfunction
 
-  // dst = x - y' z, with y' = conj(y) when asked, over a chain of steps
-  function automatic op_t mac_op(input logic first, input logic last,
-                                 input logic [REG_ID_W-1:0] dst, input logic conj_y,
-                                 input logic [REG_ID_W-1:0] y, input logic [REG_ID_W-1:0] z);
+  // dst = dst - y' z', the primes conjugating where asked
+  function automatic op_t mac_op(input logic [REG_ID_W-1:0] dst, input logic conj_y,
+                                 input logic [REG_ID_W-1:0] y, input logic conj_z,
+                                 input logic [REG_ID_W-1:0] z);
     mac_op        = '0;
     mac_op.kind   = OP_MAC;
-    mac_op.first  = first;
-    mac_op.last   = last;
     mac_op.negate = 1'b1;
     mac_op.conj_y = conj_y;
+    mac_op.conj_z = conj_z;
     mac_op.dst    = dst;
     mac_op.x      = dst;
     mac_op.y      = y;
     mac_op.z      = z;
   endfunction
 
+  // Right-looking LDL^H: each column scales its pivot's reciprocal into L,
+  // then updates the trailing block and the right-hand side in place. The
+  // ops on the pivot path come first, so in-order issue waits least.
   function automatic op_t program_op(input logic [1:0] half, input logic [5:0] pc);
     op_t op;
     op      = '0;
     op.kind = OP_END;
     if (half == 2'd1) begin
       case (pc)
-        6'd0: op = recip_op(2'd0, A00);
-        6'd1: op = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2: op = mac_op(1'b1, 1'b1, A11, 1'b1, L10, A10);
-        6'd3: op = mac_op(1'b1, 1'b1, B1, 1'b0, L10, B0);
-        6'd4: op = recip_op(2'd1, A11);
-        6'd5: op = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd6: op = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd7: op = mac_op(1'b1, 1'b1, U0, 1'b1, L10, U1);
+        6'd0:    op = recip_op(2'd0, A00);
+        6'd1:    op = scale_op(L10, A10, 2'd0, TO_FACTOR);
+        6'd2:    op = mac_op(A11, 1'b0, L10, 1'b1, A10);
+        6'd3:    op = recip_op(2'd1, A11);
+        6'd4:    op = mac_op(B1, 1'b0, L10, 1'b0, B0);
+        6'd5:    op = scale_op(U0, B0, 2'd0, TO_RESULT);
+        6'd6:    op = scale_op(U1, B1, 2'd1, TO_RESULT);
+        6'd7:    op = mac_op(U0, 1'b1, L10, 1'b0, U1);
         default: op.kind = OP_END;
       endcase
     end else begin
       case (pc)
         // Column 0
-        6'd0: op = recip_op(2'd0, A00);
-        6'd1: op = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2: op = scale_op(L20, A20, 2'd0, TO_FACTOR);
-        6'd3: op = scale_op(L30, A30, 2'd0, TO_FACTOR);
+        6'd0:    op = recip_op(2'd0, A00);
+        6'd1:    op = scale_op(L10, A10, 2'd0, TO_FACTOR);
+        6'd2:    op = scale_op(L20, A20, 2'd0, TO_FACTOR);
+        6'd3:    op = scale_op(L30, A30, 2'd0, TO_FACTOR);
+        6'd4:    op = mac_op(A11, 1'b0, L10, 1'b1, A10);
+        6'd5:    op = recip_op(2'd1, A11);
+        6'd6:    op = mac_op(A21, 1'b0, L20, 1'b1, A10);
+        6'd7:    op = mac_op(A31, 1'b0, L30, 1'b1, A10);
+        6'd8:    op = mac_op(A22, 1'b0, L20, 1'b1, A20);
+        6'd9:    op = mac_op(A32, 1'b0, L30, 1'b1, A20);
+        6'd10:   op = mac_op(A33, 1'b0, L30, 1'b1, A30);
+        6'd11:   op = mac_op(B1, 1'b0, L10, 1'b0, B0);
+        6'd12:   op = mac_op(B2, 1'b0, L20, 1'b0, B0);
+        6'd13:   op = mac_op(B3, 1'b0, L30, 1'b0, B0);
         // Column 1
-        6'd4: op = mac_op(1'b1, 1'b1, A11, 1'b1, L10, A10);
-        6'd5: op = mac_op(1'b1, 1'b1, A21, 1'b1, L10, A20);
-        6'd6: op = mac_op(1'b1, 1'b1, A31, 1'b1, L10, A30);
-        6'd7: op = mac_op(1'b1, 1'b1, B1, 1'b0, L10, B0);
-        6'd8: op = recip_op(2'd1, A11);
-        6'd9: op = scale_op(L21, A21, 2'd1, TO_FACTOR);
-        6'd10: op = scale_op(L31, A31, 2'd1, TO_FACTOR);
+        6'd14:   op = scale_op(L21, A21, 2'd1, TO_FACTOR);
+        6'd15:   op = scale_op(L31, A31, 2'd1, TO_FACTOR);
+        6'd16:   op = mac_op(A22, 1'b0, L21, 1'b1, A21);
+        6'd17:   op = recip_op(2'd2, A22);
+        6'd18:   op = mac_op(A32, 1'b0, L31, 1'b1, A21);
+        6'd19:   op = mac_op(A33, 1'b0, L31, 1'b1, A31);
+        6'd20:   op = mac_op(B2, 1'b0, L21, 1'b0, B1);
+        6'd21:   op = mac_op(B3, 1'b0, L31, 1'b0, B1);
         // Column 2
-        6'd11: op = mac_op(1'b1, 1'b0, A22, 1'b1, L20, A20);
-        6'd12: op = mac_op(1'b0, 1'b1, A22, 1'b1, L21, A21);
-        6'd13: op = mac_op(1'b1, 1'b0, A32, 1'b1, L20, A30);
-        6'd14: op = mac_op(1'b0, 1'b1, A32, 1'b1, L21, A31);
-        6'd15: op = mac_op(1'b1, 1'b0, B2, 1'b0, L20, B0);
-        6'd16: op = mac_op(1'b0, 1'b1, B2, 1'b0, L21, B1);
-        6'd17: op = recip_op(2'd2, A22);
-        6'd18: op = scale_op(L32, A32, 2'd2, TO_FACTOR);
-        // Column 3
-        6'd19: op = mac_op(1'b1, 1'b0, A33, 1'b1, L30, A30);
-        6'd20: op = mac_op(1'b0, 1'b0, A33, 1'b1, L31, A31);
-        6'd21: op = mac_op(1'b0, 1'b1, A33, 1'b1, L32, A32);
-        6'd22: op = mac_op(1'b1, 1'b0, B3, 1'b0, L30, B0);
-        6'd23: op = mac_op(1'b0, 1'b0, B3, 1'b0, L31, B1);
-        6'd24: op = mac_op(1'b0, 1'b1, B3, 1'b0, L32, B2);
-        6'd25: op = recip_op(2'd3, A33);
-        // Diagonal scaling and back substitution
-        6'd26: op = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd27: op = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd28: op = scale_op(U2, B2, 2'd2, TO_RESULT);
-        6'd29: op = scale_op(U3, B3, 2'd3, TO_RESULT);
-        6'd30: op = mac_op(1'b1, 1'b1, U2, 1'b1, L32, U3);
-        6'd31: op = mac_op(1'b1, 1'b0, U1, 1'b1, L21, U2);
-        6'd32: op = mac_op(1'b0, 1'b1, U1, 1'b1, L31, U3);
-        6'd33: op = mac_op(1'b1, 1'b0, U0, 1'b1, L10, U1);
-        6'd34: op = mac_op(1'b0, 1'b0, U0, 1'b1, L20, U2);
-        6'd35: op = mac_op(1'b0, 1'b1, U0, 1'b1, L30, U3);
+        6'd22:   op = scale_op(L32, A32, 2'd2, TO_FACTOR);
+        6'd23:   op = mac_op(A33, 1'b0, L32, 1'b1, A32);
+        6'd24:   op = recip_op(2'd3, A33);
+        6'd25:   op = mac_op(B3, 1'b0, L32, 1'b0, B2);
+        // Diagonal scaling and back substitution, column by column
+        6'd26:   op = scale_op(U0, B0, 2'd0, TO_RESULT);
+        6'd27:   op = scale_op(U1, B1, 2'd1, TO_RESULT);
+        6'd28:   op = scale_op(U2, B2, 2'd2, TO_RESULT);
+        6'd29:   op = scale_op(U3, B3, 2'd3, TO_RESULT);
+        6'd30:   op = mac_op(U2, 1'b1, L32, 1'b0, U3);
+        6'd31:   op = mac_op(U1, 1'b1, L31, 1'b0, U3);
+        6'd32:   op = mac_op(U0, 1'b1, L30, 1'b0, U3);
+        6'd33:   op = mac_op(U1, 1'b1, L21, 1'b0, U2);
+        6'd34:   op = mac_op(U0, 1'b1, L20, 1'b0, U2);
+        6'd35:   op = mac_op(U0, 1'b1, L10, 1'b0, U1);
         default: op.kind = OP_END;
       endcase
     end
@@ -277,6 +275,20 @@ module ks_joint_est_solve
   logic                     issue;
   logic                     load;
 
+  localparam int PIPE = CMUL_LATENCY + 2;
+
+  logic [ PIPE-1:0] in_flight;
+  logic             recip_busy;
+  logic             recip_bypass;
+
+  logic             recip_issue;
+  logic [REG_W-2:0] recip_in;
+  logic             recip_valid;
+  logic [     15:0] recip_out_mant;
+  logic [      5:0] recip_out_exp;
+  logic [      1:0] recip_index    [7];
+  logic [      6:0] recip_pending;
+
   assign op = program_op(qhalf, pc);
 
   always_comb begin
@@ -284,9 +296,8 @@ module ks_joint_est_solve
     if (op.kind == OP_RECIP) begin
       operands_ready = ready[op.y];
     end else if (op.kind == OP_MAC) begin
-      if (op.first && !ready[op.x]) operands_ready = 1'b0;
-      if (!ready[op.y]) operands_ready = 1'b0;
-      if (op.scale ? !recip_ready[op.recip] : !ready[op.z]) operands_ready = 1'b0;
+      if (!ready[op.x] || !ready[op.y]) operands_ready = 1'b0;
+      if (op.scale ? !(recip_ready[op.recip] || recip_bypass) : !ready[op.z]) operands_ready = 1'b0;
     end
   end
 
@@ -296,11 +307,6 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  localparam int PIPE = 6;
-
-  logic [PIPE-1:0] in_flight;
-  logic            recip_busy;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= S_IDLE;
@@ -359,26 +365,32 @@ module ks_joint_est_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply-accumulate pipeline
+  // Multiply-add pipeline
   // ---------------------------------------------------------------------------
-  op_t                      stage_op     [PIPE];
-  reg_cplx_t                operand_x    [   2];
+  // Issue, products, sums, rounded shift, then dst = x -+ product is written
+  // and ready in the next cycle.
+  op_t                      stage_op     [          PIPE];
+  reg_cplx_t                operand_x    [          PIPE];
   logic signed [ REG_W-1:0] operand_y_re;
   logic signed [ REG_W-1:0] operand_y_im;
   logic signed [ REG_W-1:0] operand_z_re;
   logic signed [ REG_W-1:0] operand_z_im;
-  logic        [       5:0] stage_shift  [   3];
+  logic        [       5:0] stage_shift  [CMUL_LATENCY+1];
   logic signed [PROD_W-1:0] prod_re;
   logic signed [PROD_W-1:0] prod_im;
   logic signed [ ACC_W-1:0] term_re;
   logic signed [ ACC_W-1:0] term_im;
-  logic signed [ ACC_W-1:0] acc_re;
-  logic signed [ ACC_W-1:0] acc_im;
-  reg_cplx_t                term_x;
-  reg_cplx_t                x_hold;
+  logic signed [ ACC_W-1:0] result_re;
+  logic signed [ ACC_W-1:0] result_im;
   logic                     mac_issue;
+  logic                     write_back;
+  logic        [      15:0] issue_mant;
+  logic        [       5:0] issue_exp;
 
-  assign mac_issue = issue && op.kind == OP_MAC;
+  assign mac_issue  = issue && op.kind == OP_MAC;
+  assign write_back = in_flight[PIPE-1];
+  assign issue_mant = recip_bypass ? recip_out_mant : recip_mant[op.recip];
+  assign issue_exp  = recip_bypass ? recip_out_exp : recip_exp[op.recip];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_flight <= '0;
@@ -393,20 +405,17 @@ module ks_joint_est_solve
       operand_y_re <= regs[op.y].re;
       operand_y_im <= op.conj_y ? -regs[op.y].im : regs[op.y].im;
       if (op.scale) begin
-        operand_z_re   <= REG_W'({1'b0, recip_mant[op.recip]});
+        operand_z_re   <= REG_W'({1'b0, issue_mant});
         operand_z_im   <= '0;
-        stage_shift[0] <= recip_exp[op.recip] - 6'(op.offset);
+        stage_shift[0] <= issue_exp - 6'(op.offset);
       end else begin
         operand_z_re   <= regs[op.z].re;
-        operand_z_im   <= regs[op.z].im;
+        operand_z_im   <= op.conj_z ? -regs[op.z].im : regs[op.z].im;
         stage_shift[0] <= 6'(FIXED_SHIFT);
       end
     end
-    operand_x[1]   <= operand_x[0];
-    stage_shift[1] <= stage_shift[0];
-    stage_shift[2] <= stage_shift[1];
-    term_x         <= operand_x[1];
-    x_hold         <= term_x;
+    for (int s = 1; s < PIPE; s++) operand_x[s] <= operand_x[s-1];
+    for (int s = 1; s <= CMUL_LATENCY; s++) stage_shift[s] <= stage_shift[s-1];
   end
 
   ks_joint_est_cmul #(
@@ -424,24 +433,24 @@ module ks_joint_est_solve
     .p_im (prod_im)
   );
 
-  // Stage 3: rounded shift. Stage 4: accumulate. Stage 5: write back.
   logic signed [PROD_W-1:0] half;
 
-  assign half = PROD_W'(1) <<< (stage_shift[2] - 6'd1);
+  assign half = PROD_W'(1) <<< (stage_shift[CMUL_LATENCY] - 6'd1);
 
   always_ff @(posedge clk) begin
-    if (in_flight[2]) begin
-      term_re <= ACC_W'((prod_re + half) >>> stage_shift[2]);
-      term_im <= ACC_W'((prod_im + half) >>> stage_shift[2]);
+    if (in_flight[CMUL_LATENCY]) begin
+      term_re <= ACC_W'((prod_re + half) >>> stage_shift[CMUL_LATENCY]);
+      term_im <= ACC_W'((prod_im + half) >>> stage_shift[CMUL_LATENCY]);
     end
-    if (in_flight[3]) begin
-      if (stage_op[3].first) begin
-        acc_re <= stage_op[3].negate ? ACC_W'(x_hold.re) - term_re : ACC_W'(x_hold.re) + term_re;
-        acc_im <= stage_op[3].negate ? ACC_W'(x_hold.im) - term_im : ACC_W'(x_hold.im) + term_im;
-      end else begin
-        acc_re <= stage_op[3].negate ? acc_re - term_re : acc_re + term_re;
-        acc_im <= stage_op[3].negate ? acc_im - term_im : acc_im + term_im;
-      end
+  end
+
+  always_comb begin
+    if (stage_op[PIPE-1].negate) begin
+      result_re = ACC_W'(operand_x[PIPE-1].re) - term_re;
+      result_im = ACC_W'(operand_x[PIPE-1].im) - term_im;
+    end else begin
+      result_re = ACC_W'(operand_x[PIPE-1].re) + term_re;
+      result_im = ACC_W'(operand_x[PIPE-1].im) + term_im;
     end
   end
 
@@ -454,16 +463,9 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Reciprocals
   // ---------------------------------------------------------------------------
-  logic             recip_issue;
-  logic [REG_W-2:0] recip_in;
-  logic             recip_valid;
-  logic [     15:0] recip_out_mant;
-  logic [      5:0] recip_out_exp;
-  logic [      1:0] recip_index    [7];
-  logic [      6:0] recip_pending;
-
-  assign recip_issue = issue && op.kind == OP_RECIP;
-  assign recip_busy  = |recip_pending;
+  assign recip_issue  = issue && op.kind == OP_RECIP;
+  assign recip_busy   = |recip_pending;
+  assign recip_bypass = recip_valid && recip_index[5] == op.recip;
 
   // Pivots below RECIP_MIN are raised to it, which keeps every shift positive
   always_comb begin
@@ -515,8 +517,8 @@ module ks_joint_est_solve
       ready[U3]   <= 1'b0;
       recip_ready <= '0;
     end else begin
-      if (mac_issue && op.first) ready[op.dst] <= 1'b0;
-      if (in_flight[PIPE-2] && stage_op[PIPE-2].last) ready[stage_op[PIPE-2].dst] <= 1'b1;
+      if (mac_issue) ready[op.dst] <= 1'b0;
+      if (write_back) ready[stage_op[PIPE-1].dst] <= 1'b1;
       if (recip_valid) recip_ready[recip_index[5]] <= 1'b1;
     end
   end
@@ -529,9 +531,9 @@ module ks_joint_est_solve
         regs[e+1].im <= narrow(entry_q[e].im, norm_shift);
       end
       for (int r = 15; r < REGS; r++) regs[r] <= '0;
-    end else if (in_flight[PIPE-2] && stage_op[PIPE-2].last) begin
-      regs[stage_op[PIPE-2].dst].re <= clamp(acc_re);
-      regs[stage_op[PIPE-2].dst].im <= clamp(acc_im);
+    end else if (write_back) begin
+      regs[stage_op[PIPE-1].dst].re <= clamp(result_re);
+      regs[stage_op[PIPE-1].dst].im <= clamp(result_im);
     end
     if (recip_valid) begin
       recip_mant[recip_index[5]] <= recip_out_mant;
@@ -542,10 +544,15 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
+  // Results in Q.20 leave rounded to the output's Q.16
+  localparam int RESULT_FRAC = 20;
+
   function automatic logic signed [PBAR_W-1:0] to_pbar(input logic signed [REG_W-1:0] value);
-    if (value > REG_W'((1 << (PBAR_W - 1)) - 1)) return PBAR_W'((1 << (PBAR_W - 1)) - 1);
-    if (value < -REG_W'(1 << (PBAR_W - 1))) return PBAR_W'(-(1 << (PBAR_W - 1)));
-    return PBAR_W'(value);
+    logic signed [REG_W-1:0] rounded;
+    rounded = (value + REG_W'(1 << (RESULT_FRAC - PBAR_FRAC - 1))) >>> (RESULT_FRAC - PBAR_FRAC);
+    if (rounded > REG_W'((1 << (PBAR_W - 1)) - 1)) return PBAR_W'((1 << (PBAR_W - 1)) - 1);
+    if (rounded < -REG_W'(1 << (PBAR_W - 1))) return PBAR_W'(-(1 << (PBAR_W - 1)));
+    return PBAR_W'(rounded);
   endfunction
 
   always_comb begin
@@ -583,7 +590,7 @@ module ks_joint_est_solve
 
   a_positive_shift :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mac_issue && op.scale |-> recip_exp[op.recip] > 6'(op.offset));
+    mac_issue && op.scale |-> issue_exp > 6'(op.offset));
 
   a_recip_order :
   assert property (@(posedge clk) disable iff (!rst_n) recip_valid |-> recip_pending[5]);

@@ -333,7 +333,9 @@ module ks_joint_est_writer
   function automatic logic signed [BIN_W-1:0] place(input logic signed [ZPROD_W-1:0] value,
                                                     input logic signed [6:0] right);
     logic signed [ZPROD_W+15:0] moved;
-    if (right >= 0) moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< right) / 2) >>> right;
+    if (right > 0)
+      moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< (right - 7'sd1))) >>> right;
+    else if (right == 0) moved = (ZPROD_W + 16)'(value);
     else moved = (ZPROD_W + 16)'(value) <<< (-right);
     if (moved > (ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
     if (moved < -(ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'(-((1 << (BIN_W - 1)) - 1));
