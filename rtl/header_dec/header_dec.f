@@ -1,0 +1,3 @@
+rtl/header_dec/ks_header_dec_combine.sv
+rtl/header_dec/ks_header_dec_viterbi.sv
+rtl/header_dec/ks_header_dec.sv
