@@ -1,0 +1,445 @@
+.. ============================================================================
+.. sequencer.rst
+.. Sequencer: contexts, framing control, aborts and status records
+.. ============================================================================
+
+==================================
+Kinsale-OFDM receiver: sequencer
+==================================
+
+1. Design
+=========
+
+``ks_sequencer`` follows every confirmed detection to its status record. It
+confirms detections against the free entries of the status FIFO, gives each
+one a tag, allocates one of the two packet contexts, starts and stops the
+framer, tracks every framed header and data symbol until it is consumed or
+lost, takes the header result, aborts packets on the errors of
+``interface.rst`` Section 8, and writes exactly one record per confirmation
+in confirmation order. It runs on ``clk``, which is never gated, and drives
+the clock enables of the gated units. Both builds use the same unit.
+
+The source files are listed below.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``ks_sequencer``
+     - Detection, tags, the record order, framer control, timeout, records,
+       events and power outputs
+   * - ``ks_sequencer_context``
+     - One packet context, its symbol count, aborts, completion and quality
+       sums
+   * - ``ks_sequencer_mean``
+     - Bit-serial rounded means of the quality sums
+
+2. Ports
+========
+
+The ports are given below. The types are those of ``ks_pkg``.
+
+.. list-table:: ks_sequencer ports
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and asynchronous reset, active low
+   * - ``rx_enable``, ``rx_idle``
+     - in, out
+     - Reception enable, and idle (no context, no framing, units idle)
+   * - ``static_set``
+     - in
+     - ``max_nsym`` and ``timeout`` are read
+   * - ``pkt_set``, ``gain``
+     - in
+     - Captured at confirmation
+   * - ``det_valid``, ``det``, ``false_alarm``, ``power_step``
+     - in
+     - Synchronizer and front end
+   * - ``locked``
+     - out
+     - High from allocation until the header is decoded, the packet is
+       aborted or its framing is stopped
+   * - ``frame_*``, ``framing``
+     - out, in
+     - Framer control of ``design.rst`` Section 3.3
+   * - ``frame_valid``, ``frame_beat``
+     - in
+     - Framed beats, counted at ``eop``
+   * - ``est_busy``, ``coef_*``, ``inv_*``
+     - in
+     - Estimator activity and its last writes
+   * - ``hdr_valid``, ``hdr_result``
+     - in
+     - Header results
+   * - ``overflow_*``, ``quality_*``, ``sym_done_*``
+     - in
+     - Lost symbols, pilot quality and consumed symbols
+   * - ``out_stalled``, ``units_busy``
+     - in
+     - LLR port stalled, and any gated unit busy
+   * - ``ctx_state``
+     - out
+     - Context state of Section 4
+   * - ``back_needed``, ``est_needed``
+     - out
+     - Clock requests of Section 8
+   * - ``events``
+     - out
+     - One-cycle event pulses of Section 7
+   * - ``m_axis_status_*``
+     - out, in
+     - Status records, valid-ready
+
+3. Detections
+=============
+
+A detection is handled in the cycle of ``det_valid`` as listed below. An
+entry can be reserved when the records in the FIFO and the records still
+owed are fewer than ``CFG.status_depth`` (4).
+
+.. list-table:: Detection
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Action
+   * - No entry can be reserved
+     - ``missed`` event, nothing else
+   * - Reception disabled
+     - Record with outcome disabled
+   * - A context is free, the estimator is idle, no packet whose header has
+       passed is being framed, and no replaced packet is still framing
+     - Context allocated (the lower free index), framing started
+   * - Otherwise
+     - Record with outcome dropped
+
+The estimator is idle when ``est_busy`` is low and no context waits for its
+channel. Every confirmation takes the next tag, counting from 0 after reset
+and wrapping at 256, and owes one record. A dropped or disabled record is
+written as soon as the records owed before it have been written.
+
+4. Contexts
+===========
+
+4.1 State
+---------
+
+Each context drives one ``ctx_state_t``, whose fields are listed below. All
+fields are cleared at allocation and at release.
+
+.. list-table:: ctx_state fields
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Meaning
+   * - ``active``
+     - Allocated, until its record is written
+   * - ``tag``, ``set``
+     - Tag and packet settings taken at confirmation
+   * - ``framing_done``
+     - The framer has finished the packet
+   * - ``last_framed``
+     - Index of the last data symbol framed, 0 for none
+   * - ``hdr_done``, ``hdr_ok``, ``nsym``
+     - Header result taken, header valid, its ``nsym``
+   * - ``coef_ready``, ``chan_ready``
+     - The estimator's ``last`` pilot coefficient and ``last`` 1/H beat
+   * - ``aborted``
+     - The packet is aborted
+
+4.2 Symbols
+-----------
+
+The ``eop`` of a framed header or data symbol adds one to the context's
+count of symbols in flight, and each ``sym_done`` or ``overflow`` of the
+context takes one away. ``delivered`` counts the ``sym_done`` pulses of data
+symbols with ``sym_done_sent`` set. The ``eop`` of the full-pilot symbol with
+index ``two_fp`` marks the context's capture, after which its estimate
+always runs to its last write.
+
+The reports of the back end (``hdr_*``, ``overflow_*``, ``quality_*`` and
+``sym_done_*``) are registered once on entry, all alike, so that their order
+is kept.
+
+4.3 Header result
+-----------------
+
+A result is taken for an active context whose header has been framed and
+which has no result yet. A header is valid when ``crc_ok`` is set and
+``nsym`` is between 1 and ``max_nsym``. A valid header sets ``hdr_ok`` and
+``nsym`` and, if the framer is still framing the packet, is passed on with
+``frame_nsym_valid``. An invalid header aborts the packet with a header
+error. An aborted packet still takes its result, for its record only.
+
+A result that arrives for a freed context is ignored, and one that meets a
+newly allocated context finds its header not yet framed. This holds because
+the decoder answers 28 cycles after the header's last LLR, and a new
+packet frames its header at least two symbol periods after allocation.
+
+4.4 Completion
+--------------
+
+A context completes when all of the following hold:
+
+* its framing has ended,
+* every framed header and data symbol has been consumed or lost,
+* its channel writes are done, or its capture was never framed and
+  ``est_busy`` is low,
+* its header result has been taken, or it is aborted and its header was not
+  sent to the decoder (``sym_done_sent`` of the header symbol).
+
+Its record is then written when its turn in the record order comes, and the
+context is freed in the same cycle.
+
+5. Framer control
+=================
+
+5.1 Start and stop
+------------------
+
+``frame_start`` follows its detection by two cycles, with ``frame_ctx``,
+``frame_det`` and ``frame_two_fp`` held from then on. A detection that
+replaces a packet still being framed with its header pending sends
+``frame_stop`` one cycle before the start. A stop asked for while a start is
+on its way waits one cycle, so the two never share a cycle. ``frame_stop``
+is sent once per packet for a power step while the header is pending, for
+an abort, and when reception is disabled.
+
+5.2 End of framing
+------------------
+
+The framer reports no context with ``framing``, so the sequencer tracks the
+packet it framed last and, after a replacement, the packet it replaced. The
+replaced packet has ended once ``framing`` is low or a beat of another
+context appears. The last packet has ended once ``framing`` is low after the
+framer has taken its start, provided its framing was seen or a stop of it
+has reached the framer. Framing that ends before the header is framed, or
+short of the header's ``nsym``, aborts the packet as truncated.
+
+6. Aborts
+=========
+
+The causes are listed below in the order that decides the outcome when two
+meet in one cycle. The first abort of a packet sets its outcome, and an
+abort of the packet being framed also stops the framer.
+
+.. list-table:: Aborts
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Outcome
+     - Cause
+   * - Overflow
+     - The first ``overflow_valid`` of the context
+   * - Header error
+     - An invalid header result
+   * - Truncated
+     - Framing ended before the header, or a valid header with ``nsym``
+       above ``last_framed`` after framing ended. A result that shows the
+       truncation aborts in the cycle it is taken, so ``hdr_ok`` is never
+       seen alone.
+   * - Timeout
+     - The timer of Section 6.1
+   * - Disabled
+     - ``rx_enable`` low
+
+6.1 Timeout
+-----------
+
+One timer serves both contexts. It counts while some context is active, not
+aborted and not complete, and either ``out_stalled`` is high or nothing
+progressed in the cycle. Progress is any of ``frame_valid``,
+``sym_done_valid``, ``hdr_valid``, ``quality_valid``, ``coef_valid``,
+``inv_valid`` and ``overflow_valid``. Other cycles reload it. After
+``timeout`` counted cycles in a row, the oldest such context is aborted with
+a timeout and the timer starts again, so a lasting stall times out both
+contexts, the older one first. A ``timeout`` of 0 never fires.
+
+7. Records and events
+=====================
+
+7.1 Record fields
+-----------------
+
+The fields of a record are taken as listed below. The reserved bits are
+zero.
+
+.. list-table:: Record fields
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Source
+   * - ``tag``
+     - The confirmation's tag
+   * - ``outcome``
+     - The first abort, ok otherwise
+   * - ``flags``, ``nsym``
+     - The header result when it was valid, zero otherwise
+   * - ``delivered``
+     - Data symbols consumed with ``sym_done_sent``
+   * - ``cfo``, ``timing``
+     - ``det.cfo`` and ``det.start`` at confirmation
+   * - ``gain``
+     - ``gain`` in the cycle of ``det_valid``
+   * - ``snr``, ``evm``
+     - Rounded means over the packet's measured symbols (7.2), zero when
+       none was measured
+
+7.2 Quality means
+-----------------
+
+The means cover the header symbol and the data symbols up to ``nsym``. A
+data symbol measured before the header result is counted at once. The
+context keeps a snapshot of its sums before each of data symbols 1 to 4, so
+when the result arrives, the symbols past ``nsym`` (all data symbols for an
+invalid header) are taken back by restoring the snapshot before symbol
+``nsym + 1``. Without that snapshot (``nsym`` of 4 or more, or symbol
+``nsym + 1`` lost), the early symbols stay counted. With no header result
+every measured symbol counts. Symbols measured after the result count only
+up to ``nsym``. At most 256 symbols are counted.
+
+The means are formed by ``ks_sequencer_mean``, a restoring division of
+``sum + count/2`` by the count, one quotient bit per cycle. It takes 18
+cycles per record.
+
+7.3 Order and events
+--------------------
+
+Every confirmation places a token in a queue of ``CFG.status_depth``
+entries. A dropped or disabled token carries its record, and the others
+name their context. The head token's record is written into ``ks_fifo`` as
+soon as it is ready. Because a confirmation needs a free entry, a record
+never waits for FIFO space.
+
+The events are registered one-cycle pulses. ``record`` and the outcome bit
+of every outcome but ok pulse together, one cycle after the record enters
+the FIFO. ``missed`` pulses one cycle after its detection, and
+``false_alarm`` repeats its input one cycle later.
+
+8. Power outputs
+================
+
+The power outputs are registered, so each reflects the previous cycle. They
+are listed below.
+
+.. list-table:: Power outputs
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Output
+     - High while
+   * - ``back_needed``
+     - A context is active or being allocated, the framer is framing, or a
+       gated unit is busy
+   * - ``est_needed``
+     - A context is being allocated, a context waits for its channel, or
+       ``est_busy`` is high
+   * - ``rx_idle``
+     - No context is active or being allocated, the framer is idle, and no
+       unit is busy
+
+9. Timing
+=========
+
+The latencies are listed below in ``clk`` cycles.
+
+.. list-table:: Latency
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Path
+     - Cycles
+   * - ``det_valid`` to ``frame_start``
+     - 2
+   * - ``power_step`` or abort to ``frame_stop``
+     - 1, or 2 when a start is on its way
+   * - ``hdr_valid`` to ``frame_nsym_valid``
+     - 2
+   * - Back-end report to ``ctx_state``
+     - 2
+   * - Context complete to its record at the FIFO output
+     - 20
+   * - Detection to a dropped or disabled record at the FIFO output
+     - 3
+
+Synthesis alone at the slow corner (``make synth-sequencer``) gives 9,833
+cells, of which 2,149 are registers, and meets 96 MHz with 0.06 ns of slack
+by the layout estimate. The critical paths run from the input ports under
+the unit constraints' 30 % input budget.
+
+10. Verification
+================
+
+``tb_sequencer`` plays the units around the sequencer with models written
+from ``design.rst`` Section 3: a framer that obeys start, stop and
+``nsym``, an estimator, an equalizer that waits for the channel, a demapper
+that holds data symbols until the header and drops those of an aborted
+packet, a header decoder with a per-packet latency, and an LLR sink and a
+status sink with random or stalled ready. Every record is compared with the
+testbench's own expectation, field by field. The tests are listed below.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Target
+     - Content
+   * - ``make test-sequencer``
+     - Seed 1 from reset
+   * - ``make test-sequencer_random_init``
+     - Seed 7 with the sequencer's registers started at random values
+
+Both run the same scenarios, listed below.
+
+.. list-table:: Scenarios
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Scenario
+     - Content
+   * - Ok and lock
+     - Packets of 1 to 20 data symbols, ``locked`` until the header result
+   * - Back to back
+     - A second packet allocated while the first drains
+   * - Header errors
+     - Bad CRC, ``nsym`` 0 and ``nsym`` above ``max_nsym``
+   * - Overflow
+     - A lost data symbol, a lost header, and a loss after the header was
+       sent, whose record waits for the result
+   * - Timeout
+     - A stalled output port, no progress after a stop, and two contexts
+       behind one stall, oldest first
+   * - Truncated
+     - Power step and replacing detection with the header pending, framing
+       ended before the header with and without the capture, and a header
+       within the framed symbols
+   * - Dropped
+     - Estimator busy or awaited, a header passed while framing, both
+       contexts busy with the records in confirmation order
+   * - Disabled
+     - Disable in mid-packet, a detection while disabled, and disable after
+       and before the start reaches the framer
+   * - Missed
+     - Status port stalled until the FIFO and the owed records fill
+   * - Tags
+     - 300 confirmations, wrapping the tag
+   * - Random
+     - 60 packets with random length, header errors, losses and output
+       stalls
+   * - Reset
+     - Reset with packets and records in flight, then a detection in the
+       first cycle after it and a fresh run
+
+The testbench also checks the event counts against the records, the power
+outputs against the context state, and that no record leaves before its
+header result or channel estimate.

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/sequencer/sequencer.f
+dv/sequencer/tb_sequencer.sv

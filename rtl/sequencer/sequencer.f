@@ -1,0 +1,3 @@
+rtl/sequencer/ks_sequencer_context.sv
+rtl/sequencer/ks_sequencer_mean.sv
+rtl/sequencer/ks_sequencer.sv
