@@ -319,7 +319,8 @@ The header carries 24 bits, sent in the order ``h0`` to ``h23``.
 The CRC has polynomial ``x^8 + x^2 + x + 1`` and initial value ``0xFF``. The
 bits ``h0`` to ``h9`` enter the register in order, no final inversion. The 24
 bits are coded by the rate-1/2, K=7 convolutional code with generators 133
-and 171 (octal), starting from the zero state. Input bit ``h_i`` gives the
+and 171 (octal), starting from the zero state. The leftmost bit of each
+octal generator taps the newest input bit. Input bit ``h_i`` gives the
 coded bits ``c_2i`` (generator 133) and ``c_2i+1`` (generator 171). The
 ``j``-th data subcarrier in increasing subcarrier order carries
 ``c_(j mod 48)`` in BPSK. The header symbol is not interleaved. A header is
