@@ -389,9 +389,10 @@ within the search window. Only a confirmed detection is a packet: it gets a
 packet tag and exactly one status record. The CFO is estimated from the lag-16
 autocorrelation summed over at least 512 settled short-training samples and
 refined by the cross-correlation. The acquisition range is
-``|CFO| <= 5 MHz``. The symbol timing is the start of the ``L``-sample window
-of greatest cross-correlation energy, so that a strong late path does not move
-the window past the first path.
+``|CFO| <= 5 MHz``. The symbol timing is the earliest lag, among the 16 lags up to
+the cross-correlation peak, whose correlation energy is within 12 dB of the
+peak, so that a strong late path does not move the window past the first
+path.
 
 The FFT window of each symbol starts ``b`` samples before the end of its
 prefix. The NCO phase is zero at the first sample of the first full-pilot
