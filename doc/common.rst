@@ -120,9 +120,11 @@ that is reset before the clock starts.
 
 A beat moves when valid and ready are both high. An entry written at a rising
 edge is offered on ``out_data`` from that edge on, so the FIFO adds one cycle.
-``in_ready`` is a register. It is low in reset and in the cycle after reset
-ends, and high whenever the FIFO is not full, so it has no path from
-``out_ready`` and a full FIFO does not accept a beat in the cycle it is read.
+``in_ready`` is a register, high whenever the FIFO is not full, so it has no
+path from ``out_ready`` and a full FIFO does not accept a beat in the cycle it
+is read. It is set by the reset, because a FIFO on a gated clock can see its
+first edge after a reset long after the reset ends, and an empty FIFO accepts
+at that edge. ``out_valid`` is low in reset.
 With a depth of two or more the FIFO moves one beat per cycle. The
 assertions check that no beat is accepted when full, that ``count`` stays
 within ``DEPTH`` and follows the handshakes, and that a valid beat that is not
@@ -345,8 +347,9 @@ error, and the assertions of the modules are active throughout.
      - Checks
    * - ``test-fifo``
      - Depths 4 and 3 with word and struct entries against a queue, under
-       random valid and ready, one beat per cycle at full rate, ready low in
-       reset and a reset in mid-traffic
+       random valid and ready, one beat per cycle at full rate, ready high in
+       reset, a reset in mid-traffic, and a FIFO on a gated clock that is
+       reset while the clock is stopped and takes a beat at its first edge
    * - ``test-cordic``
      - Both modes at the default parameters against double-precision math,
        with corners, axes and 20,000 random inputs at random scales, back to

@@ -70,6 +70,42 @@ module tb_fifo;
     .count    (short_count)
   );
 
+  // ---------------------------------------------------------------------------
+  // FIFO on a gated clock, reset while its clock is stopped
+  // ---------------------------------------------------------------------------
+  logic                        gate_enable;
+  logic                        gated_clk;
+  logic                        gated_rst_n;
+  logic                        gated_in_valid;
+  logic                        gated_in_ready;
+  word_t                       gated_in_data;
+  logic                        gated_out_valid;
+  logic                        gated_out_ready;
+  word_t                       gated_out_data;
+  logic  [$clog2(DEPTH+1)-1:0] gated_count;
+
+  ks_clock_gate u_gate (
+    .clk_i (clk),
+    .en_i  (gate_enable),
+    .test_i(1'b0),
+    .clk_o (gated_clk)
+  );
+
+  ks_fifo #(
+    .T    (word_t),
+    .DEPTH(DEPTH)
+  ) u_gated (
+    .clk      (gated_clk),
+    .rst_n    (gated_rst_n),
+    .in_valid (gated_in_valid),
+    .in_ready (gated_in_ready),
+    .in_data  (gated_in_data),
+    .out_valid(gated_out_valid),
+    .out_ready(gated_out_ready),
+    .out_data (gated_out_data),
+    .count    (gated_count)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -153,19 +189,78 @@ module tb_fifo;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Two words in, the clock stopped, a reset while it is stopped, then a beat
+  // offered before the first edge after it. That edge must take the beat.
+  task automatic gated_reset();
+    @(negedge clk);
+    gated_rst_n     = 1'b1;
+    gate_enable     = 1'b1;
+    gated_out_ready = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      gated_in_valid = 1'b1;
+      gated_in_data  = 32'ha5a5_0000 + k;
+      @(negedge clk);
+    end
+    gated_in_valid = 1'b0;
+    gate_enable    = 1'b0;
+    repeat (2) @(negedge clk);
+    if (gated_count != 2) begin
+      $error("gated fifo: count %0d before the reset, expected 2", gated_count);
+      errors++;
+    end
+
+    gated_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    gated_rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!gated_in_ready || gated_out_valid || gated_count != 0) begin
+      $error("gated fifo: ready %b valid %b count %0d out of reset with the clock stopped",
+             gated_in_ready, gated_out_valid, gated_count);
+      errors++;
+    end
+
+    gated_in_valid = 1'b1;
+    gated_in_data  = 32'h5a5a_1234;
+    gate_enable    = 1'b1;
+    @(posedge gated_clk);
+    if (!gated_in_ready) begin
+      $error("gated fifo: not ready at the first edge after reset");
+      errors++;
+    end
+    @(negedge clk);
+    gated_in_valid  = 1'b0;
+    gated_out_ready = 1'b1;
+    if (!gated_out_valid || gated_out_data != 32'h5a5a_1234 || gated_count != 1) begin
+      $error("gated fifo: valid %b data %h count %0d after the first edge", gated_out_valid,
+             gated_out_data, gated_count);
+      errors++;
+    end
+    @(negedge clk);
+    if (gated_out_valid) begin
+      $error("gated fifo: a word left after the only one was read");
+      errors++;
+    end
+    gate_enable = 1'b0;
+  endtask
+
   int streamed;
 
   initial begin
-    errors        = 0;
-    received      = 0;
-    valid_percent = 0;
-    ready_percent = 0;
-    rst_n         = 1'b0;
+    gate_enable     = 1'b0;
+    gated_rst_n     = 1'b0;
+    gated_in_valid  = 1'b0;
+    gated_in_data   = '0;
+    gated_out_ready = 1'b0;
+    errors          = 0;
+    received        = 0;
+    valid_percent   = 0;
+    ready_percent   = 0;
+    rst_n           = 1'b0;
     repeat (3) @(posedge clk);
 
-    // Ready must be low while reset is held
-    if (in_ready || out_valid) begin
-      $error("fifo: handshake active in reset");
+    // An empty FIFO is ready in reset and offers nothing
+    if (!in_ready || out_valid || !short_in_ready || short_out_valid) begin
+      $error("fifo: ready %b valid %b in reset", in_ready, out_valid);
       errors++;
     end
     @(negedge clk) rst_n = 1'b1;
@@ -189,13 +284,15 @@ module tb_fifo;
     expected.delete();
     short_expected.delete();
     @(negedge clk);
-    if (in_ready || out_valid || count != 0) begin
+    if (!in_ready || out_valid || count != 0) begin
       $error("fifo: state left after reset");
       errors++;
     end
     rst_n = 1'b1;
     run_phase(60, 60, 4000);
     run_phase(0, 100, 50);
+
+    gated_reset();
 
     if (expected.size() != 0 || short_expected.size() != 0) begin
       $error("fifo: %0d words left behind", expected.size() + short_expected.size());

@@ -52,14 +52,15 @@ module ks_fifo #(
     else if (pop && !push) fill_next = fill - 1'b1;
   end
 
-  // Ready is a register so that it stays low in reset and has no path from
-  // out_ready.
+  // Ready is a register so that it has no path from out_ready. It is set in
+  // reset, because a FIFO on a gated clock may see no edge between the end of
+  // reset and its first handshake, and an empty FIFO must accept there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       fill      <= '0;
-      ready_q   <= 1'b0;
+      ready_q   <= 1'b1;
     end else begin
       if (push) write_ptr <= write_ptr == LAST_SLOT ? '0 : write_ptr + 1'b1;
       if (pop) read_ptr <= read_ptr == LAST_SLOT ? '0 : read_ptr + 1'b1;
@@ -89,7 +90,7 @@ module ks_fifo #(
     fill == FULL |-> !in_ready);
 
   a_ready_not_full : assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && fill != FULL |-> in_ready);
+    fill != FULL |-> in_ready);
 
   a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> fill == $past(fill) + count_t'($past(push)) - count_t'($past(pop)));
