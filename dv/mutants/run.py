@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Runs the mutant table against the unit tests
+# =============================================================================
+"""Run each mutant of the table against its unit test.
+
+Usage: run.py [--all] [--jobs N] [--timeout SECONDS] [ID ...]
+
+Without ids the rows of the units in enabled.txt run, with --all every row.
+Each mutant is applied to its own copy of the repository under
+build/mutants/ID, never to the repository itself. Each test first runs once
+unchanged in a copy of its own, so that a test that already fails cannot
+count as a kill.
+
+A mutant is killed when its test fails, survives when the test passes, and
+ends as timeout when the wall-clock limit stops it. A mutant that does not
+build, or whose line no longer holds the old text, is no kill either. The
+exit status is 1 unless every mutant run is killed or is a survivor that
+the table marks as equivalent or waived.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+WORK = ROOT / "build" / "mutants"
+
+COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "sw", "doc/regmap.yaml"]
+BUILDS = ["ks_ofdm_rx_nobuf", "ks_ofdm_rx_buf"]
+ACCEPTED = ("equivalent", "waived")
+SLANG = os.environ.get("SLANG", "slang")
+
+
+def read_rows():
+    with TABLE.open() as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def enabled_units():
+    lines = ENABLED.read_text().splitlines()
+    return {line.split("#", 1)[0].strip() for line in lines} - {""}
+
+
+def copy_tree(folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        target = folder / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if source.is_dir():
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, target)
+
+
+def apply(folder, row):
+    """Put the new text on the row's line of the copy, False if the line is gone."""
+    path = folder / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines))
+    return True
+
+
+def builds(folder, log):
+    """True if both receiver builds of the copy elaborate."""
+    with log.open("w") as handle:
+        for top in BUILDS:
+            command = [SLANG, "--quiet", "--top", top, "-f", f"rtl/{top}.f"]
+            status = subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode
+            if status != 0:
+                return False
+    return True
+
+
+def run_test(folder, test, timeout, log):
+    """Status of make test-TEST in the copy, or None on the wall-clock limit."""
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    with log.open("w") as handle:
+        process = subprocess.Popen(
+            ["make", "--no-print-directory", f"test-{test}"], cwd=folder, env=environment,
+            stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def baseline(test, timeout):
+    folder = WORK / f"base-{test}"
+    copy_tree(folder)
+    status = run_test(folder, test, timeout, folder / "test.log")
+    return test, status == 0
+
+
+def mutant(row, timeout):
+    folder = WORK / row["id"]
+    start = time.monotonic()
+    copy_tree(folder)
+    if not apply(folder, row):
+        outcome = "line gone"
+    elif not builds(folder, folder / "build.log"):
+        outcome = "no-build"
+    else:
+        status = run_test(folder, row["test"], timeout, folder / "test.log")
+        outcome = "timeout" if status is None else "survived" if status == 0 else "killed"
+    return row, outcome, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--all", action="store_true", help="every row, enabled or not")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=float, default=300.0)
+    args = parser.parse_args()
+
+    if shutil.which(SLANG) is None:
+        print(f"FAIL mutants: {SLANG} not found on PATH")
+        return 1
+    rows = read_rows()
+    if args.ids:
+        known = {row["id"] for row in rows}
+        unknown = sorted(set(args.ids) - known)
+        if unknown:
+            print(f"FAIL mutants: no rows {' '.join(unknown)}")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    elif not args.all:
+        units = enabled_units()
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("FAIL mutants: no rows selected")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # Unchanged tests
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        passing = dict(pool.map(lambda test: baseline(test, args.timeout), tests))
+    broken = [test for test in tests if not passing[test]]
+    if broken:
+        print(f"FAIL mutants: unchanged tests fail: {' '.join(broken)}")
+        return 1
+
+    # Mutants
+    counts = {}
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        jobs = [pool.submit(mutant, row, args.timeout) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, outcome, seconds = job.result()
+            accepted = outcome == "survived" and row["result"] in ACCEPTED
+            label = f"{outcome} ({row['result']})" if accepted else outcome
+            where = f"{row['file']}:{row['line']}"
+            print(f"{row['id']:<4} {label:<22} {where:<46} test-{row['test']:<24} {seconds:4.0f} s",
+                  flush=True)
+            counts[outcome] = counts.get(outcome, 0) + 1
+            if outcome != "killed" and not accepted:
+                failures.append(row["id"])
+
+    killed = counts.get("killed", 0)
+    survived = counts.get("survived", 0) + counts.get("timeout", 0)
+    others = ", ".join(f"{counts[name]} {name}" for name in ("timeout", "no-build", "line gone") if name in counts)
+    print(f"{killed} killed, {survived} survived" + (f" ({others})" if others else ""), flush=True)
+    if failures:
+        print(f"FAIL mutants: {' '.join(sorted(failures))}", flush=True)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
