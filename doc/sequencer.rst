@@ -310,7 +310,11 @@ up to ``nsym``. At most 256 symbols are counted.
 
 The means are formed by ``ks_sequencer_mean``, a restoring division of
 ``sum + count/2`` by the count, one quotient bit per cycle. It takes 18
-cycles per record.
+cycles per record. The symbol SNR is signed (below 0 dB when the pilot error
+exceeds the pilot power), so its sum is kept in two's complement. The
+divider takes it with 128 dB per symbol added, which makes the dividend
+positive, and inverts the top bit of the quotient, so a negative mean is
+rounded in the same direction as a positive one.
 
 7.3 Order and events
 --------------------
@@ -409,6 +413,9 @@ Both run the same scenarios, listed below.
      - Content
    * - Ok and lock
      - Packets of 1 to 20 data symbols, ``locked`` until the header result
+   * - Negative SNR
+     - Symbol SNRs below 0 dB, down to -128 dB, so that the packet mean is
+       negative (the random packets also draw SNRs from -16 dB)
    * - Back to back
      - A second packet allocated while the first drains
    * - Header errors

@@ -141,6 +141,8 @@ module tb_sequencer;
     int          lose_kind;
     int          lose_index;
     int          decode_latency;
+    int          snr_low;
+    int          snr_high;
     outcome_e    outcome;
     int          tag;
     // Filled in by the models
@@ -174,6 +176,8 @@ module tb_sequencer;
       lose_kind      = -1;
       lose_index     = 0;
       decode_latency = 10;
+      snr_low        = -4096;
+      snr_high       = 16'h3FFF;
       outcome        = OUT_OK;
     endfunction
   endclass
@@ -258,6 +262,7 @@ module tb_sequencer;
     int flags_expected;
     int snr_expected;
     int evm_expected;
+    int snr_record;
     nsym_expected  = p.header_sent && header_valid(p) ? p.hdr_nsym : 0;
     flags_expected = p.header_sent && header_valid(p) ? p.hdr_flags : 0;
     if (p.header_sent && !p.result_seen)
@@ -266,6 +271,7 @@ module tb_sequencer;
       fail($sformatf("packet %0d: record before its channel", p.id));
     snr_expected = mean_of(p, 1'b1);
     evm_expected = mean_of(p, 1'b0);
+    snr_record   = int'($signed(r.snr));
     if (r.tag != TAG_W'(p.tag))
       fail($sformatf("packet %0d: tag %0d, expected %0d", p.id, r.tag, p.tag));
     if (r.outcome != p.outcome) begin
@@ -287,12 +293,12 @@ module tb_sequencer;
     if (r.cfo != PHASE_W'(p.cfo) || r.timing != TIME_W'(p.start) || r.gain != GAIN_W'(p.gain)) begin
       fail($sformatf("packet %0d: detection fields differ", p.id));
     end
-    if (r.snr > snr_expected + 1 || r.snr + 1 < snr_expected
+    if (snr_record > snr_expected + 1 || snr_record + 1 < snr_expected
         || r.evm > evm_expected + 1 || r.evm + 1 < evm_expected) begin
       fail($sformatf(
            "packet %0d: snr %0d evm %0d, expected %0d %0d",
            p.id,
-           r.snr,
+           snr_record,
            r.evm,
            snr_expected,
            evm_expected
@@ -585,7 +591,7 @@ module tb_sequencer;
           int    evm;
           eq_count = 0;
           s = eq_queue.pop_front();
-          snr = $urandom_range(0, 16'h3FFF);
+          snr = s.pkt.snr_low + int'($urandom_range(0, s.pkt.snr_high - s.pkt.snr_low));
           evm = $urandom_range(0, 16'hFFFF);
           if (s.kind == SYM_HEADER) begin
             s.pkt.header_snr      = snr;
@@ -852,6 +858,20 @@ module tb_sequencer;
     for (int n = 0; n < 6; n++) begin
       p = new_packet();
       p.hdr_nsym = n == 0 ? 1 : $urandom_range(2, 20);
+      detect(p);
+      settle();
+    end
+  endtask
+
+  // Symbol SNRs below 0 dB, all of them down to the most negative value in
+  // the first packet, so that the sums and the means are negative
+  task automatic scenario_negative_snr();
+    packet p;
+    for (int n = 0; n < 3; n++) begin
+      p          = new_packet();
+      p.hdr_nsym = $urandom_range(2, 8);
+      p.snr_low  = n == 0 ? -32768 : -2048;
+      p.snr_high = n == 0 ? -1 : 1024;
       detect(p);
       settle();
     end
@@ -1334,6 +1354,7 @@ module tb_sequencer;
     step(2);
 
     scenario_ok();
+    scenario_negative_snr();
     scenario_lock();
     scenario_back_to_back();
     scenario_header_errors();

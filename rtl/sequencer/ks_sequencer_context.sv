@@ -322,7 +322,8 @@ module ks_sequencer_context
     if (tally.count == COUNT_MAX) counted = 1'b0;
   end
 
-  assign tally_sum.snr   = tally.snr + sum_t'(take_quality.snr);
+  // The symbol SNR is signed
+  assign tally_sum.snr   = tally.snr + {{(SUM_W - 16) {take_quality.snr[15]}}, take_quality.snr};
   assign tally_sum.evm   = tally.evm + sum_t'(take_quality.evm);
   assign tally_sum.count = tally.count + 1'b1;
 

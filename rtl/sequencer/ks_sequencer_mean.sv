@@ -26,6 +26,8 @@ module ks_sequencer_mean #(
 
   // Each sum is at most the count times a 16-bit value, so the rounded
   // quotient has MEAN_W bits and restoring division takes one cycle per bit.
+  // The SNR sum is signed. It is offset by half the range per symbol, which
+  // makes it positive, and the offset leaves the quotient as its top bit.
   localparam int unsigned REM_W = SUM_W + 1;
   localparam int unsigned STEP_W = $clog2(MEAN_W);
 
@@ -68,6 +70,10 @@ module ks_sequencer_mean #(
   // next cycle so that the quotient is rounded.
   typedef logic [REM_W:0] diff_t;
 
+  function automatic rem_t offset_snr(logic [SUM_W-1:0] sum, rem_t count);
+    return {sum[SUM_W-1], sum} + (count << (MEAN_W - 1));
+  endfunction
+
   rem_t  divisor;
   rem_t  snr_rem;
   rem_t  evm_rem;
@@ -87,7 +93,7 @@ module ks_sequencer_mean #(
   always_ff @(posedge clk) begin
     if (in_valid) begin
       divisor <= rem_t'(in_count);
-      snr_rem <= rem_t'(in_snr);
+      snr_rem <= offset_snr(in_snr, rem_t'(in_count));
       evm_rem <= rem_t'(in_evm);
     end else if (loaded) begin
       divisor      <= divisor << (MEAN_W - 1);
@@ -113,7 +119,7 @@ module ks_sequencer_mean #(
 
   assign busy      = loaded || running || finish;
   assign out_valid = finish;
-  assign out_snr   = count_zero ? '0 : snr_quotient;
+  assign out_snr   = count_zero ? '0 : {~snr_quotient[MEAN_W-1], snr_quotient[MEAN_W-2:0]};
   assign out_evm   = count_zero ? '0 : evm_quotient;
 
   // ---------------------------------------------------------------------------
@@ -124,7 +130,7 @@ module ks_sequencer_mean #(
     in_valid |-> !busy);
 
   a_quotient_fits : assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_count != '0 |-> rem_t'(in_snr) < rem_t'(in_count) << MEAN_W
+    in_valid && in_count != '0 |-> offset_snr(in_snr, rem_t'(in_count)) < rem_t'(in_count) << MEAN_W
                                 && rem_t'(in_evm) < rem_t'(in_count) << MEAN_W);
   // verilog_format: on
 
