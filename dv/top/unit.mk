@@ -36,7 +36,7 @@ $(addprefix test-,$(TOP_TESTS)): test-%:
 # -----------------------------------------------------------------------------
 # Verilator builds of the same testbenches, for coverage
 # -----------------------------------------------------------------------------
-TOP_VERILATOR_FLAGS ?= --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert \
+TOP_VERILATOR_FLAGS ?= --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --assert \
                        --coverage-line --coverage-user
 
 .PHONY: top-verilator top-verilator-loopback top-verilator-top
