@@ -21,7 +21,8 @@ The datapath is a five-stage pipeline: input register, DC removal, the two
 correction products, their sum and the rounding stage. A beat accepted in
 cycle ``t`` leaves in cycle ``t + 5``. The adaptive DC, IQ and gain loops are
 not built yet. They will adjust the settings inside this pipeline and freeze
-on ``locked``, which is unused until then.
+on ``locked``, which today only holds the step reference of the energy
+detector.
 
 2. Ports
 ========
@@ -52,7 +53,7 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - ``energy_thresh`` and ``step_thresh``
    * - ``locked``
      - in
-     - Loop freeze, unused in this version
+     - High from a packet's allocation to its header result (Section 4)
    * - ``out_valid``, ``out_beat``
      - out
      - Corrected beat with its time stamp
@@ -104,9 +105,18 @@ The detector works on the corrected output samples. After every output beat
 ``k`` it forms the power ``W(k)``, the sum of ``I^2 + Q^2`` over the 64 samples
 of the last 16 beats. Counting beats from reset, the beats 16m to 16m + 15
 make block ``m``, and ``B(m)`` is ``W`` at the last beat of the block. The
-reference ``R(k)`` is the power of the block before the newest block that is
-complete before beat ``k``, so it is at least 64 samples older than the window
-of ``W(k)``, and zero until two blocks are complete.
+running reference ``R(k)`` is the power of the block before the newest block
+that is complete before beat ``k``, so it is at least 64 samples older than
+the window of ``W(k)``, and zero until two blocks are complete.
+
+While a packet is locked the reference is held instead. ``locked`` is read in
+the cycle before the outputs of a beat change. The first beat ``k0`` that sees
+it high captures ``W(k0)``, and every later beat uses ``R(k) = W(k0)`` until
+``locked`` is seen low in any cycle. The running reference returns at the
+next block end after that. A step during a lock is therefore a rise by the
+step ratio over the packet's own power at its lock, which the packet's
+block-to-block variation does not reach, while a new and stronger signal
+does.
 
 The outputs follow the rules below, with every product exact.
 
@@ -132,7 +142,9 @@ and ``power_step`` is low in every other cycle. The running reference makes
 every rise of the step ratio within 192 samples a step, which includes the
 start of every packet that arrives over the noise floor with that ratio. The
 synchronizer ignores such a step during the first 256 samples of a search,
-and the sequencer uses it to end a packet whose header is still pending.
+and the sequencer uses a step during a lock to end a packet whose header is
+still pending. A packet's own 64-sample blocks vary by several dB, so a
+running reference would end a packet on the recovery after a low block.
 
 5. Verification
 ===============
@@ -143,8 +155,9 @@ sample and time stamp with an integer model of Section 3 and every
 stimulus covers identity settings, every corner of the offsets and
 coefficients (both saturation limits), rounding ties on both signs, 20,000
 random beats with random settings and input gaps, noise bursts at several
-step ratios, and a reset in mid-traffic followed by a beat in the first cycle
-after it. The correction settings change only while the pipeline is empty.
+step ratios, a signal with a 9 dB dip and a stronger signal after it, once
+unlocked and once locked (the recovery must give a step only unlocked), and a
+reset in mid-traffic followed by a beat in the first cycle after it. The correction settings change only while the pipeline is empty.
 
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.

@@ -18,6 +18,7 @@ module tb_front_end;
   sync_set_t                     sync_set;
   logic                          out_valid;
   fe_beat_t                      out_beat;
+  logic                          locked;
   logic                          energy_wake;
   logic                          power_step;
 
@@ -30,7 +31,7 @@ module tb_front_end;
     .in_data    (in_data),
     .fe_set     (fe_set),
     .sync_set   (sync_set),
-    .locked     (1'b0),
+    .locked     (locked),
     .out_valid  (out_valid),
     .out_beat   (out_beat),
     .energy_wake(energy_wake),
@@ -75,11 +76,13 @@ module tb_front_end;
   longint beat_powers   [$];
   longint window_power;
   longint block_recent;
-  longint block_older;
+  longint reference;
+  bit     lock_held;
   int     window_beats;
   bit     step_level;
   int     wake_count;
   int     step_count;
+  int     step_pulses;
 
   typedef struct {
     bit     wake;
@@ -88,13 +91,19 @@ module tb_front_end;
   } energy_t;
 
   energy_t expected_energy[$];
+  beat_t   energy_beats   [$];
+  longint  energy_due     [$];
   longint  cycle;
 
+  // Evaluated in the cycle in which the design reads locked for the beat.
+  // The reference is the complete block before the newest complete one, or,
+  // from the beat after the first window seen with locked high until locked
+  // falls, that window. It returns to the block rule at the next block end.
   function automatic void energy_model(beat_t b);
     longint  power;
-    longint  reference;
     bit      wake;
     bit      level;
+    bit      block_end;
     energy_t e;
 
     power = 0;
@@ -103,21 +112,23 @@ module tb_front_end;
     window_power += power;
     if (beat_powers.size() > WINDOW_BEATS) window_power -= beat_powers.pop_front();
 
-    // Reference: the complete block before the newest complete one
-    reference = block_older;
-    wake      = window_power > longint'(sync_set.energy_thresh) * 64;
-    level     = wake && window_power * 256 > longint'(sync_set.step_thresh) * reference;
-    e.wake    = wake;
-    e.step    = level && !step_level;
-    e.cycle   = cycle + ENERGY_LATENCY;
+    wake    = window_power > longint'(sync_set.energy_thresh) * 64;
+    level   = wake && window_power * 256 > longint'(sync_set.step_thresh) * reference;
+    e.wake  = wake;
+    e.step  = level && !step_level;
+    e.cycle = cycle + 1;
     expected_energy.push_back(e);
     step_level = level;
 
     window_beats++;
-    if (window_beats % WINDOW_BEATS == 0) begin
-      block_older  = block_recent;
-      block_recent = window_power;
+    block_end = window_beats % WINDOW_BEATS == 0;
+    if (locked && !lock_held) begin
+      reference = window_power;
+      lock_held = 1'b1;
+    end else if (block_end && !lock_held) begin
+      reference = block_recent;
     end
+    if (block_end) block_recent = window_power;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -150,9 +161,17 @@ module tb_front_end;
           errors++;
         end
         beats_checked++;
-        energy_model(want);
+        energy_beats.push_back(want);
+        energy_due.push_back(cycle + ENERGY_LATENCY - 1);
       end
     end
+
+    if (rst_n && energy_due.size() != 0 && energy_due[0] == cycle) begin
+      void'(energy_due.pop_front());
+      energy_model(energy_beats.pop_front());
+    end
+    if (!locked) lock_held = 1'b0;
+    if (rst_n && power_step) step_pulses++;
 
     if (rst_n && expected_energy.size() != 0 && expected_energy[0].cycle == cycle) begin
       e = expected_energy.pop_front();
@@ -255,11 +274,14 @@ module tb_front_end;
     cycle                  = 0;
     window_power           = 0;
     block_recent           = 0;
-    block_older            = 0;
+    reference              = 0;
+    lock_held              = 1'b0;
     window_beats           = 0;
     step_level             = 1'b0;
     wake_count             = 0;
     step_count             = 0;
+    step_pulses            = 0;
+    locked                 = 1'b0;
     in_valid               = 1'b0;
     in_data                = '0;
     fe_set                 = '0;
@@ -353,6 +375,36 @@ module tb_front_end;
     drive_level(10.0, 100);
     idle(LATENCY + ENERGY_LATENCY + 2);
 
+    // A packet with a dip of 9 dB and its recovery, then a signal 8 dB
+    // stronger. Unlocked, the recovery is a step. Locked, only the stronger
+    // signal is, against the window taken at the lock.
+    sync_set.step_thresh = 16'd1024;
+    for (int pass = 0; pass < 2; pass++) begin
+      int pulses_before;
+      drive_level(4.0, 160);
+      drive_level(40.0, 80);
+      locked = pass == 1;
+      pulses_before = step_pulses;
+      drive_level(40.0, 40);
+      drive_level(14.0, 40);
+      drive_level(40.0, 60);
+      drive_level(100.0, 40);
+      idle(LATENCY + ENERGY_LATENCY + 2);
+      locked = 1'b0;
+      if (pass == 1 && step_pulses - pulses_before != 1) begin
+        $error("energy: %0d steps while locked, want only the stronger signal",
+               step_pulses - pulses_before);
+        errors++;
+      end
+      if (pass == 0 && step_pulses - pulses_before < 2) begin
+        $error("energy: %0d steps unlocked, the stimulus does not show the dip",
+               step_pulses - pulses_before);
+        errors++;
+      end
+      drive_level(4.0, 100);
+    end
+    idle(LATENCY + ENERGY_LATENCY + 2);
+
     // Reset in mid-traffic, then a beat in the first cycle after it
     drive_level(50.0, 40);
     @(negedge clk);
@@ -360,11 +412,14 @@ module tb_front_end;
     in_valid = 1'b0;
     expected_beats.delete();
     expected_energy.delete();
+    energy_beats.delete();
+    energy_due.delete();
     beat_powers.delete();
     accepted     = 0;
     window_power = 0;
     block_recent = 0;
-    block_older  = 0;
+    reference    = 0;
+    lock_held    = 1'b0;
     window_beats = 0;
     step_level   = 1'b0;
     repeat (2) @(posedge clk);

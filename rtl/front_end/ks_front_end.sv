@@ -16,12 +16,11 @@ module ks_front_end
   input  logic      [LANES*2*ADC_W-1:0] in_data,
   // verilator lint_off UNUSEDSIGNAL
   // Only part of each settings word is read here: the gain word goes to the RF
-  // port at the top and the synchronizer reads the other sync settings. The
-  // lock input is kept for the freeze of the adaptive loops, not built yet.
+  // port at the top and the synchronizer reads the other sync settings.
   input  fe_set_t                       fe_set,
   input  sync_set_t                     sync_set,
-  input  logic                          locked,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic                          locked,
   output logic                          out_valid,
   output fe_beat_t                      out_beat,
   output logic                          energy_wake,
@@ -187,6 +186,7 @@ module ks_front_end
     .in_lanes     (out_beat_q.lane),
     .energy_thresh(sync_set.energy_thresh),
     .step_thresh  (sync_set.step_thresh),
+    .locked       (locked),
     .energy_wake  (energy_wake),
     .power_step   (power_step)
   );

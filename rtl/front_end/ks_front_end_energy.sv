@@ -11,6 +11,7 @@ module ks_front_end_energy
   input  sample_t [LANES-1:0] in_lanes,
   input  logic    [     15:0] energy_thresh,
   input  logic    [     15:0] step_thresh,
+  input  logic                locked,
   output logic                energy_wake,
   output logic                power_step
 );
@@ -100,17 +101,15 @@ module ks_front_end_energy
   logic                           block_end_q;
   logic                           valid_window_q;
   window_t                        block_recent_q;
-  reference_t                     step_reference_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q        <= '0;
-      window_q         <= '0;
-      block_beat_q     <= '0;
-      block_end_q      <= 1'b0;
-      valid_window_q   <= 1'b0;
-      block_recent_q   <= '0;
-      step_reference_q <= '0;
+      history_q      <= '0;
+      window_q       <= '0;
+      block_beat_q   <= '0;
+      block_end_q    <= 1'b0;
+      valid_window_q <= 1'b0;
+      block_recent_q <= '0;
     end else begin
       valid_window_q <= valid_beat_q;
       if (valid_beat_q) begin
@@ -119,11 +118,35 @@ module ks_front_end_energy
         block_beat_q <= block_beat_q + 1'b1;
         block_end_q  <= &block_beat_q;
       end
+      if (valid_window_q && block_end_q) block_recent_q <= window_q;
+    end
+  end
 
-      // The reference moves to the block before the newest one, so the
-      // product is formed from the newest block before it is replaced.
-      if (valid_window_q && block_end_q) begin
-        block_recent_q   <= window_q;
+  // ---------------------------------------------------------------------------
+  // Step reference
+  // ---------------------------------------------------------------------------
+  // Unlocked, the reference moves to the block before the newest one at every
+  // block end, so the product is formed from the newest block before it is
+  // replaced. The first window with locked high becomes the reference until
+  // locked falls, so the packet's own block-to-block variation cannot end it,
+  // and the running reference returns at the next block end after that.
+  reference_t step_reference_q;
+  logic       lock_held_q;
+  logic       lock_capture;
+
+  assign lock_capture = valid_window_q && locked && !lock_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_reference_q <= '0;
+      lock_held_q      <= 1'b0;
+    end else begin
+      if (!locked) lock_held_q <= 1'b0;
+      else if (lock_capture) lock_held_q <= 1'b1;
+
+      if (lock_capture) begin
+        step_reference_q <= reference_t'(step_thresh) * reference_t'(window_q);
+      end else if (valid_window_q && block_end_q && !lock_held_q) begin
         step_reference_q <= reference_t'(step_thresh) * reference_t'(block_recent_q);
       end
     end
@@ -172,6 +195,9 @@ module ks_front_end_energy
 
   a_step_needs_wake : assert property (@(posedge clk) disable iff (!rst_n)
     power_step |-> energy_wake);
+
+  a_reference_held : assert property (@(posedge clk) disable iff (!rst_n)
+    lock_held_q && locked |=> $stable(step_reference_q));
 
   a_window_bound : assert property (@(posedge clk) disable iff (!rst_n)
     window_q <= window_t'(WINDOW_BEATS) * window_t'({BEAT_POWER_W{1'b1}}));
