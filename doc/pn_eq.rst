@@ -172,7 +172,19 @@ the next pass's first read takes the same cycle. A pass therefore costs one
 cycle per beat read, plus one for the read ahead. At N = 64 with every beat
 occupied that is 17 of the 18 cycles of a symbol.
 
-3.2 Following the channel writer
+3.2 Header from N = 256
+-----------------------
+
+From N = 256 the header is decoded from the subcarriers below N/2 only, so
+the pass of a header sends only the occupied beats from 0 to ``N/8 - 1``, with
+``eop`` on the last of them. With ``Q > 0`` it still reads beat ``N/8`` as
+the right neighbour of beat ``N/8 - 1``. The slot is freed when this shorter
+pass ends, and the next symbol's pass starts about half a symbol earlier
+than after a full pass. A band plan with nothing occupied below N/2 keeps the
+full pass, so that the header still reaches the decoder. The masks of the
+lower half are registered with the others.
+
+3.3 Following the channel writer
 --------------------------------
 
 The channel store counts the beats written per context, restarting at the
@@ -181,7 +193,7 @@ written, or when its context is aborted. The pass therefore starts while the
 estimator is still writing and follows it, and a beat that is not written
 yet stalls the pass without a gap in the output order.
 
-3.3 Stall
+3.4 Stall
 ---------
 
 The datapath has seven stages and moves as a whole when the output register
@@ -258,6 +270,8 @@ always ready.
      - 10
    * - ``traj`` taken, last output beat (128 beats)
      - 137
+   * - ``traj`` taken, last output beat of a header (64 beats)
+     - 72
    * - Last output beat taken, ``quality_valid``
      - 7
 
@@ -303,6 +317,10 @@ The tests are listed below.
      - Guard bands that empty whole beats, empty first and last beats, the
        symbol rate at N = 64 with every beat occupied and Q = 4, latencies
        and following the channel writer
+   * - ``test-pn_eq_half``
+     - Headers at N = 256 and 512 with Q = 0, 2 and 4 over a band that runs
+       up to N/2, which must end at beat ``N/8 - 1`` after ``N/8`` cycles,
+       and a plan with nothing below N/2, whose header keeps the full pass
    * - ``test-pn_eq_cpe_nobuf``, ``test-pn_eq_cpe_buf``
      - The equalizer and the CPE unit wired together in each build, over a
        channel with a CPE that steps by 0.05 rad per symbol at N = 64, 128

@@ -187,6 +187,16 @@ module tb_pn_eq;
     return 1'b0;
   endfunction
 
+  // From N = 256 a header is sent only up to N/2, unless nothing below N/2
+  // is occupied
+  function automatic int sent_beats(symbol_t s);
+    int beats;
+    beats = size_of(s.log2n) / 4;
+    if (s.desc.kind != SYM_HEADER || s.log2n < 8) return beats;
+    for (int j = 0; j < beats / 2; j++) if (beat_occupied(j)) return beats / 2;
+    return beats;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // FFT source
   // ---------------------------------------------------------------------------
@@ -449,7 +459,7 @@ module tb_pn_eq;
         errors++;
       end else begin
         s     = symbols[stored_ids[out_next]];
-        beats = size_of(s.log2n) / 4;
+        beats = sent_beats(s);
         if (expect_beat < 0) begin
           expect_beat      = next_occupied(0, beats);
           pilot_count_seen = 0;
@@ -913,6 +923,45 @@ module tb_pn_eq;
     if (rst_n && int'(dut.slots_used) > slots_peak) slots_peak = int'(dut.slots_used);
   end
 
+  // Header passes from N = 256 end at N/2. The band runs up to N/2 so that
+  // the last sent beat reads its right neighbour above N/2, and a plan with
+  // nothing below N/2 keeps the whole pass.
+  task automatic scenario_half();
+    int longest;
+    for (int log2n = 8; log2n <= 9; log2n++) begin
+      for (int q_half = 0; q_half <= 2; q_half++) begin
+        set_table(log2n, 0, 16);
+        open_context(q_half % 2, q_half, 1'b0);
+        make_channel(q_half % 2, log2n, -1, -1);
+        send_full_pilot(q_half % 2, log2n, 1);
+        write_channel(q_half % 2, log2n, 1);
+        ready_percent = 100;
+        pass_cycles.delete();
+        for (int m = 0; m < 3; m++) begin
+          send(make_symbol(q_half % 2, m, log2n, int'($urandom_range(3)), q_half, 1'b0), 8);
+        end
+        wait_idle();
+        longest = size_of(log2n) / 8;
+        if (pass_cycles.size() != 3 || pass_cycles[0] + 1 != longest
+            || pass_cycles[1] + 1 != 2 * longest) begin
+          $error("N=%0d Q=%0d: header output over %0d cycles, data over %0d", size_of(log2n),
+                 2 * q_half, pass_cycles[0] + 1, pass_cycles[1] + 1);
+          errors++;
+        end
+      end
+    end
+
+    set_table(9, 4, 8, 256);
+    open_context(0, 2, 1'b0);
+    make_channel(0, 9, -1, -1);
+    send_full_pilot(0, 9, 0);
+    write_channel(0, 9, 1);
+    for (int m = 0; m < 2; m++) send(make_symbol(0, m, 9, 0, 2, 1'b0), 2);
+    wait_idle();
+    ready_percent = 70;
+    $display("half: %0d symbols checked", symbols_checked);
+  endtask
+
   // Pass latency: from the components being taken to the first and last
   // output beats, and the channel followed as it is written
   task automatic scenario_latency();
@@ -926,21 +975,23 @@ module tb_pn_eq;
     send_full_pilot(0, 9, 0);
     write_channel(0, 9, 1);
     ready_percent = 100;
-    send(make_symbol(0, 0, 9, 0, 1, 1'b0), 0);
-    while (!(fft_valid && fft_beat.eop)) @(posedge clk);
-    stored_at = cycle;
-    while (!avail_valid) @(posedge clk);
-    $display("latency: avail %0d cycles after the last FFT beat", cycle - stored_at);
-    wait (traj_valid);
-    while (!(traj_valid && traj_ready)) @(posedge clk);
-    taken = cycle;
-    while (!(out_valid && out_ready)) @(posedge clk);
-    first = cycle;
-    while (!(out_valid && out_ready && out_beat.eop)) @(posedge clk);
-    last = cycle;
-    wait_idle();
-    $display("latency: N=512 pass, first beat %0d and last beat %0d cycles after the components",
-             first - taken, last - taken);
+    for (int index = 0; index < 2; index++) begin
+      send(make_symbol(0, index, 9, 0, 1, 1'b0), 0);
+      while (!(fft_valid && fft_beat.eop)) @(posedge clk);
+      stored_at = cycle;
+      while (!avail_valid) @(posedge clk);
+      $display("latency: avail %0d cycles after the last FFT beat", cycle - stored_at);
+      wait (traj_valid);
+      while (!(traj_valid && traj_ready)) @(posedge clk);
+      taken = cycle;
+      while (!(out_valid && out_ready)) @(posedge clk);
+      first = cycle;
+      while (!(out_valid && out_ready && out_beat.eop)) @(posedge clk);
+      last = cycle;
+      wait_idle();
+      $display("latency: N=512 %s pass, first beat %0d and last beat %0d after the components",
+               index == 0 ? "header" : "data", first - taken, last - taken);
+    end
 
     // Channel written one beat every four cycles after the symbol arrived
     make_channel(0, 9, -1, -1);
@@ -1004,6 +1055,7 @@ module tb_pn_eq;
     if (name == "all" || name == "fade") scenario_fade();
     if (name == "all" || name == "wrap") scenario_wrap();
     if (name == "all" || name == "overflow") scenario_overflow();
+    if (name == "all" || name == "half") scenario_half();
     if (name == "all" || name == "skip") begin
       scenario_skip();
       scenario_rate();

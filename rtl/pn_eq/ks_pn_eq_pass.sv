@@ -50,11 +50,17 @@ module ks_pn_eq_pass
   mask_t              occupied_now;
   mask_t              occupied_q;
   mask_t              needed_q;
+  mask_t              lower_q;
+  mask_t              lower_needed_q;
   logic  [BEAT_W-1:0] last_beat;
+  logic  [BEAT_W-1:0] half_beats;
   logic  [BEAT_W-1:0] first_occupied_q;
   logic  [BEAT_W-1:0] last_occupied_q;
+  logic  [BEAT_W-1:0] last_lower_q;
+  logic               lower_any_q;
 
-  assign last_beat = BEAT_W'((1 << (log2n - 4'd2)) - 1);
+  assign last_beat  = BEAT_W'((1 << (log2n - 4'd2)) - 1);
+  assign half_beats = BEAT_W'(1 << (log2n - 4'd3));
 
   always_comb begin
     for (int j = 0; j < BEATS_MAX; j++) begin
@@ -96,17 +102,38 @@ module ks_pn_eq_pass
     return index;
   endfunction
 
+  // From N = 256 the header is decoded from the subcarriers below N/2, so
+  // its pass sends the lower beats only. Their right neighbour at N/2 is
+  // still read for the de-convolution.
+  mask_t lower_now;
+  mask_t lower_needed_now;
+
+  always_comb begin
+    for (int j = 0; j < BEATS_MAX; j++) begin
+      lower_now[j] = occupied_q[j] && BEAT_W'(j) < half_beats;
+    end
+    lower_needed_now = lower_q | (lower_q << 1) | (lower_q >> 1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupied_q       <= '0;
       needed_q         <= '0;
+      lower_q          <= '0;
+      lower_needed_q   <= '0;
       first_occupied_q <= '0;
       last_occupied_q  <= '0;
+      last_lower_q     <= '0;
+      lower_any_q      <= 1'b0;
     end else begin
       occupied_q <= occupied_now;
       needed_q <= needed_now;
+      lower_q <= lower_now;
+      lower_needed_q <= lower_needed_now;
       first_occupied_q <= lowest(occupied_q);
       last_occupied_q <= highest(occupied_q);
+      last_lower_q <= highest(lower_q);
+      lower_any_q <= lower_q != '0;
     end
   end
 
@@ -115,6 +142,7 @@ module ks_pn_eq_pass
   // ---------------------------------------------------------------------------
   logic                 pend_valid;
   logic                 pend_pre;
+  logic                 pend_half;
   mask_t                pend_mask;
   logic  [  BEAT_W-1:0] pend_first;
   logic  [   CTX_W-1:0] pend_ctx;
@@ -127,6 +155,7 @@ module ks_pn_eq_pass
   logic  [         1:0] set_busy;
   logic                 prepare;
   logic  [         1:0] q_half;
+  logic                 half_pass;
   mask_t                prepare_mask;
   logic  [  SLOT_W-1:0] slot_last;
   logic  [   ROW_W-1:0] slot_rows;
@@ -147,7 +176,16 @@ module ks_pn_eq_pass
   assign prepare = traj_valid && !pend_valid && !set_busy[next_id];
   assign traj_ready = prepare;
   assign q_half = ctx_state[traj.desc.ctx].set.q_half;
-  assign prepare_mask = q_half != 2'd0 ? needed_q : occupied_q;
+
+  // A band plan with nothing occupied below N/2 keeps the whole pass, so
+  // that the header still reaches the decoder and fails there.
+  assign half_pass = traj.desc.kind == SYM_HEADER && log2n >= 4'd8 && lower_any_q;
+
+  always_comb begin
+    if (half_pass) prepare_mask = q_half != 2'd0 ? lower_needed_q : lower_q;
+    else prepare_mask = q_half != 2'd0 ? needed_q : occupied_q;
+  end
+
   assign slot_index = prep_slot;
   assign offset       = OFFSET_W'(2 + DECONV_FRAC) + OFFSET_W'(slot_exponent) -
     OFFSET_W'(fp_exponent[traj.desc.ctx]);
@@ -169,6 +207,7 @@ module ks_pn_eq_pass
   // ---------------------------------------------------------------------------
   logic               act_valid;
   logic               act_pre;
+  logic               act_half;
   logic               act_first_main;
   mask_t              act_rest;
   logic  [BEAT_W-1:0] act_prev_beat;
@@ -188,8 +227,14 @@ module ks_pn_eq_pass
   logic  [BEAT_W-1:0] read_beat;
   logic               save_first;
   step_t              next_step;
+  mask_t              act_sent;
+  mask_t              pend_sent;
+  logic  [BEAT_W-1:0] act_last_sent;
 
   assign rest_first = lowest(act_rest);
+  assign act_sent = act_half ? lower_q : occupied_q;
+  assign pend_sent = pend_half ? lower_q : occupied_q;
+  assign act_last_sent = act_half ? last_lower_q : last_occupied_q;
   assign finishing = act_valid && !act_pre && act_rest == '0;
   assign act_reads = act_valid && (act_pre || act_rest != '0);
   assign pend_reads = pend_valid && (!act_valid || finishing);
@@ -232,7 +277,7 @@ module ks_pn_eq_pass
     next_step.id         = act_id;
     next_step.beat       = act_prev_beat;
     next_step.sop        = act_prev_beat == first_occupied_q;
-    next_step.eop        = act_prev_beat == last_occupied_q;
+    next_step.eop        = act_prev_beat == act_last_sent;
     for (int l = 0; l < LANES; l++) begin
       next_step.kind[l] = occ_table[{act_prev_beat, 2'(l)}].kind;
     end
@@ -250,6 +295,7 @@ module ks_pn_eq_pass
     if (!rst_n) begin
       pend_valid     <= 1'b0;
       pend_pre       <= 1'b0;
+      pend_half      <= 1'b0;
       pend_mask      <= '0;
       pend_first     <= '0;
       pend_ctx       <= '0;
@@ -262,6 +308,7 @@ module ks_pn_eq_pass
       set_busy       <= '0;
       act_valid      <= 1'b0;
       act_pre        <= 1'b0;
+      act_half       <= 1'b0;
       act_first_main <= 1'b0;
       act_rest       <= '0;
       act_prev_beat  <= '0;
@@ -288,6 +335,7 @@ module ks_pn_eq_pass
         prep_base <= '0;
       end else if (prepare) begin
         pend_pre   <= q_half != 2'd0 && occupied_q[0];
+        pend_half  <= half_pass;
         pend_mask  <= prepare_mask;
         pend_first <= lowest(prepare_mask);
         pend_ctx   <= traj.desc.ctx;
@@ -313,12 +361,13 @@ module ks_pn_eq_pass
           end else begin
             act_rest[rest_first] <= 1'b0;
             act_prev_beat        <= rest_first;
-            act_prev_emit        <= occupied_q[rest_first];
+            act_prev_emit        <= act_sent[rest_first];
             act_first_main       <= 1'b0;
           end
         end else if (pend_reads) begin
           // The next pass starts in the step that ends the current one
           act_valid <= 1'b1;
+          act_half  <= pend_half;
           act_ctx   <= pend_ctx;
           act_id    <= pend_id;
           act_base  <= pend_base;
@@ -333,7 +382,7 @@ module ks_pn_eq_pass
             act_rest             <= pend_mask;
             act_rest[pend_first] <= 1'b0;
             act_prev_beat        <= pend_first;
-            act_prev_emit        <= occupied_q[pend_first];
+            act_prev_emit        <= pend_sent[pend_first];
             act_first_main       <= 1'b0;
           end
         end else begin
@@ -370,6 +419,9 @@ module ks_pn_eq_pass
 
   a_read_range : assert property (@(posedge clk) disable iff (!rst_n)
     store_read_valid |-> store_read_beat <= last_beat);
+
+  a_half_lower : assert property (@(posedge clk) disable iff (!rst_n)
+    chan_read_valid && act_half |-> act_prev_beat < half_beats);
 
   a_emit_written : assert property (@(posedge clk) disable iff (!rst_n)
     chan_read_valid && !ctx_state[chan_read_ctx].aborted |->
