@@ -12,6 +12,7 @@ module tb_derot_framer;
   localparam int MARGIN = 12;
   localparam real TOLERANCE = 2.0;
   localparam real NOISE_RMS = 40.0;
+  localparam int WATCHDOG_CYCLES = 100000;
 
   logic                     clk;
   logic                     clk_core;
@@ -578,6 +579,12 @@ module tb_derot_framer;
              windows_seen, beats_seen, worst_error, saturated);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
     $finish;
   end
 
