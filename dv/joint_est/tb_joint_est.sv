@@ -160,7 +160,7 @@ module tb_joint_est;
   function automatic int reverse(int value, int bits);
     int result;
     result = 0;
-    for (int b = 0; b < bits; b++) if (value & (1 << b)) result |= 1 << (bits - 1 - b);
+    for (int b = 0; b < bits; b++) if ((value & (1 << b)) != 0) result |= 1 << (bits - 1 - b);
     return result;
   endfunction
 
@@ -248,8 +248,9 @@ module tb_joint_est;
     true_response = new[size];
     for (int k = 0; k < size; k++) begin
       true_response[k] = cx(0.0, 0.0);
-      for (int t = 0; t < window; t++)
-      true_response[k] = cadd(true_response[k], cmul(channel[t], w_n(k * t)));
+      for (int t = 0; t < window; t++) begin
+        true_response[k] = cadd(true_response[k], cmul(channel[t], w_n(k * t)));
+      end
     end
 
     // Circular convolution over the window, receiver phase noise, noise
@@ -259,8 +260,9 @@ module tb_joint_est;
     for (int n = 0; n < size; n++) begin
       cplx_t acc;
       acc = cx(0.0, 0.0);
-      for (int t = 0; t < window; t++)
-      acc = cadd(acc, cmul(channel[t], body[((n-t)%size+size)%size]));
+      for (int t = 0; t < window; t++) begin
+        acc = cadd(acc, cmul(channel[t], body[((n-t)%size+size)%size]));
+      end
       if (c.pn_bandwidth > 0.0) phase += gauss() * $sqrt(2.0 * PI * c.pn_bandwidth / SAMPLE_RATE);
       received[n] = cscale(cmul(acc, cx($cos(phase), $sin(phase))), amplitude);
     end
@@ -350,8 +352,9 @@ module tb_joint_est;
         full = cx(0.0, 0.0);
         within_window = cx(0.0, 0.0);
         for (int k = 0; k < size; k++) full = cadd(full, cmul(cconj(s[ai][k]), s[bi][k]));
-        for (int t = 0; t < window; t++)
-        within_window = cadd(within_window, cmul(cconj(v[ai][t]), v[bi][t]));
+        for (int t = 0; t < window; t++) begin
+          within_window = cadd(within_window, cmul(cconj(v[ai][t]), v[bi][t]));
+        end
         m[ai][bi] = csub(full, cscale(within_window, size));
       end
     end
@@ -377,8 +380,9 @@ module tb_joint_est;
       for (int i = r - 1; i >= 0; i--) begin
         cplx_t acc;
         acc = a[i][r];
-        for (int j = i + 1; j < r; j++)
-        acc = csub(acc, cmul(a[i][j], model_pbar[rows[j]-c.qhalf+2]));
+        for (int j = i + 1; j < r; j++) begin
+          acc = csub(acc, cmul(a[i][j], model_pbar[rows[j]-c.qhalf+2]));
+        end
         model_pbar[rows[i]-c.qhalf+2] = cdiv(acc, a[i][i]);
       end
     end
@@ -388,15 +392,17 @@ module tb_joint_est;
     model_energy = 0.0;
     for (int t = 0; t < window; t++) begin
       model_taps[t] = cx(0.0, 0.0);
-      for (int qi = 0; qi < count; qi++)
-      model_taps[t] = cadd(model_taps[t], cmul(model_pbar[qi-c.qhalf+2], v[qi][t]));
+      for (int qi = 0; qi < count; qi++) begin
+        model_taps[t] = cadd(model_taps[t], cmul(model_pbar[qi-c.qhalf+2], v[qi][t]));
+      end
       model_energy += cabs2(model_taps[t]);
     end
     model_h = new[size];
     for (int k = 0; k < size; k++) begin
       model_h[k] = cx(0.0, 0.0);
-      for (int t = 0; t < window; t++)
-      model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * t)));
+      for (int t = 0; t < window; t++) begin
+        model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * t)));
+      end
     end
   endtask
 
@@ -548,7 +554,6 @@ module tb_joint_est;
   endfunction
 
   task automatic check_case(case_t c);
-    int    window;
     int    pilots_seen [int];
     real   worst_pbar;
     real   worst_coef;
@@ -562,7 +567,6 @@ module tb_joint_est;
     int    case_errors;
 
     case_errors = 0;
-    window      = c.taps + c.backoff;
 
     // Components
     worst_pbar  = 0.0;
@@ -967,14 +971,14 @@ module tb_joint_est;
       int taps;
       int backoff;
       log2n = $urandom_range(9, 6);
-      prefix = (1 << log2n) / ($urandom_range(1) ? 4 : 8);
+      prefix = (1 << log2n) / ($urandom_range(1) != 0 ? 4 : 8);
       taps = $urandom_range(prefix, 1);
       backoff = $urandom_range(prefix - taps, 0);
       c = base_case($sformatf("random %0d", r), log2n, prefix, taps, backoff, $urandom_range(2));
       c.pilots = $urandom_range(log2n == 6 ? 12 : 32, 4);
       c.pn_bandwidth = real'($urandom_range(100)) * 1.0e3;
       c.snr_db = real'($urandom_range(40, 20));
-      c.guard = $urandom_range(1);
+      c.guard = $urandom_range(1) != 0;
       run_case(c, 1'b1);
     end
 

@@ -46,7 +46,9 @@ module ks_joint_est_combine
 );
 
   localparam int L = ENGINE_LANES;
-  localparam int PROD_W = OUT_W + TW_W + 1;
+  localparam int GUARD = 2;
+  localparam int NARROW_W = V_W + 1 + GUARD;
+  localparam int PROD_W = NARROW_W + TW_W + 1;
   localparam int SUM_W = V_W + 1;
   localparam int WIDE_W = OUT_W + H_FRAC + 1;
 
@@ -75,11 +77,36 @@ module ks_joint_est_combine
     else in_valid_q <= in_valid;
   end
 
+  // The scale is constant through an estimate and is held here
+  logic [SCALE_W-1:0] scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_q <= '0;
+    else scale_q <= scale;
+  end
+
+  // The class sums are bounded below 2^16 after the scale, so the engine
+  // output is scaled by 2^(GUARD - scale) ahead of the twiddle, which keeps
+  // the multiplier at 21 bits and two bits below the stored LSB
+  function automatic logic signed [NARROW_W-1:0] prescale(input logic signed [OUT_W-1:0] value);
+    logic signed [OUT_W+GUARD:0] wide;
+    logic signed [OUT_W+GUARD:0] rounded;
+    wide = (OUT_W + GUARD + 1)'(value) <<< GUARD;
+    if (scale_q == '0) rounded = wide;
+    else rounded = (wide + ((OUT_W + GUARD + 1)'(1) <<< (scale_q - 1'b1))) >>> scale_q;
+    if (rounded > (OUT_W + GUARD + 1)'((1 << (NARROW_W - 1)) - 1))
+      return NARROW_W'((1 << (NARROW_W - 1)) - 1);
+    if (rounded < -(OUT_W + GUARD + 1)'(1 << (NARROW_W - 1)))
+      return NARROW_W'(-(1 << (NARROW_W - 1)));
+    return NARROW_W'(rounded);
+  endfunction
+
   // The angle is registered before the table read
-  logic       [L-1:0][8:0] angle_q;
-  logic                    class_valid_q;
-  job_tag_t                class_tag_q;
-  out_lanes_t              class_data_q;
+  logic        [       L-1:0][8:0] angle_q;
+  logic                            class_valid_q;
+  job_tag_t                        class_tag_q;
+  logic signed [NARROW_W-1:0]      class_re_q    [L];
+  logic signed [NARROW_W-1:0]      class_im_q    [L];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -98,8 +125,11 @@ module ks_joint_est_combine
 
   always_ff @(posedge clk) begin
     if (in_valid_q && !in_tag_q.hpass) begin
-      class_tag_q  <= in_tag_q;
-      class_data_q <= in_data_q;
+      class_tag_q <= in_tag_q;
+      for (int l = 0; l < L; l++) begin
+        class_re_q[l] <= prescale(in_data_q[l].re);
+        class_im_q[l] <= prescale(in_data_q[l].im);
+      end
       for (int l = 0; l < L; l++) factor_q[l] <= twiddle(angle_q[l]);
     end
   end
@@ -121,14 +151,14 @@ module ks_joint_est_combine
 
   for (genvar l = 0; l < L; l++) begin : g_class
     ks_joint_est_cmul #(
-      .A_W(OUT_W),
+      .A_W(NARROW_W),
       .B_W(TW_W)
     ) u_cmul (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (project_q),
-      .a_re (class_data_q[l].re),
-      .a_im (class_data_q[l].im),
+      .a_re (class_re_q[l]),
+      .a_im (class_im_q[l]),
       .b_re (factor_q[l].re),
       .b_im (factor_q[l].im),
       .p_re (prod_re[l]),
@@ -161,11 +191,11 @@ module ks_joint_est_combine
     return V_W'(value);
   endfunction
 
-  // Scale by 2^-(16 + scale) with rounding
+  // Drop the twiddle's fraction and the guard bits with rounding
   logic        [       5:0] drop;
   logic signed [PROD_W-1:0] half;
 
-  assign drop = 6'(TW_FRAC) + 6'(scale);
+  assign drop = 6'(TW_FRAC + GUARD);
   assign half = PROD_W'(1) <<< (drop - 6'd1);
 
   always_ff @(posedge clk) begin
@@ -268,7 +298,7 @@ module ks_joint_est_combine
 
   assign channel_q    = in_valid_q & in_tag_q.hpass;
   assign class_bits   = log2n - 4'(wlog);
-  assign channel_drop = 4'(scale) > log2n ? 4'd0 : log2n - 4'(scale);
+  assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
   assign channel_half = channel_drop == '0 ? '0 : WIDE_W'(1) <<< (channel_drop - 4'd1);
 
   function automatic logic signed [H_W-1:0] saturate_h(input logic signed [WIDE_W-1:0] value);

@@ -56,15 +56,15 @@ module ks_joint_est_gram
   // Entries 0 to 9 are the lower triangle of the off-centre block in row
   // order, 10 to 13 the centre column. Q = 2 uses entries 0, 1, 2, 10, 11.
   function automatic logic [GRAM_INDEX_W-1:0] entry_of(input logic [1:0] half,
-                                                       input logic [GRAM_INDEX_W-1:0] cycle);
+                                                       input logic [GRAM_INDEX_W-1:0] position);
     if (half == 2'd1) begin
-      case (cycle)
+      case (position)
         4'd3:    return 4'd10;
         4'd4:    return 4'd11;
-        default: return cycle;
+        default: return position;
       endcase
     end
-    return cycle;
+    return position;
   endfunction
 
   function automatic logic [SLOT_W-1:0] slot_of(input logic [1:0] half, input logic [1:0] index);
@@ -78,8 +78,8 @@ module ks_joint_est_gram
   endfunction
 
   // Row and column of each entry; column 4 stands for the centre component
-  function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] entry);
-    case (entry)
+  function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] index);
+    case (index)
       4'd0:    return {2'd0, 3'd0};
       4'd1:    return {2'd1, 3'd0};
       4'd2:    return {2'd1, 3'd1};
@@ -586,10 +586,12 @@ module ks_joint_est_gram
       square_q[l] <= SQUARE_W'(tap_value_q[l].re * tap_value_q[l].re)
                    + SQUARE_W'(tap_value_q[l].im * tap_value_q[l].im);
     end
-    for (int i = 0; i < 4; i++)
-    energy_pair[i] <= (SQUARE_W + 1)'(square_q[2*i]) + (SQUARE_W + 1)'(square_q[2*i+1]);
-    for (int i = 0; i < 2; i++)
-    energy_quad[i] <= (SQUARE_W + 2)'(energy_pair[2*i]) + (SQUARE_W + 2)'(energy_pair[2*i+1]);
+    for (int i = 0; i < 4; i++) begin
+      energy_pair[i] <= (SQUARE_W + 1)'(square_q[2*i]) + (SQUARE_W + 1)'(square_q[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      energy_quad[i] <= (SQUARE_W + 2)'(energy_pair[2*i]) + (SQUARE_W + 2)'(energy_pair[2*i+1]);
+    end
     energy_beat <= (SQUARE_W + 3)'(energy_quad[0]) + (SQUARE_W + 3)'(energy_quad[1]);
   end
 

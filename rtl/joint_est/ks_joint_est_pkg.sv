@@ -8,7 +8,7 @@ package ks_joint_est_pkg;
   // Sizes and widths
   // ---------------------------------------------------------------------------
   localparam int unsigned ENGINE_LANES = 8;
-  localparam int unsigned CMUL_LATENCY = 3;
+  localparam int unsigned CMUL_LATENCY = 4;
   localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_W = 3;
   localparam int unsigned IN_W = 18;

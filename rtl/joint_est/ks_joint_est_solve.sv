@@ -112,68 +112,68 @@ module ks_joint_est_solve
   // Right-looking LDL^H: each column scales its pivot's reciprocal into L,
   // then updates the trailing block and the right-hand side in place. The
   // ops on the pivot path come first, so in-order issue waits least.
-  function automatic op_t program_op(input logic [1:0] half, input logic [5:0] pc);
-    op_t op;
-    op      = '0;
-    op.kind = OP_END;
-    if (half == 2'd1) begin
-      case (pc)
-        6'd0:    op = recip_op(2'd0, A00);
-        6'd1:    op = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2:    op = mac_op(A11, 1'b0, L10, 1'b1, A10);
-        6'd3:    op = recip_op(2'd1, A11);
-        6'd4:    op = mac_op(B1, 1'b0, L10, 1'b0, B0);
-        6'd5:    op = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd6:    op = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd7:    op = mac_op(U0, 1'b1, L10, 1'b0, U1);
-        default: op.kind = OP_END;
+  function automatic op_t program_op(input logic [1:0] system, input logic [5:0] step);
+    op_t result;
+    result      = '0;
+    result.kind = OP_END;
+    if (system == 2'd1) begin
+      case (step)
+        6'd0:    result = recip_op(2'd0, A00);
+        6'd1:    result = scale_op(L10, A10, 2'd0, TO_FACTOR);
+        6'd2:    result = mac_op(A11, 1'b0, L10, 1'b1, A10);
+        6'd3:    result = recip_op(2'd1, A11);
+        6'd4:    result = mac_op(B1, 1'b0, L10, 1'b0, B0);
+        6'd5:    result = scale_op(U0, B0, 2'd0, TO_RESULT);
+        6'd6:    result = scale_op(U1, B1, 2'd1, TO_RESULT);
+        6'd7:    result = mac_op(U0, 1'b1, L10, 1'b0, U1);
+        default: result.kind = OP_END;
       endcase
     end else begin
-      case (pc)
+      case (step)
         // Column 0
-        6'd0:    op = recip_op(2'd0, A00);
-        6'd1:    op = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2:    op = scale_op(L20, A20, 2'd0, TO_FACTOR);
-        6'd3:    op = scale_op(L30, A30, 2'd0, TO_FACTOR);
-        6'd4:    op = mac_op(A11, 1'b0, L10, 1'b1, A10);
-        6'd5:    op = recip_op(2'd1, A11);
-        6'd6:    op = mac_op(A21, 1'b0, L20, 1'b1, A10);
-        6'd7:    op = mac_op(A31, 1'b0, L30, 1'b1, A10);
-        6'd8:    op = mac_op(A22, 1'b0, L20, 1'b1, A20);
-        6'd9:    op = mac_op(A32, 1'b0, L30, 1'b1, A20);
-        6'd10:   op = mac_op(A33, 1'b0, L30, 1'b1, A30);
-        6'd11:   op = mac_op(B1, 1'b0, L10, 1'b0, B0);
-        6'd12:   op = mac_op(B2, 1'b0, L20, 1'b0, B0);
-        6'd13:   op = mac_op(B3, 1'b0, L30, 1'b0, B0);
+        6'd0:    result = recip_op(2'd0, A00);
+        6'd1:    result = scale_op(L10, A10, 2'd0, TO_FACTOR);
+        6'd2:    result = scale_op(L20, A20, 2'd0, TO_FACTOR);
+        6'd3:    result = scale_op(L30, A30, 2'd0, TO_FACTOR);
+        6'd4:    result = mac_op(A11, 1'b0, L10, 1'b1, A10);
+        6'd5:    result = recip_op(2'd1, A11);
+        6'd6:    result = mac_op(A21, 1'b0, L20, 1'b1, A10);
+        6'd7:    result = mac_op(A31, 1'b0, L30, 1'b1, A10);
+        6'd8:    result = mac_op(A22, 1'b0, L20, 1'b1, A20);
+        6'd9:    result = mac_op(A32, 1'b0, L30, 1'b1, A20);
+        6'd10:   result = mac_op(A33, 1'b0, L30, 1'b1, A30);
+        6'd11:   result = mac_op(B1, 1'b0, L10, 1'b0, B0);
+        6'd12:   result = mac_op(B2, 1'b0, L20, 1'b0, B0);
+        6'd13:   result = mac_op(B3, 1'b0, L30, 1'b0, B0);
         // Column 1
-        6'd14:   op = scale_op(L21, A21, 2'd1, TO_FACTOR);
-        6'd15:   op = scale_op(L31, A31, 2'd1, TO_FACTOR);
-        6'd16:   op = mac_op(A22, 1'b0, L21, 1'b1, A21);
-        6'd17:   op = recip_op(2'd2, A22);
-        6'd18:   op = mac_op(A32, 1'b0, L31, 1'b1, A21);
-        6'd19:   op = mac_op(A33, 1'b0, L31, 1'b1, A31);
-        6'd20:   op = mac_op(B2, 1'b0, L21, 1'b0, B1);
-        6'd21:   op = mac_op(B3, 1'b0, L31, 1'b0, B1);
+        6'd14:   result = scale_op(L21, A21, 2'd1, TO_FACTOR);
+        6'd15:   result = scale_op(L31, A31, 2'd1, TO_FACTOR);
+        6'd16:   result = mac_op(A22, 1'b0, L21, 1'b1, A21);
+        6'd17:   result = recip_op(2'd2, A22);
+        6'd18:   result = mac_op(A32, 1'b0, L31, 1'b1, A21);
+        6'd19:   result = mac_op(A33, 1'b0, L31, 1'b1, A31);
+        6'd20:   result = mac_op(B2, 1'b0, L21, 1'b0, B1);
+        6'd21:   result = mac_op(B3, 1'b0, L31, 1'b0, B1);
         // Column 2
-        6'd22:   op = scale_op(L32, A32, 2'd2, TO_FACTOR);
-        6'd23:   op = mac_op(A33, 1'b0, L32, 1'b1, A32);
-        6'd24:   op = recip_op(2'd3, A33);
-        6'd25:   op = mac_op(B3, 1'b0, L32, 1'b0, B2);
+        6'd22:   result = scale_op(L32, A32, 2'd2, TO_FACTOR);
+        6'd23:   result = mac_op(A33, 1'b0, L32, 1'b1, A32);
+        6'd24:   result = recip_op(2'd3, A33);
+        6'd25:   result = mac_op(B3, 1'b0, L32, 1'b0, B2);
         // Diagonal scaling and back substitution, column by column
-        6'd26:   op = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd27:   op = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd28:   op = scale_op(U2, B2, 2'd2, TO_RESULT);
-        6'd29:   op = scale_op(U3, B3, 2'd3, TO_RESULT);
-        6'd30:   op = mac_op(U2, 1'b1, L32, 1'b0, U3);
-        6'd31:   op = mac_op(U1, 1'b1, L31, 1'b0, U3);
-        6'd32:   op = mac_op(U0, 1'b1, L30, 1'b0, U3);
-        6'd33:   op = mac_op(U1, 1'b1, L21, 1'b0, U2);
-        6'd34:   op = mac_op(U0, 1'b1, L20, 1'b0, U2);
-        6'd35:   op = mac_op(U0, 1'b1, L10, 1'b0, U1);
-        default: op.kind = OP_END;
+        6'd26:   result = scale_op(U0, B0, 2'd0, TO_RESULT);
+        6'd27:   result = scale_op(U1, B1, 2'd1, TO_RESULT);
+        6'd28:   result = scale_op(U2, B2, 2'd2, TO_RESULT);
+        6'd29:   result = scale_op(U3, B3, 2'd3, TO_RESULT);
+        6'd30:   result = mac_op(U2, 1'b1, L32, 1'b0, U3);
+        6'd31:   result = mac_op(U1, 1'b1, L31, 1'b0, U3);
+        6'd32:   result = mac_op(U0, 1'b1, L30, 1'b0, U3);
+        6'd33:   result = mac_op(U1, 1'b1, L21, 1'b0, U2);
+        6'd34:   result = mac_op(U0, 1'b1, L20, 1'b0, U2);
+        6'd35:   result = mac_op(U0, 1'b1, L10, 1'b0, U1);
+        default: result.kind = OP_END;
       endcase
     end
-    return op;
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -182,10 +182,10 @@ module ks_joint_est_solve
   // Entry = lag term - Gram sum for the block, Gram sum - lag term for the
   // right-hand side. Lag d of the block enters conjugated, because its rows
   // are the higher components.
-  function automatic logic [3:0] lag_of(input logic [1:0] half,
+  function automatic logic [3:0] lag_of(input logic [1:0] system,
                                         input logic [GRAM_INDEX_W-1:0] entry);
     // {conjugate, lag}
-    if (half == 2'd1) begin
+    if (system == 2'd1) begin
       case (entry)
         4'd1:    return {1'b1, 3'd2};
         4'd10:   return {1'b0, 3'd1};
@@ -261,6 +261,12 @@ module ks_joint_est_solve
     return REG_W'(shifted);
   endfunction
 
+  function automatic logic signed [REG_W-1:0] clamp(input logic signed [ACC_W-1:0] value);
+    if (value > ACC_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
+    if (value < -ACC_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
+    return REG_W'(value);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Register file and scoreboard
   // ---------------------------------------------------------------------------
@@ -274,6 +280,15 @@ module ks_joint_est_solve
   logic                     operands_ready;
   logic                     issue;
   logic                     load;
+  logic                     write_back;
+  logic      [REG_ID_W-1:0] written_dst;
+  reg_cplx_t                written;
+  reg_cplx_t                fetch_x;
+  reg_cplx_t                fetch_y;
+  reg_cplx_t                fetch_z;
+  logic                     have_x;
+  logic                     have_y;
+  logic                     have_z;
 
   localparam int PIPE = CMUL_LATENCY + 2;
 
@@ -291,13 +306,35 @@ module ks_joint_est_solve
 
   assign op = program_op(qhalf, pc);
 
+  // A result being written this cycle is taken straight from the write port
+  always_comb begin
+    fetch_x = regs[op.x];
+    fetch_y = regs[op.y];
+    fetch_z = regs[op.z];
+    have_x  = ready[op.x];
+    have_y  = ready[op.y];
+    have_z  = ready[op.z];
+    if (write_back && written_dst == op.x) begin
+      fetch_x = written;
+      have_x  = 1'b1;
+    end
+    if (write_back && written_dst == op.y) begin
+      fetch_y = written;
+      have_y  = 1'b1;
+    end
+    if (write_back && written_dst == op.z) begin
+      fetch_z = written;
+      have_z  = 1'b1;
+    end
+  end
+
   always_comb begin
     operands_ready = 1'b1;
     if (op.kind == OP_RECIP) begin
-      operands_ready = ready[op.y];
+      operands_ready = have_y;
     end else if (op.kind == OP_MAC) begin
-      if (!ready[op.x] || !ready[op.y]) operands_ready = 1'b0;
-      if (op.scale ? !(recip_ready[op.recip] || recip_bypass) : !ready[op.z]) operands_ready = 1'b0;
+      if (!have_x || !have_y) operands_ready = 1'b0;
+      if (op.scale ? !(recip_ready[op.recip] || recip_bypass) : !have_z) operands_ready = 1'b0;
     end
   end
 
@@ -383,14 +420,16 @@ module ks_joint_est_solve
   logic signed [ ACC_W-1:0] result_re;
   logic signed [ ACC_W-1:0] result_im;
   logic                     mac_issue;
-  logic                     write_back;
   logic        [      15:0] issue_mant;
   logic        [       5:0] issue_exp;
 
-  assign mac_issue  = issue && op.kind == OP_MAC;
-  assign write_back = in_flight[PIPE-1];
-  assign issue_mant = recip_bypass ? recip_out_mant : recip_mant[op.recip];
-  assign issue_exp  = recip_bypass ? recip_out_exp : recip_exp[op.recip];
+  assign mac_issue   = issue && op.kind == OP_MAC;
+  assign write_back  = in_flight[PIPE-1];
+  assign written_dst = stage_op[PIPE-1].dst;
+  assign written.re  = clamp(result_re);
+  assign written.im  = clamp(result_im);
+  assign issue_mant  = recip_bypass ? recip_out_mant : recip_mant[op.recip];
+  assign issue_exp   = recip_bypass ? recip_out_exp : recip_exp[op.recip];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_flight <= '0;
@@ -401,16 +440,16 @@ module ks_joint_est_solve
     stage_op[0] <= op;
     for (int s = 1; s < PIPE; s++) stage_op[s] <= stage_op[s-1];
     if (mac_issue) begin
-      operand_x[0] <= regs[op.x];
-      operand_y_re <= regs[op.y].re;
-      operand_y_im <= op.conj_y ? -regs[op.y].im : regs[op.y].im;
+      operand_x[0] <= fetch_x;
+      operand_y_re <= fetch_y.re;
+      operand_y_im <= op.conj_y ? -fetch_y.im : fetch_y.im;
       if (op.scale) begin
         operand_z_re   <= REG_W'({1'b0, issue_mant});
         operand_z_im   <= '0;
         stage_shift[0] <= issue_exp - 6'(op.offset);
       end else begin
-        operand_z_re   <= regs[op.z].re;
-        operand_z_im   <= op.conj_z ? -regs[op.z].im : regs[op.z].im;
+        operand_z_re   <= fetch_z.re;
+        operand_z_im   <= op.conj_z ? -fetch_z.im : fetch_z.im;
         stage_shift[0] <= 6'(FIXED_SHIFT);
       end
     end
@@ -454,11 +493,6 @@ module ks_joint_est_solve
     end
   end
 
-  function automatic logic signed [REG_W-1:0] clamp(input logic signed [ACC_W-1:0] value);
-    if (value > ACC_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
-    if (value < -ACC_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
-    return REG_W'(value);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Reciprocals
@@ -469,8 +503,8 @@ module ks_joint_est_solve
 
   // Pivots below RECIP_MIN are raised to it, which keeps every shift positive
   always_comb begin
-    if (regs[op.y].re < REG_W'(RECIP_MIN)) recip_in = (REG_W - 1)'(RECIP_MIN);
-    else recip_in = (REG_W - 1)'(regs[op.y].re);
+    if (fetch_y.re < REG_W'(RECIP_MIN)) recip_in = (REG_W - 1)'(RECIP_MIN);
+    else recip_in = (REG_W - 1)'(fetch_y.re);
   end
 
   ks_recip #(
@@ -517,8 +551,9 @@ module ks_joint_est_solve
       ready[U3]   <= 1'b0;
       recip_ready <= '0;
     end else begin
+      // A new write of the same register, issued this cycle, wins
+      if (write_back) ready[written_dst] <= 1'b1;
       if (mac_issue) ready[op.dst] <= 1'b0;
-      if (write_back) ready[stage_op[PIPE-1].dst] <= 1'b1;
       if (recip_valid) recip_ready[recip_index[5]] <= 1'b1;
     end
   end
@@ -532,8 +567,7 @@ module ks_joint_est_solve
       end
       for (int r = 15; r < REGS; r++) regs[r] <= '0;
     end else if (write_back) begin
-      regs[stage_op[PIPE-1].dst].re <= clamp(result_re);
-      regs[stage_op[PIPE-1].dst].im <= clamp(result_im);
+      regs[written_dst] <= written;
     end
     if (recip_valid) begin
       recip_mant[recip_index[5]] <= recip_out_mant;

@@ -331,12 +331,12 @@ module ks_joint_est_writer
   logic        [SHIFT_W-1:0] m_shift  [LANES];
 
   function automatic logic signed [BIN_W-1:0] place(input logic signed [ZPROD_W-1:0] value,
-                                                    input logic signed [6:0] right);
+                                                    input logic signed [6:0] amount);
     logic signed [ZPROD_W+15:0] moved;
-    if (right > 0)
-      moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< (right - 7'sd1))) >>> right;
-    else if (right == 0) moved = (ZPROD_W + 16)'(value);
-    else moved = (ZPROD_W + 16)'(value) <<< (-right);
+    if (amount > 0)
+      moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< (amount - 7'sd1))) >>> amount;
+    else if (amount == 0) moved = (ZPROD_W + 16)'(value);
+    else moved = (ZPROD_W + 16)'(value) <<< (-amount);
     if (moved > (ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
     if (moved < -(ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'(-((1 << (BIN_W - 1)) - 1));
     return BIN_W'(moved);
