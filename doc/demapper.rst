@@ -194,8 +194,9 @@ symbol and freed by the reader.
 
 A symbol is read in ``N/4`` steps of four positions. Step ``t`` of a half
 reads the positions ``4t`` to ``4t + 3`` of that half in bit-reversed order
-over ``h`` bits. The lower half is read once its last beat is written,
-which is known at the first written beat at or above ``N/8`` or at ``eop``.
+over ``h`` bits. The lower half is read once its last beat is written and
+the header is decoded (5.1). The end of the lower half is known at the first
+written beat at or above ``N/8`` or at ``eop``.
 The upper half is read once the whole symbol is written. Two flush steps
 follow, and the next symbol can start in the cycle after them, so a symbol
 takes ``N/4 + 2`` cycles of the reader.
@@ -248,7 +249,10 @@ The fields of each beat are given below.
 -------------
 
 The mode of a symbol is decided at its first beat from the context of its
-descriptor, as listed below. A held symbol stalls the input.
+descriptor, as listed below. A held symbol stalls the input. A data symbol
+does not wait for its header at the input: it is demapped into a page while
+the header is decoded, so that its lower half is ready to be read when the
+count arrives.
 
 .. list-table:: Admission
    :header-rows: 1
@@ -264,13 +268,10 @@ descriptor, as listed below. A held symbol stalls the input.
      - Otherwise
      - LLRs to the header decoder, reported sent
    * - Data
-     - Context aborted, or closed (5.2)
+     - Context aborted, or closed (5.2), or index 0
      - Consumed, reported not sent
    * - Data
-     - ``hdr_done`` low
-     - Held
-   * - Data
-     - ``hdr_ok`` low, index 0 or index above ``nsym``
+     - ``hdr_done`` set, and ``hdr_ok`` low or index above ``nsym``
      - Consumed, reported not sent
    * - Data
      - Both pages taken
@@ -284,8 +285,12 @@ subcarrier. From N = 256 the mask covers the subcarriers below N/2 only, and
 the equalizer may end the header pass there. A full-pilot symbol must not
 arrive, and an assertion checks it.
 
-A demapped symbol whose context is aborted before the reader starts it is
-dropped once its page is complete and reported not sent.
+The reader starts the symbol in the oldest page only once its context has
+``hdr_done``, and marks it as the packet's last when its index equals
+``nsym``. It drops the symbol instead, once its page is complete, when the
+context is aborted or closed, ``hdr_ok`` is low or the index is above
+``nsym``, and reports it not sent. A context aborted before its header is
+decoded therefore frees its pages without waiting for the header.
 
 5.2 End of a packet
 -------------------
@@ -385,11 +390,13 @@ tests are listed below.
        symbols that end on a full or a partial beat, random input gaps and
        output backpressure
    * - ``test-demapper_admission``
-     - Data held until the header is decoded with the input stalled,
-       symbols past ``nsym`` dropped, header failures with and without an
-       abort, aborts before the header, during the output and after
-       ``tlast``, abort beats at symbol boundaries, two contexts and long
-       output stalls
+     - Data held until the header is decoded with the input stalled once
+       both pages are taken, symbols past ``nsym`` dropped at the input and
+       from the pages, header failures with and without an abort, aborts
+       before the header, during the output and after ``tlast``, abort
+       beats at symbol boundaries, two contexts and long output stalls. At
+       N = 512 a half-band header whose result comes late, after which data
+       symbol 1 must end within ``N/4 + 16`` cycles.
    * - ``test-demapper_latency``
      - Symbols at the symbol period of N = 512 (prefix 64 and 128) and of
        N = 64 (prefix 8), the latency of every data symbol against 130

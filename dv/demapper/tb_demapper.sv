@@ -780,7 +780,8 @@ module tb_demapper;
 
   // Hold until the header, drop past nsym, header failures and aborts
   task automatic test_admission();
-    packet p;
+    packet  p;
+    longint latency;
     gap_percent   = 10;
     ready_percent = 60;
     set_size(6, 4, 4, 0);
@@ -816,6 +817,15 @@ module tb_demapper;
       p.abort_beats = 0;
       p.nsym        = 6;
       queue_packet(p);
+      // Symbols written to the pages before a late header, then dropped
+      p              = new_packet(MOD_QAM16, 4);
+      p.nsym         = 1;
+      p.header_delay = 300;
+      queue_packet(p);
+      p              = new_packet(MOD_QAM64, 3);
+      p.header_ok    = 1'b0;
+      p.header_delay = 300;
+      queue_packet(p);
     end
     for (int r = 0; r < 12; r++) begin
       p             = new_packet(MODULATIONS[$urandom_range(4)], $urandom_range(4, 1));
@@ -842,6 +852,20 @@ module tb_demapper;
     p = new_packet(MOD_QPSK, 1);
     queue_packet(p);
     run_phase("admission N=512");
+
+    // Half-band header and a late result: data symbol 1 is already in its
+    // page, so its last LLR follows the result within one read of the page
+    ready_percent = 100;
+    clear_phase();
+    p              = new_packet(MOD_QAM64, 3);
+    p.header_half  = 1'b1;
+    p.header_delay = 400;
+    queue_packet(p);
+    run_phase("admission N=512, late header");
+    latency = p.data[1].output_end - p.header_done_cycle;
+    $display("late header: data symbol 1 ends %0d cycles after the result", latency);
+    if (latency > plan.size / 4 + 16)
+      fail($sformatf("data symbol 1 ended %0d cycles late", latency));
   endtask
 
   // Symbols at the symbol period with no backpressure, latency per symbol

@@ -134,11 +134,9 @@ module ks_demapper
     case (head.desc.kind)
       SYM_HEADER: start_mode = head_aborted ? MODE_DROP : MODE_HEADER;
       SYM_DATA: begin
-        if (head_aborted || closed_q[head.desc.ctx]) begin
+        if (head_aborted || closed_q[head.desc.ctx] || head.desc.index == '0) begin
           start_mode = MODE_DROP;
-        end else if (!head_hdr_done) begin
-          start_hold = 1'b1;
-        end else if (!head_hdr_ok || head.desc.index == '0 || head.desc.index > head_nsym) begin
+        end else if (head_hdr_done && (!head_hdr_ok || head.desc.index > head_nsym)) begin
           start_mode = MODE_DROP;
         end else if (!symbol_ready) begin
           start_hold = 1'b1;
@@ -181,7 +179,6 @@ module ks_demapper
     symbol_new.index      = head.desc.index;
     symbol_new.backoff    = head.desc.backoff;
     symbol_new.tag        = head_tag;
-    symbol_new.last       = head.desc.index == head_nsym;
     symbol_new.modulation = head_modulation;
   end
 
@@ -215,10 +212,20 @@ module ks_demapper
   // ---------------------------------------------------------------------------
   // Symbols in the buffer
   // ---------------------------------------------------------------------------
-  logic            symbol_valid;
-  sym_info_t       symbol_head;
-  logic            symbol_pop;
-  logic      [1:0] symbol_count;
+  // A data symbol is written to a page while its header is still being
+  // decoded, and the reader holds it there until the count is known. It is
+  // then read, or dropped if the header failed or the packet is shorter.
+  logic                   symbol_valid;
+  sym_info_t              symbol_stored;
+  sym_info_t              symbol_head;
+  logic                   symbol_hdr_done;
+  logic                   symbol_hdr_ok;
+  logic                   symbol_aborted;
+  logic      [NSYM_W-1:0] symbol_nsym;
+  logic                   symbol_drop;
+  logic                   symbol_hold;
+  logic                   symbol_pop;
+  logic      [       1:0] symbol_count;
 
   ks_fifo #(
     .T    (sym_info_t),
@@ -231,9 +238,22 @@ module ks_demapper
     .in_data  (symbol_new),
     .out_valid(symbol_valid),
     .out_ready(symbol_pop),
-    .out_data (symbol_head),
+    .out_data (symbol_stored),
     .count    (symbol_count)
   );
+
+  assign symbol_hdr_done = ctx_state[symbol_stored.ctx].hdr_done;
+  assign symbol_hdr_ok = ctx_state[symbol_stored.ctx].hdr_ok;
+  assign symbol_aborted = ctx_state[symbol_stored.ctx].aborted;
+  assign symbol_nsym = ctx_state[symbol_stored.ctx].nsym;
+  assign symbol_hold = !symbol_hdr_done;
+  assign symbol_drop = symbol_aborted || closed_q[symbol_stored.ctx]
+      || (symbol_hdr_done && (!symbol_hdr_ok || symbol_stored.index > symbol_nsym));
+
+  always_comb begin
+    symbol_head      = symbol_stored;
+    symbol_head.last = symbol_stored.index == symbol_nsym;
+  end
 
   // ---------------------------------------------------------------------------
   // LLR datapath
@@ -354,7 +374,6 @@ module ks_demapper
   word_t     [        LANES-1:0] read_word;
   logic      [        LANES-1:0] read_present;
   logic                          advance;
-  logic      [     CONTEXTS-1:0] drop_ctx;
   logic                          abort_taken;
   logic      [        CTX_W-1:0] abort_ctx;
   logic                          last_started;
@@ -404,7 +423,8 @@ module ks_demapper
     .all_done     (all_done),
     .free_valid   (free_valid),
     .free_page    (free_page),
-    .drop_ctx     (drop_ctx),
+    .symbol_drop  (symbol_drop),
+    .symbol_hold  (symbol_hold),
     .abort_pending(abort_pending_q),
     .abort_tag    (abort_tag_q),
     .abort_taken  (abort_taken),
@@ -463,7 +483,6 @@ module ks_demapper
       abort_owed[c] = abort_due[c] && !abort_pending_q[c];
       header_start[c] = take && head.sop && head.desc.kind == SYM_HEADER
           && head.desc.ctx == CTX_W'(c);
-      drop_ctx[c] = ctx_state[c].aborted || closed_q[c];
     end
   end
 
@@ -585,8 +604,12 @@ module ks_demapper
 
   // Admission
   a_data_admitted : assert property (@(posedge clk) disable iff (!rst_n)
-    symbol_push |-> head_hdr_done && head_hdr_ok && !head_aborted
-      && head.desc.index != '0 && head.desc.index <= head_nsym);
+    symbol_push |-> !head_aborted && head.desc.index != '0
+      && (!head_hdr_done || (head_hdr_ok && head.desc.index <= head_nsym)));
+
+  // The symbol being read stays at the head of the queue until its last step
+  a_read_decoded : assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid |-> symbol_valid && symbol_hdr_done && symbol_hdr_ok);
 
   a_modulation_known : assert property (@(posedge clk) disable iff (!rst_n)
     symbol_push |-> head_modulation inside {MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64,

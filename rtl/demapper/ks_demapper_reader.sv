@@ -22,8 +22,9 @@ module ks_demapper_reader
   output logic                  free_valid,
   output logic                  free_page,
 
-  // Context state
-  input  logic      [CONTEXTS-1:0]            drop_ctx,
+  // Read decision and aborts
+  input  logic                                symbol_drop,
+  input  logic                                symbol_hold,
   input  logic      [CONTEXTS-1:0]            abort_pending,
   input  logic      [CONTEXTS-1:0][TAG_W-1:0] abort_tag,
   output logic                                abort_taken,
@@ -66,8 +67,8 @@ module ks_demapper_reader
   // Sequence
   // ---------------------------------------------------------------------------
   // A symbol takes N/8 steps of the lower half, N/8 of the upper half and two
-  // flush tokens. The lower half is read as soon as it is written, and the
-  // upper half once the whole symbol is.
+  // flush tokens. The lower half is read as soon as it is written and the
+  // header is decoded, and the upper half once the whole symbol is written.
   read_state_e             state_q;
   read_state_e             state_next;
   step_t                   step_q;
@@ -122,9 +123,9 @@ module ks_demapper_reader
             abort_taken          = 1'b1;
           end
         end else if (symbol_valid) begin
-          if (drop_ctx[symbol.ctx]) begin
+          if (symbol_drop) begin
             state_next = READ_DROP;
-          end else if (lower_done[symbol.page] && advance) begin
+          end else if (!symbol_hold && lower_done[symbol.page] && advance) begin
             issue             = 1'b1;
             issue_token.first = 1'b1;
             issue_token.info  = symbol;
