@@ -141,10 +141,12 @@ and takes the constant rule.
 3.3 Components
 --------------
 
-Each symbol gives ten terms, a first and a second half for every ``q`` from
--2 to 2, at one term per cycle. All phases are 32-bit binary angles, so the
-wraps and the multiples ``w 2^(l-1)`` of the Dirichlet factors are exact.
-The formats are given below.
+Each symbol gives a first and a second half term for every ``q`` from
+``-Q/2`` to ``Q/2``, at one term per cycle, so ten terms at Q = 4, six at
+Q = 2 and two at Q = 0. The components that Q leaves out are not computed.
+All phases are 32-bit binary angles, so the wraps and the multiples
+``w 2^(l-1)`` of the Dirichlet factors are exact. The formats are given
+below.
 
 .. list-table:: Formats
    :header-rows: 1
@@ -175,7 +177,7 @@ The formats are given below.
 
 The table below gives the latency from the cycle that takes a symbol from
 ``avail`` to the cycle that offers its ``traj``, with no wait for
-coefficients, header or successor.
+coefficients, header or successor. It does not depend on N.
 
 .. list-table:: Latency
    :header-rows: 1
@@ -184,18 +186,24 @@ coefficients, header or successor.
    * - Setting
      - Cycles
      - Made of
-   * - N = 64, 16 pilots
+   * - 16 pilots, Q = 4
      - 73
      - 30 to the angle (4 of them requests), 2 in the angle queue, 41 for
        the components
-   * - N = 512, 32 pilots
+   * - 16 pilots, Q = 2
+     - 69
+     - As above, 37 for the components
+   * - 16 pilots, Q = 0
+     - 65
+     - As above, 33 for the components
+   * - 32 pilots, Q = 4
      - 77
      - 34 to the angle (8 of them requests), then as above
 
 A new symbol is taken every ``ceil(pilot_count / 4) + 1`` cycles, and the
-component stage takes one every 13 cycles, so the unit keeps pace with the
-shortest symbol period of 18 cycles at N = 64, C = 8 and catches up on a
-backlog. In the buffered build a data symbol's ``traj`` leaves one symbol
+component stage takes one every ``2Q + 5`` cycles (13 at Q = 4), so the unit
+keeps pace with the shortest symbol period of 18 cycles at N = 64, C = 8 and
+catches up on a backlog. In the buffered build a data symbol's ``traj`` leaves one symbol
 later than in the no-buffer build, because it waits for the next CPE.
 
 Synthesis at 96 MHz on the slow corner estimates 0.25 ns of slack after
@@ -248,5 +256,8 @@ The scenarios are listed below.
    * - Throughput
      - 61 symbols back to back at N = 64 with trajectories at least every
        18 cycles (13 measured)
+   * - Latency
+     - A lone symbol at N = 64 and 512 with Q = 0, 2 and 4, where each
+       step down in Q must save exactly four cycles
    * - Backpressure
      - Random ``traj_ready``

@@ -616,10 +616,10 @@ module tb_cpe_interp;
   endtask
 
   // Latency from avail to trajectory of a lone symbol
-  task automatic scenario_latency(int log2n, int pilots);
+  task automatic scenario_latency(int log2n, int pilots, int q_half, output longint cycles);
     packet_t p;
     set_size(log2n, 1'b0, pilots);
-    p = make_packet(0, 0, 2, 0.4, 0.0);
+    p = make_packet(0, 0, q_half, 0.4, 0.0);
     p.framed_last = 0;
     accept_cycle.delete();
     traj_cycle.delete();
@@ -627,8 +627,26 @@ module tb_cpe_interp;
     @(posedge clk);
     queue_packet(p);
     wait_idle();
-    $display("latency: N=%0d, %0d pilots: %0d cycles from avail to trajectory", 1 << log2n, pilots,
-             traj_cycle[0] - accept_cycle[0]);
+    cycles = traj_cycle[0] - accept_cycle[0];
+    $display("latency: N=%0d, %0d pilots, Q=%0d: %0d cycles from avail to trajectory", 1 << log2n,
+             pilots, 2 * q_half, cycles);
+  endtask
+
+  // The taps that Q leaves at zero are not computed, two cycles each
+  task automatic scenario_latencies();
+    longint full;
+    longint cycles;
+    scenario_latency(9, 32, 2, cycles);
+    for (int log2n = 6; log2n <= 9; log2n += 3) begin
+      scenario_latency(log2n, 16, 2, full);
+      for (int q_half = 0; q_half < 2; q_half++) begin
+        scenario_latency(log2n, 16, q_half, cycles);
+        if (cycles != full - 4 * (2 - q_half)) begin
+          $error("Q=%0d takes %0d cycles against %0d at Q=4", 2 * q_half, cycles, full);
+          errors++;
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -658,8 +676,7 @@ module tb_cpe_interp;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    scenario_latency(6, 16);
-    scenario_latency(9, 32);
+    scenario_latencies();
     scenario_unwrap();
     scenario_flat();
     scenario_random();

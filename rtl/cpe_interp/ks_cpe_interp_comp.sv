@@ -28,8 +28,6 @@ module ks_cpe_interp_comp
   localparam int DEPTH = 4;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int FACTORS = LOG2_NMAX - 1;
-  localparam int TERMS = 2 * PN_TAPS;
-  localparam int TERM_W = $clog2(TERMS);
   localparam int TAP_W = $clog2(PN_TAPS);
   localparam int SCALE_W = 18;
   localparam int PROD_W = ANGLE_W + SCALE_W + 1;
@@ -113,8 +111,18 @@ module ks_cpe_interp_comp
   phase_t                    slope_next_q;
   phase_t                    centre_prev_q;
   phase_t                    centre_next_q;
+  logic        [        1:0] q_half_q;
   logic        [  TAP_W-1:0] tap_q;
   logic                      half_q;
+
+  // Only the taps that Q keeps are computed, from tap 2 - Q/2 to 2 + Q/2
+  function automatic logic [TAP_W-1:0] first_tap(logic [1:0] q_half);
+    return q_half >= 2'd2 ? '0 : TAP_W'(2) - TAP_W'(q_half);
+  endfunction
+
+  function automatic logic [TAP_W-1:0] last_tap(logic [1:0] q_half);
+    return q_half >= 2'd2 ? TAP_W'(PN_TAPS - 1) : TAP_W'(2) + TAP_W'(q_half);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,13 +135,13 @@ module ks_cpe_interp_comp
         SLOPE: state <= LINE;
         LINE: begin
           state  <= TERM;
-          tap_q  <= '0;
+          tap_q  <= first_tap(q_half_q);
           half_q <= 1'b0;
         end
         default: begin
           half_q <= !half_q;
           if (half_q) tap_q <= tap_q + 1'b1;
-          if (half_q && tap_q == TAP_W'(PN_TAPS - 1)) state <= IDLE;
+          if (half_q && tap_q == last_tap(q_half_q)) state <= IDLE;
         end
       endcase
     end
@@ -141,6 +149,7 @@ module ks_cpe_interp_comp
 
   always_ff @(posedge clk) begin
     if (accept) begin
+      q_half_q     <= job_q_half;
       phase_q      <= job_phase;
       step_prev_q  <= job_step_prev;
       step_next_q  <= job_step_next;
@@ -339,12 +348,20 @@ module ks_cpe_interp_comp
   // Halves into components
   // ---------------------------------------------------------------------------
   // The sum of the two halves in Q1.16 is twice the component, so three
-  // shifts give Q1.14.
-  logic   [ TERM_W-1:0] out_term;
+  // shifts give Q1.14. The terms of a symbol leave in tap order from the
+  // first tap that its Q keeps, and the pending entry gives that Q.
+  logic   [  TAP_W-1:0] out_tap;
+  logic                 out_half;
+  logic                 out_started;
+  logic   [  TAP_W-1:0] term_tap;
   value_t               first_x_q;
   value_t               first_y_q;
   bin_t   [PN_TAPS-1:0] comp_q;
   logic                 done_q;
+  logic                 out_last;
+
+  assign term_tap = out_started ? out_tap : first_tap(pending_head.q_half);
+  assign out_last = out_half && out_tap == last_tap(pending_head.q_half);
 
   function automatic logic signed [BIN_W-1:0] to_component(value_t first, value_t second);
     logic signed [VALUE_W:0] sum;
@@ -358,22 +375,34 @@ module ks_cpe_interp_comp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_term <= '0;
-      done_q   <= 1'b0;
+      out_tap     <= '0;
+      out_half    <= 1'b0;
+      out_started <= 1'b0;
+      done_q      <= 1'b0;
     end else begin
-      done_q <= rot_valid && out_term == TERM_W'(TERMS - 1);
-      if (rot_valid) out_term <= out_term == TERM_W'(TERMS - 1) ? '0 : out_term + 1'b1;
+      done_q <= rot_valid && out_last;
+      if (rot_valid) begin
+        out_half <= !out_half;
+        if (!out_half) begin
+          out_tap     <= term_tap;
+          out_started <= 1'b1;
+        end else if (out_last) begin
+          out_started <= 1'b0;
+        end else begin
+          out_tap <= out_tap + 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rot_valid && !out_term[0]) begin
+    if (rot_valid && !out_half) begin
       first_x_q <= rot_x;
       first_y_q <= rot_y;
     end
-    if (rot_valid && out_term[0]) begin
-      comp_q[out_term[TERM_W-1:1]].i <= to_component(first_x_q, rot_x);
-      comp_q[out_term[TERM_W-1:1]].q <= to_component(first_y_q, rot_y);
+    if (rot_valid && out_half) begin
+      comp_q[out_tap].i <= to_component(first_x_q, rot_x);
+      comp_q[out_tap].q <= to_component(first_y_q, rot_y);
     end
   end
 
@@ -427,7 +456,13 @@ module ks_cpe_interp_comp
     held <= (COUNT_W + 1)'(DEPTH));
 
   a_terms_whole : assert property (@(posedge clk) disable iff (!rst_n)
-    rot_valid && !out_term[0] |=> rot_valid);
+    rot_valid && !out_half |=> rot_valid);
+
+  a_terms_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    rot_valid |-> pending_valid);
+
+  a_tap_range : assert property (@(posedge clk) disable iff (!rst_n)
+    out_started |-> out_tap <= last_tap(pending_head.q_half));
 
   a_log2n_range : assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> log2n >= 4'd6 && log2n <= 4'd9);
