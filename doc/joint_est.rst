@@ -11,10 +11,10 @@ Kinsale-OFDM receiver: joint estimator
 =========
 
 ``ks_joint_est`` estimates the channel and the phase-noise components of a
-packet from its last full-pilot symbol, as the receiver algorithm
-specification states it (Section 3), which follows *A Non-Iterative
-Technique for Phase Noise ICI Mitigation in Packet-Based OFDM Systems*,
-Section II, equations (5) to (10). It writes the pilot coefficients and
+packet from its last full-pilot symbol, by the method of *Kinsale-OFDM
+receiver: algorithm*, Section 3, which follows *A Non-Iterative Technique
+for Phase Noise ICI Mitigation in Packet-Based OFDM Systems*, Section II,
+equations (5) to (10). It writes the pilot coefficients and
 then the reciprocal channel and CSI of every subcarrier into the context's
 bank of the channel store. The unit runs on ``clk_est`` and does one
 estimate at a time.
@@ -165,8 +165,8 @@ cleared, because every estimate writes what it later reads.
 ==========
 
 The algorithm's scale factors are carried as shifts. The relations below
-connect the internal values to the quantities of the algorithm
-specification, Sections 1.1 and 3, with ``n = log2 N``, the block exponent
+connect the internal values to the quantities of *Kinsale-OFDM receiver:
+algorithm*, Sections 1.1 and 3, with ``n = log2 N``, the block exponent
 ``e``, the FFT shift ``S`` and the projection scale ``sc``.
 
 * The rotated products are ``s'_q(k) = exp(j pi/4) s_q(k)``. The factor
@@ -198,6 +198,10 @@ The internal formats are given in the following table.
      - 18-bit signed I and Q
    * - Engine output
      - 26-bit signed I and Q, no scaling inside the engine
+   * - Class twiddle input
+     - 21-bit signed I and Q, the engine output times ``2^(2 - sc)``. The
+       class sums are bounded, so this keeps the multiplier narrow and two
+       bits below the stored LSB.
    * - Projections ``V''``
      - 18-bit signed I and Q, rounded after the class twiddle
    * - Gram sums
@@ -219,7 +223,8 @@ The internal formats are given in the following table.
    * - Twiddles
      - 18-bit signed Q2.16, from a quarter-wave table of 129 entries
 
-The outputs take the formats of the interface specification, Section 6.
+The outputs take the formats of *Kinsale-OFDM receiver: interface*,
+Section 6.
 The reciprocal is formed as
 ``1/H_k = conj(H'_k) (1 + j) / (sqrt(2) |H'_k|^2)``. With ``|H'|^2`` in
 ``[2^f, 2^(f+1))`` in units of 2^-8, the shift is ``s = ceil(f/2) - 4``,
@@ -368,14 +373,55 @@ At ``N = 512`` the projections are limited by the engine, which needs
 reciprocals of 6 cycles, each followed by a scaling and an update of 6
 cycles.
 
-7. Verification
+7. Resources
+============
+
+The multipliers are listed below. The general complex multipliers take
+three real products, each in two halves, so that none is wider than about
+22 by 11 bits.
+
+.. list-table:: Multipliers
+   :header-rows: 1
+
+   * - Place
+     - General complex
+     - Other
+   * - Engine
+     - 7
+     - Constant factors ``1/sqrt(2)``, ``cos(pi/8)``, ``sin(pi/8)`` in the
+       lane transform and the stages of span 4 and 8
+   * - Class combining
+     - 8
+     -
+   * - Gram sums, taps, channel pass input
+     - 8
+     - 16 squares for the tap energy
+   * - Solve
+     - 1
+     - 1 reciprocal
+   * - Power profile
+     -
+     - 32 real products by a twiddle, 8 squares
+   * - Reciprocal stream
+     -
+     - 4 reciprocals and 1 for the energy, 8 squares, 16 real products, 4
+       of them by a constant
+
+The workspaces hold about 44 kbit in flops, because every bank is below the
+size at which ``ks_ram_2p`` maps to SRAM macros. Synthesized alone at the
+slow corner, the unit has about 830,000 cells, of which 99,000 are
+registers, and 11.7 mm2 of cell area. The 96 MHz clock is missed by 0.03 ns,
+which is inside the accuracy of the pre-layout estimate. The latest path is
+a half product of a class-combining multiplier.
+
+8. Verification
 ===============
 
-The testbench (``dv/joint_est``, ``make test-joint_est``) builds each full-
-pilot symbol from a channel of ``L`` taps with an exponential profile
+The testbench (``dv/joint_est``, ``make test-joint_est``) builds each
+full-pilot symbol from a channel of ``L`` taps with an exponential profile
 delayed by ``b``, Wiener phase noise and white noise, quantizes the window
 samples, and forms the FFT bins as the rounded ``2^(e-S)`` DFT. A model in
-real arithmetic, written from the algorithm specification, computes the
+real arithmetic, written from *Kinsale-OFDM receiver: algorithm*, computes the
 projections, the matrix with its first sum over the bins, the reduced
 solve, the taps and ``H_k``. The checks and their limits are given in the
 following table.
@@ -416,3 +462,5 @@ The cases cover ``N`` of 64, 128, 256 and 512, ``Q`` of 0, 2 and 4,
 ``L'`` up to 128, guard-banded and full occupied tables, gaps on both input
 streams, two full-pilot symbols, context 1, another context's symbol while
 busy, and a reset during the projections and during the reciprocal stream.
+The same testbench also passes from a random start state of every register
+of the unit. That run has no make target.
