@@ -23,8 +23,8 @@ module tb_joint_est;
   // CSI, relative plus Q4.12 steps
   localparam real CSI_RELATIVE = 2.0e-3;
   localparam real CSI_FLOOR = 2.0;
-  // Invariant cases: the integer window samples and 16-bit bins leave a floor
-  // near 1e-4 on the off-centre components and near -60 dB on the channel
+  // In the invariant cases the integer window samples and 16-bit bins leave a
+  // floor near 1e-4 on the off-centre components and near -60 dB on the channel
   localparam real INVARIANT_PBAR = 1.0e-3;
   localparam real INVARIANT_NMSE_DB = -50.0;
 
@@ -283,7 +283,7 @@ module tb_joint_est;
     exponent = 0;
     for (int e = 0; e <= 3; e++) if (peak * (1 << e) <= 2047) exponent = e;
 
-    // Bins as the FFT delivers them: 2^(e-S) times the DFT, rounded
+    // Bins as the FFT delivers them, 2^(e-S) times the DFT, rounded
     bin_re = new[size];
     bin_im = new[size];
     power  = 0.0;
@@ -421,7 +421,7 @@ module tb_joint_est;
     occ_table = '0;
     pilot_table = '0;
 
-    // Guard bands: DC and the band edges are null
+    // DC and the band edges are null
     half = size / 2;
     first = c.guard ? 1 : 0;
     last = c.guard ? size - 1 : size;
@@ -600,7 +600,7 @@ module tb_joint_est;
     for (int k = 0; k < size; k++) rms += cabs2(model_h[k]);
     rms = $sqrt(rms / size);
 
-    // Coefficients: each pilot once, the last flag on the final write
+    // Each pilot once, with the last flag on the final write
     worst_coef = 0.0;
     if (coefs.size() != c.pilots) begin
       $error("%s: %0d coefficients written, %0d pilots", c.name, coefs.size(), c.pilots);
@@ -823,8 +823,8 @@ module tb_joint_est;
   // ---------------------------------------------------------------------------
   // Reset in mid-estimate
   // ---------------------------------------------------------------------------
-  // The estimate is cut during its projections; nothing may be written after
-  // the reset, and the next case shows the unit working again.
+  // An estimate is cut short by a reset. Nothing may be written after the
+  // reset, and the next case shows the unit working again.
   task automatic run_reset(case_t c, int delay);
     $display("%s: N=%0d Q=%0d, reset %0d cycles after the last bin", c.name, 1 << c.log2n,
              2 * c.qhalf, delay);
@@ -902,7 +902,7 @@ module tb_joint_est;
     rst_n = 1'b1;
     idle(4);
 
-    // R1: flat channel, no phase noise, no noise, guard bands
+    // Flat channel without phase noise or noise, guard bands
     c = base_case("invariant N=64", 6, 16, 16, 0, 2);
     c.channel = CHANNEL_FLAT;
     c.pn_bandwidth = 0.0;
@@ -917,7 +917,7 @@ module tb_joint_est;
     c.invariant = 1'b1;
     run_case(c, 1'b0);
 
-    // R4: back-off with a channel of exactly L taps, no noise
+    // Back-off with a channel of exactly L taps, no noise
     c = base_case("backoff Q=0", 6, 16, 8, 2, 0);
     c.channel = CHANNEL_EXACT;
     c.pn_bandwidth = 0.0;

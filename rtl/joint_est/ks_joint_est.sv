@@ -81,8 +81,8 @@ module ks_joint_est
   assign pkt    = ctx_state[frame_beat.desc.ctx].set;
   assign window = 9'(pkt.chan_len) + 9'(static_set.backoff);
 
-  // Transform size: the window rounded up to a power of two, at least 32 and
-  // at most N / 2 and 128
+  // The transform size is the window rounded up to a power of two, at least
+  // 32 and at most N / 2 and 128
   always_comb begin
     window_cap = static_set.log2n > 4'd8 ? 3'd7 : 3'(static_set.log2n - 4'd1);
     window_log = 3'(WLOG_MIN);

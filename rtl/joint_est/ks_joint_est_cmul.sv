@@ -68,7 +68,7 @@ module ks_joint_est_cmul
     end
   end
 
-  // Half products: the low half is unsigned, the high half carries the sign
+  // The low half is unsigned and the high half carries the sign
   assign both_low  = $signed({1'b0, b_re_q[LOW_W-1:0]});
   assign real_low  = $signed({1'b0, b_diff_q[LOW_W-1:0]});
   assign imag_low  = $signed({1'b0, b_sum_q[LOW_W-1:0]});

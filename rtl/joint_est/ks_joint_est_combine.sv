@@ -52,8 +52,8 @@ module ks_joint_est_combine
   localparam int SUM_W = V_W + 1;
   localparam int WIDE_W = OUT_W + H_FRAC + 1;
 
-  // The products leave the multiplier in stage SUM_STAGE, where the running
-  // sum is read; the scaled product meets it one stage later
+  // The running sum is read as the products leave the multiplier, and the
+  // scaled product meets it one stage later
   localparam int ACC_STAGES = CMUL_LATENCY + 1;
   localparam int SUM_STAGE = CMUL_LATENCY - 1;
   localparam int ADD_STAGE = CMUL_LATENCY;

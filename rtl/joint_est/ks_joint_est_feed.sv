@@ -84,7 +84,7 @@ module ks_joint_est_feed
   // ---------------------------------------------------------------------------
   // Bin reads and pilot codes
   // ---------------------------------------------------------------------------
-  // Sequence index 8 step + l of block b holds bin bitrev(index); the product
+  // Sequence index 8 step + l of block b holds bin bitrev(index). The product
   // for component q at that bin uses the pilot of subcarrier bin - q.
   job_tag_t                            tag_q;
   logic        [ENGINE_LANES-1:0][1:0] code_q;

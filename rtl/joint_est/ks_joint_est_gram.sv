@@ -77,7 +77,7 @@ module ks_joint_est_gram
     endcase
   endfunction
 
-  // Row and column of each entry; column 4 stands for the centre component
+  // Row and column of each entry, with column 4 for the centre component
   function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] index);
     case (index)
       4'd0:    return {2'd0, 3'd0};
@@ -97,8 +97,8 @@ module ks_joint_est_gram
     endcase
   endfunction
 
-  // Slots and entries past the last one never occur; the clamps keep every
-  // array read in range for synthesis
+  // Slots and entries past the last one never occur. The clamps keep every
+  // array read in range for synthesis.
   function automatic logic [SLOT_W-1:0] in_slots(input logic [SLOT_W-1:0] value);
     return value > SLOT_W'(SLOT_W + 1) ? SLOT_W'(SLOT_W + 1) : value;
   endfunction
@@ -145,7 +145,7 @@ module ks_joint_est_gram
   logic tap_issue;
   logic channel_issue;
 
-  // Gram periods: period p loads group p and multiplies group p - 1
+  // Period p loads group p and multiplies group p - 1
   assign load_issue    = running && mode == MODE_GRAM && group < gram_groups
                          && cycle <= GRAM_INDEX_W'(2 * qhalf);
   assign compute_issue = running && mode == MODE_GRAM && group != '0;
@@ -371,7 +371,7 @@ module ks_joint_est_gram
     );
   end
 
-  // Side information beside the two multiplier stages
+  // Side information beside the multiplier
   localparam int SIDE = CMUL_LATENCY;
 
   logic     [        SIDE-1:0] side_gram;

@@ -40,7 +40,7 @@ package ks_joint_est_pkg;
   localparam int unsigned SCALE_W = 5;
   localparam int unsigned LAG_SHIFT_W = 6;
 
-  // Gram entries: up to 10 of the off-centre block, 4 of the centre column
+  // Up to 10 Gram entries of the off-centre block and 4 of the centre column
   localparam int unsigned GRAM_ENTRIES = 14;
   localparam int unsigned GRAM_INDEX_W = 4;
 
@@ -109,8 +109,8 @@ package ks_joint_est_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // Bank of a workspace index: the XOR of its 3-bit digits. Any 8 indices that
-  // differ only in 3 consecutive bits fall in 8 different banks.
+  // The bank of a workspace index is the XOR of its 3-bit digits. Any 8
+  // indices that differ only in 3 consecutive bits fall in 8 different banks.
   function automatic logic [BANK_W-1:0] bank_of(input logic [8:0] index);
     return index[2:0] ^ index[5:3] ^ index[8:6];
   endfunction

@@ -40,8 +40,9 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Program
   // ---------------------------------------------------------------------------
-  // Registers: 0 zero, 1 to 10 the lower triangle of the off-centre block,
-  // 11 to 14 the right-hand side, 15 to 20 the factor L, 21 to 24 the result.
+  // Register 0 holds zero, 1 to 10 the lower triangle of the off-centre
+  // block, 11 to 14 the right-hand side, 15 to 20 the factor L and 21 to 24
+  // the result.
   typedef enum logic [1:0] {
     OP_MAC   = 2'd0,
     OP_RECIP = 2'd1,
@@ -70,7 +71,8 @@ module ks_joint_est_solve
   localparam logic [REG_ID_W-1:0] L30 = 5'd18, L31 = 5'd19, L32 = 5'd20;
   localparam logic [REG_ID_W-1:0] U0 = 5'd21, U1 = 5'd22, U2 = 5'd23, U3 = 5'd24;
 
-  // Reciprocal scalings: L in Q.18 takes exp - 3, results in Q.20 take exp - 5
+  // A reciprocal's product is shifted by exp - 3 into L (Q.18) and by
+  // exp - 5 into a result (Q.20)
   localparam logic [2:0] TO_FACTOR = 3'd3;
   localparam logic [2:0] TO_RESULT = 3'd5;
 
@@ -109,8 +111,8 @@ module ks_joint_est_solve
     mac_op.z      = z;
   endfunction
 
-  // Right-looking LDL^H: each column scales its pivot's reciprocal into L,
-  // then updates the trailing block and the right-hand side in place. The
+  // Each column of the right-looking LDL^H scales its pivot's reciprocal into
+  // L, then updates the trailing block and the right-hand side in place. The
   // ops on the pivot path come first, so in-order issue waits least.
   function automatic op_t program_op(input logic [1:0] system, input logic [5:0] step);
     op_t result;

@@ -226,7 +226,7 @@ module ks_joint_est_writer
   logic signed [   SUM_W-1:0] cross_im [LANES];
   logic        [ POWER_W-1:0] power    [LANES];
 
-  // Stage 1: squares, and conj(H') (1 + j) for the reciprocal's numerator
+  // Squares, and conj(H') (1 + j) for the numerator
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       square_re[l] <= SQUARE_W'(rd_data[l].re) * SQUARE_W'(rd_data[l].re);
@@ -236,7 +236,7 @@ module ks_joint_est_writer
     end
   end
 
-  // Stage 2: |H'|^2
+  // Power of H'
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) power[l] <= POWER_W'(square_re[l]) + POWER_W'(square_im[l]);
   end
@@ -352,7 +352,7 @@ module ks_joint_est_writer
     end
   end
 
-  // Stage: place the mantissa
+  // Mantissa placement
   logic signed [6:0] shift_wanted[LANES];
   logic signed [6:0] shift_used  [LANES];
   logic signed [6:0] right       [LANES];
