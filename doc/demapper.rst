@@ -194,12 +194,16 @@ symbol and freed by the reader.
 
 A symbol is read in ``N/4`` steps of four positions. Step ``t`` of a half
 reads the positions ``4t`` to ``4t + 3`` of that half in bit-reversed order
-over ``h`` bits. The lower half is read once its last beat is written and
-the header is decoded (5.1). The end of the lower half is known at the first
-written beat at or above ``N/8`` or at ``eop``.
-The upper half is read once the whole symbol is written. Two flush steps
-follow, and the next symbol can start in the cycle after them, so a symbol
-takes ``N/4 + 2`` cycles of the reader.
+over ``h`` bits. Its highest subcarrier is that of position ``4t + 3``,
+``3N/8 + bitrev(t)`` within the half. The beats of a symbol are written in
+increasing order, so a page keeps its last written beat, and a step goes as
+soon as that beat has reached the step's highest one, or the half is known
+to be complete. The lower half is complete at the first written beat at or
+above ``N/8`` or at ``eop``, the upper half at ``eop``. The first step also
+waits for the header (5.1). Reading therefore overlaps the last writes of
+each half. Two flush steps follow the last step, and the next symbol can
+start in the cycle after them, so a symbol takes at least ``N/4 + 2``
+cycles of the reader.
 
 The data subcarriers of a step, in read order, carry the coded-bit groups
 ``j, j + 1, ...``. Each is rotated back by ``j mod m`` and the groups are
@@ -345,18 +349,19 @@ the edge that takes a beat at the input.
    * - Input beat to its header LLR beat, or to its buffer write
      - 6
    * - Last input beat of a data symbol to its last LLR beat, N = 512
-     - 82 to 83
+     - 79 to 80
    * - The same, N = 64
-     - 20 to 23
+     - 18 to 19
    * - Reader time per symbol
-     - N/4 + 2
+     - N/4 + 2 or more
    * - Output
      - One beat per cycle
 
 At N = 512 the figure is made of the six lane cycles, the 64 steps of the
-upper half, which start once the lower half has been read and the symbol is
-complete, and the read and packing pipeline. At N = 64 with a prefix of N/8 the reader time equals the symbol
-period of 18 cycles, so the unit keeps up with symbols back to back.
+upper half less the few that go before its last beats are written, and the
+read and packing pipeline. At N = 64 with a prefix of N/8 the reader time
+equals the symbol period of 18 cycles, so the unit keeps up with symbols
+back to back.
 
 Synthesis at 96 MHz on the slow corner (1.08 V, 125 C) meets the clock by
 the layout estimate. The unit is about 85,000 cells, of which 4,600 are
@@ -399,8 +404,8 @@ tests are listed below.
        symbol 1 must end within ``N/4 + 16`` cycles.
    * - ``test-demapper_latency``
      - Symbols at the symbol period of N = 512 (prefix 64 and 128) and of
-       N = 64 (prefix 8), the latency of every data symbol against 130
-       cycles at N = 512 and 40 at N = 64
+       N = 64 (prefix 8), the latency of every data symbol against 81
+       cycles at N = 512 and 20 at N = 64
    * - ``test-demapper_random_state``
      - The admission test with every register and buffer word of
        ``ks_demapper`` starting from a random value before reset

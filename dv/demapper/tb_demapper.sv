@@ -900,9 +900,9 @@ module tb_demapper;
   endtask
 
   task automatic test_latency();
-    run_latency(9, 24, 16, (512 + 64) / 4, 130);
-    run_latency(9, 24, 16, (512 + 128) / 4, 130);
-    run_latency(6, 0, 4, (64 + 8) / 4, 40);
+    run_latency(9, 24, 16, (512 + 64) / 4, 81);
+    run_latency(9, 24, 16, (512 + 128) / 4, 81);
+    run_latency(6, 0, 4, (64 + 8) / 4, 20);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -365,6 +365,8 @@ module ks_demapper
   // ---------------------------------------------------------------------------
   logic      [        PAGES-1:0] lower_done;
   logic      [        PAGES-1:0] all_done;
+  logic      [        PAGES-1:0] any_written;
+  beat_t     [        PAGES-1:0] last_written;
   logic                          free_valid;
   logic                          free_page;
   logic                          read_valid;
@@ -401,6 +403,8 @@ module ks_demapper
     .write_word  (write_word),
     .lower_done  (lower_done),
     .all_done    (all_done),
+    .any_written (any_written),
+    .last_written(last_written),
     .free_valid  (free_valid),
     .free_page   (free_page),
     .advance     (advance),
@@ -421,6 +425,8 @@ module ks_demapper
     .symbol_pop   (symbol_pop),
     .lower_done   (lower_done),
     .all_done     (all_done),
+    .any_written  (any_written),
+    .last_written (last_written),
     .free_valid   (free_valid),
     .free_page    (free_page),
     .symbol_drop  (symbol_drop),

@@ -19,6 +19,8 @@ module ks_demapper_reader
   output logic                  symbol_pop,
   input  logic      [PAGES-1:0] lower_done,
   input  logic      [PAGES-1:0] all_done,
+  input  logic      [PAGES-1:0] any_written,
+  input  beat_t     [PAGES-1:0] last_written,
   output logic                  free_valid,
   output logic                  free_page,
 
@@ -83,6 +85,30 @@ module ks_demapper_reader
   assign step_last = step_t'((1 << (log2n - 4'd3)) - 1);
   assign abort_any = |abort_pending;
 
+  // ---------------------------------------------------------------------------
+  // Readiness of the next step
+  // ---------------------------------------------------------------------------
+  // A step may go as soon as the beats it reads are settled, so reading
+  // overlaps the end of the writes. Position 3 of a step holds its highest
+  // subcarrier, 3 N/8 + bitrev(step) of its half.
+  logic  ready_upper;
+  step_t ready_step;
+  logic  ready_page;
+  beat_t needed_beat;
+  logic  step_ready;
+
+  always_comb begin
+    logic [SC_W-1:0] subcarrier;
+    ready_upper = state_q == READ_UPPER;
+    ready_step  = state_q == READ_IDLE ? '0 : step_q;
+    ready_page  = state_q == READ_IDLE ? symbol.page : current_q.page;
+    subcarrier  = bitrev(SC_W'({ready_step, 2'b11}), log2n - 4'd1);
+    if (ready_upper) subcarrier = subcarrier | (SC_W'(1) << (log2n - 4'd1));
+    needed_beat = beat_t'(subcarrier >> 2);
+    step_ready  = (ready_upper ? all_done[ready_page] : lower_done[ready_page])
+        || (any_written[ready_page] && needed_beat <= last_written[ready_page]);
+  end
+
   always_comb begin
     abort_pick = '0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
@@ -125,7 +151,7 @@ module ks_demapper_reader
         end else if (symbol_valid) begin
           if (symbol_drop) begin
             state_next = READ_DROP;
-          end else if (!symbol_hold && lower_done[symbol.page] && advance) begin
+          end else if (!symbol_hold && step_ready && advance) begin
             issue             = 1'b1;
             issue_token.first = 1'b1;
             issue_token.info  = symbol;
@@ -140,7 +166,7 @@ module ks_demapper_reader
       end
 
       READ_LOWER: begin
-        if (advance) begin
+        if (step_ready && advance) begin
           issue      = 1'b1;
           read_valid = 1'b1;
           step_next  = step_q + 1'b1;
@@ -152,7 +178,7 @@ module ks_demapper_reader
       end
 
       READ_UPPER: begin
-        if (all_done[current_q.page] && advance) begin
+        if (step_ready && advance) begin
           issue      = 1'b1;
           read_valid = 1'b1;
           read_upper = 1'b1;

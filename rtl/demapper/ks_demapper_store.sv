@@ -21,10 +21,12 @@ module ks_demapper_store
   input word_t [ LANES-1:0] write_word,
 
   // Page state
-  output logic [PAGES-1:0] lower_done,
-  output logic [PAGES-1:0] all_done,
-  input  logic             free_valid,
-  input  logic             free_page,
+  output logic  [PAGES-1:0] lower_done,
+  output logic  [PAGES-1:0] all_done,
+  output logic  [PAGES-1:0] any_written,
+  output beat_t [PAGES-1:0] last_written,
+  input  logic              free_valid,
+  input  logic              free_page,
 
   // Bit-reversed reads, four subcarriers per step
   input  logic               advance,
@@ -41,7 +43,6 @@ module ks_demapper_store
 
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
   typedef logic [BANK_W-1:0] bank_t;
-  typedef logic [BEAT_W-1:0] beat_t;
 
   // ---------------------------------------------------------------------------
   // Bank of a subcarrier
@@ -128,23 +129,32 @@ module ks_demapper_store
   // ---------------------------------------------------------------------------
   // Beats that the equalizer skipped are never written, so a page keeps one
   // flag per beat and a read ignores the stale words of unflagged beats.
-  logic [PAGES-1:0][PAGE_BEATS-1:0] written_q;
-  logic [PAGES-1:0]                 lower_done_q;
-  logic [PAGES-1:0]                 all_done_q;
+  // The beats of a symbol arrive in increasing order, so the last one written
+  // tells which beats are settled.
+  logic  [PAGES-1:0][PAGE_BEATS-1:0] written_q;
+  logic  [PAGES-1:0]                 lower_done_q;
+  logic  [PAGES-1:0]                 all_done_q;
+  logic  [PAGES-1:0]                 any_q;
+  beat_t [PAGES-1:0]                 last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q    <= '0;
       lower_done_q <= '0;
       all_done_q   <= '0;
+      any_q        <= '0;
+      last_q       <= '0;
     end else begin
       for (int p = 0; p < PAGES; p++) begin
         if (free_valid && free_page == p[0]) begin
           written_q[p]    <= '0;
           lower_done_q[p] <= 1'b0;
           all_done_q[p]   <= 1'b0;
+          any_q[p]        <= 1'b0;
         end else if (write_valid && write_page == p[0]) begin
           written_q[p][write_beat] <= 1'b1;
+          any_q[p]                 <= 1'b1;
+          last_q[p]                <= write_beat;
           if (write_eop || write_beat >= half_beats) lower_done_q[p] <= 1'b1;
           if (write_eop) all_done_q[p] <= 1'b1;
         end
@@ -152,8 +162,10 @@ module ks_demapper_store
     end
   end
 
-  assign lower_done = lower_done_q;
-  assign all_done   = all_done_q;
+  assign lower_done   = lower_done_q;
+  assign all_done     = all_done_q;
+  assign any_written  = any_q;
+  assign last_written = last_q;
 
   // ---------------------------------------------------------------------------
   // Read pipeline: macro outputs, registered words, crossbar
@@ -197,8 +209,21 @@ module ks_demapper_store
   a_reads_conflict_free : assert property (@(posedge clk) disable iff (!rst_n)
     read_valid |-> &banks_hit);
 
-  a_read_lower_ready : assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid |-> lower_done_q[read_page] && (!read_upper || all_done_q[read_page]));
+  // Every beat that a step reads is written or will never be
+  logic [LANES-1:0] beats_settled;
+
+  always_comb begin
+    for (int r = 0; r < LANES; r++) begin
+      beats_settled[r] = all_done_q[read_page] || (!read_upper && lower_done_q[read_page])
+          || (any_q[read_page] && position_beat[r] <= last_q[read_page]);
+    end
+  end
+
+  a_read_settled : assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid |-> &beats_settled);
+
+  a_write_order : assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && any_q[write_page] |-> write_beat > last_q[write_page]);
 
   a_read_advances : assert property (@(posedge clk) disable iff (!rst_n)
     read_valid |-> advance);
