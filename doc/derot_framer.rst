@@ -10,9 +10,10 @@ Kinsale-OFDM receiver: derotator and framer
 1. Design
 =========
 
-``ks_derot_framer`` delays the front-end stream by 252 samples, so that the
-detection of a packet arrives before its first full-pilot symbol leaves the
-delay line. It then cuts the stream into FFT windows, removes the prefixes,
+``ks_derot_framer`` delays the front-end stream by 204 to 252 samples,
+depending on the back-off, so that the detection of a packet arrives before
+its first full-pilot symbol leaves the delay line. It then cuts the stream
+into FFT windows, removes the prefixes,
 realigns the lanes to the window start, derotates every sample by the NCO and
 sends each window with its descriptor. It serves both builds.
 
@@ -86,19 +87,27 @@ The ports are those of the instance in ``ks_ofdm_rx``.
 3. Start timing
 ===============
 
-The delay line holds 64 beats. Each beat is read back in the cycle in which
-its entry is written again, 63 beats after its own write, so the read never
-meets a write of the same address. A request is taken one cycle after its
-pulse. The first window starts at ``W0 = det.start - b``, with ``b`` the
-static back-off, and it must not have passed the realignment stage when the
-start is taken. ``frame_start`` must therefore pulse no later than the cycle
-in which the front end presents the beat with time stamp ``W0 + 252``.
+The delay line holds 64 beats. Each beat is read back ``K`` beats after its
+own write, with::
 
-The synchronizer raises ``det_valid`` while the front end is at most at
-``det.start + 175``. With a sequencer delay of ``d`` cycles from
-``det_valid`` to ``frame_start``, any back-off up to ``77 - 4d`` samples is
-met. A start that comes too late frames nothing, ``framing`` falls again, and
-an assertion fires.
+    K = min(63, 51 + ceil(b / 4))
+
+where ``b`` is the static back-off. ``K`` is at least one, so the read never
+meets the write of its cycle, and it is registered because ``b`` changes
+only while idle. A request is taken one cycle after its pulse. The first
+window starts at ``W0 = det.start - b``, and it must not have passed the
+realignment stage when the start is taken. ``frame_start`` must therefore
+pulse no later than the cycle in which the front end presents the beat with
+time stamp ``W0 + 4K``.
+
+The synchronizer pulses ``det_valid`` no later than the beat that passes
+``det.start + 192``, and the sequencer sends ``frame_start`` two cycles
+later. At the worst lane alignment of ``W0`` that takes ``50 + ceil(b / 4)``
+beats, so ``K`` keeps one beat in hand up to ``b = 48`` and meets the
+deadline up to ``b = 53``. Larger back-offs rely on the synchronizer's
+measured deadline of ``det.start + 175``, which leaves up to 69 samples. A
+start that comes too late frames nothing, ``framing`` falls again, and an
+assertion fires.
 
 4. Windows
 ==========
@@ -191,8 +200,9 @@ test.
 ==========
 
 From the front-end beat that holds the last sample of a window to the
-``eop`` of that window takes at most 85 cycles, mostly the 63 beats of the
-delay line and the 18 cycles of the rotator.
+``eop`` of that window takes at most ``K + 22`` cycles, mostly the ``K``
+beats of the delay line and the 18 cycles of the rotator. That is 73 cycles
+at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``.
 
 7. Verification
 ===============
@@ -214,6 +224,9 @@ of ``ks_derot_framer`` starting from a random value before reset.
 
    * - Case
      - Content
+   * - Start at the deadline
+     - ``N`` 128 at back-offs 0, 1, 8, 13, 45 and 48, the first window on
+       lane 3, started in the last cycle that the detection deadline allows
    * - Count in the header
      - ``N`` 64, count 3 given during the header
    * - Late count

@@ -6,9 +6,10 @@ module tb_derot_framer;
   import ks_pkg::*;
   import tb_ofdm_pkg::*;
 
-  // Samples of the delay line ahead of the first window start when a request
-  // is taken: read-back delay 252 plus the realignment beat
-  localparam int LINE_DELAY = 260;
+  // The detection deadline and the sequencer's start delay that the delay
+  // line is sized for
+  localparam int SYNC_DEADLINE = 192;
+  localparam int START_CYCLES = 2;
   localparam int MARGIN = 12;
   localparam real TOLERANCE = 2.0;
   localparam real NOISE_RMS = 40.0;
@@ -339,10 +340,19 @@ module tb_derot_framer;
     static_set.backoff    = BACKOFF_W'(backoff);
   endtask
 
+  // Read-back delay of the line in samples: the deadline, one beat for the
+  // beat that passes it, the start delay and the back-off rounded up to a
+  // beat, at most 63 beats
+  function automatic int line_delay();
+    int samples;
+    samples = SYNC_DEADLINE + 4 * (START_CYCLES + 1) + 4 * ((int'(static_set.backoff) + 3) / 4);
+    return samples > 252 ? 252 : samples;
+  endfunction
+
   // Input stamp at which a request is taken with the delayed stream at the
-  // given sample
+  // given sample, the read-back delay plus the realignment beat
   function automatic longint taken_at(longint sample);
-    return sample + LINE_DELAY;
+    return sample + line_delay() + 8;
   endfunction
 
   task automatic wait_idle();
@@ -394,11 +404,30 @@ module tb_derot_framer;
   endfunction
 
   task automatic run_cases();
+    int     deadline_backoffs[] = '{0, 1, 8, 13, 45, 48};
+    longint latest;
     longint body;
     longint body_b;
     longint cfo;
     longint first;
     int     gate_left;
+
+    // Starts at the latest the synchronizer and sequencer allow, in the beat
+    // that passes det.start + 192 and two cycles later, with the first
+    // window on the last lane, at back-offs that round up and up to 48,
+    // where the delay reaches 63 beats
+    foreach (deadline_backoffs[i]) begin
+      set_symbol(128, 16, deadline_backoffs[i]);
+      load_packet(stamp + 600, 128, 16, 1'b0, 2.2e6, body);
+      while ((body - deadline_backoffs[i]) % 4 != 3) body++;
+      cfo = cfo_word(2.2e6);
+      latest = body + SYNC_DEADLINE + 3 + 4 * START_CYCLES;
+      commands.push_back(start_command(latest - latest % 4, i % 2, body, cfo, 1'b0));
+      commands.push_back(simple_command(
+                         taken_at(window_start(body, deadline_backoffs[i], 1) + 20), CMD_NSYM, 1));
+      expect_packet(i % 2, body, deadline_backoffs[i], cfo, 1'b0, 2);
+      wait_idle();
+    end
 
     // Header-time count: full pilot, header and data 1 to 3
     set_symbol(64, 16, 4);
@@ -527,7 +556,7 @@ module tb_derot_framer;
     body = stamp + 500;
     cfo  = cfo_word(1.0e6);
     commands.push_back(start_command(body - 100, 0, body, cfo, 1'b0));
-    while (stamp < body + 40 + LINE_DELAY) run(1);
+    while (stamp < body + 40 + line_delay() + 8) run(1);
     @(negedge clk);
     rst_n    = 1'b0;
     in_valid = 1'b0;

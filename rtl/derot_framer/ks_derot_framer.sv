@@ -31,7 +31,14 @@ module ks_derot_framer
   localparam int DEPTH = CFG.delay_line / LANES;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_W = LANES * $bits(sample_t);
-  localparam int DELAY = LANES * (DEPTH - 1);
+
+  // The detection comes by the beat that passes det.start + 192 and the
+  // start two cycles later. The first window start W0 = det.start - b must
+  // then still be in the line, which takes 50 + ceil(b / 4) beats at the
+  // worst lane alignment. One more beat is kept in hand.
+  localparam int SYNC_DEADLINE = 192;
+  localparam int START_CYCLES = 2;
+  localparam int LEAD_BEATS = (SYNC_DEADLINE + LANES * START_CYCLES) / LANES + 1;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -75,25 +82,35 @@ module ks_derot_framer
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  // Each beat is read back DEPTH - 1 beats after it was written, in the cycle
-  // in which the entry is next written, so a read never meets its own write.
+  // Each beat is read back delay_q beats after it was written, between
+  // LEAD_BEATS + ceil(b / 4) and DEPTH - 1. The back-off changes only while
+  // idle, so the delay is registered. A read never meets the write of its
+  // cycle, because the delay is at least one beat.
   addr_t              write_addr_q;
+  addr_t              delay_q;
   logic               filled_q;
   logic  [WORD_W-1:0] read_word;
   logic               delayed_valid_q;
   logic  [TIME_W-1:0] delayed_stamp_q;
+  logic  [  ADDR_W:0] delay_needed;
+
+  assign delay_needed = (ADDR_W + 1)'(LEAD_BEATS)
+      + (ADDR_W + 1)'((8'(static_set.backoff) + 8'd3) >> 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q    <= '0;
+      delay_q         <= addr_t'(DEPTH - 1);
       filled_q        <= 1'b0;
       delayed_valid_q <= 1'b0;
       delayed_stamp_q <= '0;
     end else begin
+      delay_q         <= delay_needed >= (ADDR_W + 1)'(DEPTH - 1) ? addr_t'(DEPTH - 1)
+                                                                  : addr_t'(delay_needed);
       delayed_valid_q <= in_valid && filled_q;
       if (in_valid) begin
         write_addr_q    <= write_addr_q + 1'b1;
-        delayed_stamp_q <= in_beat.time_stamp - DELAY;
+        delayed_stamp_q <= in_beat.time_stamp - TIME_W'({delay_q, 2'b00});
         if (write_addr_q == addr_t'(DEPTH - 1)) filled_q <= 1'b1;
       end
     end
@@ -108,7 +125,7 @@ module ks_derot_framer
     .waddr(write_addr_q),
     .wdata(in_beat.lane),
     .re   (in_valid),
-    .raddr(write_addr_q + 1'b1),
+    .raddr(write_addr_q - delay_q),
     .rdata(read_word)
   );
 
@@ -172,10 +189,17 @@ module ks_derot_framer
     $error("ks_derot_framer: the delay line must be a power of two of 16 beats or more");
   end
 
+  if (LEAD_BEATS >= DEPTH) begin : g_lead_check
+    $error("ks_derot_framer: the delay line is shorter than the detection deadline");
+  end
+
   // verilator lint_off SYNCASYNCNET
   // The disable conditions read the asynchronous reset as a sampled signal.
   a_delayed_known : assert property (@(posedge clk) disable iff (!rst_n)
     delayed_valid_q |-> !$isunknown(read_word));
+
+  a_delay_range : assert property (@(posedge clk) disable iff (!rst_n)
+    delay_q >= addr_t'(LEAD_BEATS) && delay_q != '0);
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 
