@@ -116,12 +116,12 @@ module ks_cpe_interp_comp
   logic                      half_q;
 
   // Only the taps that Q keeps are computed, from tap 2 - Q/2 to 2 + Q/2
-  function automatic logic [TAP_W-1:0] first_tap(logic [1:0] q_half);
-    return q_half >= 2'd2 ? '0 : TAP_W'(2) - TAP_W'(q_half);
+  function automatic logic [TAP_W-1:0] first_tap(logic [1:0] span);
+    return span >= 2'd2 ? '0 : TAP_W'(2) - TAP_W'(span);
   endfunction
 
-  function automatic logic [TAP_W-1:0] last_tap(logic [1:0] q_half);
-    return q_half >= 2'd2 ? TAP_W'(PN_TAPS - 1) : TAP_W'(2) + TAP_W'(q_half);
+  function automatic logic [TAP_W-1:0] last_tap(logic [1:0] span);
+    return span >= 2'd2 ? TAP_W'(PN_TAPS - 1) : TAP_W'(2) + TAP_W'(span);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
