@@ -1,0 +1,129 @@
+# =============================================================================
+# synth.tcl
+# Slow-corner synthesis and timing of one top
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Options
+# -----------------------------------------------------------------------------
+set settings [dict create \
+  top         "" \
+  sdc         "" \
+  out         "" \
+  threads     1 \
+  port_buffer "" \
+  tie_high    "" \
+  tie_low     "" \
+  liberty     {} \
+  lef         {} \
+  list        {} \
+  blackbox    {} \
+  dont_use    {}]
+set repeated {liberty lef list blackbox dont_use}
+
+if {[llength $argv] % 2 != 0} {
+  error "options come in pairs: -name value"
+}
+foreach {option value} $argv {
+  set name [string trimleft $option -]
+  if {![dict exists $settings $name]} {
+    error "unknown option $option"
+  }
+  if {$name in $repeated} {
+    dict lappend settings $name $value
+  } else {
+    dict set settings $name $value
+  }
+}
+foreach name {top sdc out} {
+  if {[dict get $settings $name] eq ""} {
+    error "-$name is needed"
+  }
+}
+
+set top [dict get $settings top]
+set out [dict get $settings out]
+file mkdir $out
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+# Plain paths and nested -f lists, with // comments, relative to the
+# folder that make runs in
+proc list_sources {path} {
+  set handle [open $path r]
+  set words {}
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*$} $line {} line
+    lappend words {*}[string trim $line]
+  }
+  close $handle
+
+  set sources {}
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      lappend sources {*}[list_sources [lindex $words $index]]
+    } elseif {[string match -* $word] || [string match +* $word]} {
+      error "$path: option $word is not understood"
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+set sources {}
+foreach path [dict get $settings list] {
+  lappend sources {*}[list_sources $path]
+}
+
+# -----------------------------------------------------------------------------
+# Libraries and rules
+# -----------------------------------------------------------------------------
+# The first Liberty file sets the units, so the cells come before the macros
+foreach path [dict get $settings liberty] {
+  read_liberty $path
+}
+foreach path [dict get $settings lef] {
+  read_lef $path
+}
+
+set_thread_count [dict get $settings threads]
+if {[llength [dict get $settings dont_use]] > 0} {
+  set_dont_use [dict get $settings dont_use]
+}
+if {[dict get $settings tie_high] ne "" && [dict get $settings tie_low] ne ""} {
+  set_tie_cells -high [dict get $settings tie_high] -low [dict get $settings tie_low]
+}
+if {[dict get $settings port_buffer] ne ""} {
+  set_port_buffer [dict get $settings port_buffer]
+}
+
+# Registers keep the polarity of the source for the equivalence check
+set_design_rules -same_polarity
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set read_options [list -top $top]
+foreach module [dict get $settings blackbox] {
+  lappend read_options -blackbox $module
+}
+read_rtl {*}$read_options {*}$sources
+read_sdc [dict get $settings sdc]
+
+synthesize
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 10 > $out/paths.txt
+report_checks -format end -path_count 100 > $out/endpoints.txt
+report_cell_usage > $out/cells.txt
+report_check_types -violators > $out/limits.txt
+
+write_netlist $out/$top.v
