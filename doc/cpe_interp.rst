@@ -91,8 +91,8 @@ below. The package types are defined in ``ks_pkg``.
 
 A symbol is taken from ``avail`` when its context has ``coef_ready`` or
 ``aborted`` set and the angle queue has room. Its pilots are read in
-``ceil(pilot_count / 4)`` consecutive requests, and lanes at or above
-``pilot_count`` count as zero. The four products ``r_k c_k`` of a group are
+``ceil(pilot_count / 4)`` consecutive requests, the first in the cycle that
+takes the symbol, and lanes at or above ``pilot_count`` count as zero. The four products ``r_k c_k`` of a group are
 summed and accumulated in 40 bits, which holds 32 pilots of full-scale
 values. The pilot entry is released in the cycle after the last response.
 
@@ -112,7 +112,8 @@ angle of the header is 0, and that of a data symbol is the angle of the
 symbol issued before it in the same context.
 
 The second-half slope follows the rules below. The two oldest angles are
-held in registers so that a symbol can see the angle of its successor.
+held in registers so that a symbol can see the angle of its successor. An
+angle that finds the queue empty goes straight to these registers.
 
 .. list-table:: Second-half rule
    :header-rows: 1
@@ -187,27 +188,28 @@ coefficients, header or successor. It does not depend on N.
      - Cycles
      - Made of
    * - 16 pilots, Q = 4
-     - 73
-     - 30 to the angle (4 of them requests), 2 in the angle queue, 41 for
+     - 70
+     - 29 to the angle (4 of them requests), 1 in the angle queue, 40 for
        the components
    * - 16 pilots, Q = 2
-     - 69
-     - As above, 37 for the components
+     - 66
+     - As above, 36 for the components
    * - 16 pilots, Q = 0
-     - 65
-     - As above, 33 for the components
+     - 62
+     - As above, 32 for the components
    * - 32 pilots, Q = 4
-     - 77
-     - 34 to the angle (8 of them requests), then as above
+     - 74
+     - 33 to the angle (8 of them requests), then as above
 
-A new symbol is taken every ``ceil(pilot_count / 4) + 1`` cycles, and the
-component stage takes one every ``2Q + 5`` cycles (13 at Q = 4), so the unit
-keeps pace with the shortest symbol period of 18 cycles at N = 64, C = 8 and
-catches up on a backlog. In the buffered build a data symbol's ``traj`` leaves one symbol
+The components of a symbol enter the output queue in the cycle of their
+last term. A new symbol is taken every ``ceil(pilot_count / 4)`` cycles, and
+the component stage takes one every ``2Q + 5`` cycles (13 at Q = 4), so the
+unit keeps pace with the shortest symbol period of 18 cycles at N = 64,
+C = 8 and catches up on a backlog. In the buffered build a data symbol's ``traj`` leaves one symbol
 later than in the no-buffer build, because it waits for the next CPE.
 
-Synthesis at 96 MHz on the slow corner estimates 0.25 ns of slack after
-layout. The unit is about 67,000 cells, of which 5,700 are registers. The
+Synthesis at 96 MHz on the slow corner estimates 0.27 ns of slack after
+layout. The unit is about 69,000 cells, of which 5,700 are registers. The
 longest path is a pilot product behind ``pilot_rsp``.
 
 5. Verification
@@ -257,7 +259,8 @@ The scenarios are listed below.
      - 61 symbols back to back at N = 64 with trajectories at least every
        18 cycles (13 measured)
    * - Latency
-     - A lone symbol at N = 64 and 512 with Q = 0, 2 and 4, where each
-       step down in Q must save exactly four cycles
+     - A lone symbol at N = 64 and 512 with Q = 0, 2 and 4, at most 70
+       cycles at Q = 4 with 16 pilots, and each step down in Q must save
+       exactly four cycles
    * - Backpressure
      - Random ``traj_ready``

@@ -632,13 +632,18 @@ module tb_cpe_interp;
              pilots, 2 * q_half, cycles);
   endtask
 
-  // The taps that Q leaves at zero are not computed, two cycles each
+  // The taps that Q leaves at zero are not computed, two cycles each, and
+  // 16 pilots at Q = 4 take at most 70 cycles
   task automatic scenario_latencies();
     longint full;
     longint cycles;
     scenario_latency(9, 32, 2, cycles);
     for (int log2n = 6; log2n <= 9; log2n += 3) begin
       scenario_latency(log2n, 16, 2, full);
+      if (full > 70) begin
+        $error("%0d cycles from avail to trajectory at Q=4, want at most 70", full);
+        errors++;
+      end
       for (int q_half = 0; q_half < 2; q_half++) begin
         scenario_latency(log2n, 16, q_half, cycles);
         if (cycles != full - 4 * (2 - q_half)) begin

@@ -357,8 +357,9 @@ module ks_cpe_interp_comp
   value_t               first_x_q;
   value_t               first_y_q;
   bin_t   [PN_TAPS-1:0] comp_q;
-  logic                 done_q;
+  bin_t                 term_value;
   logic                 out_last;
+  logic                 last_term;
 
   assign term_tap = out_started ? out_tap : first_tap(pending_head.q_half);
   assign out_last = out_half && out_tap == last_tap(pending_head.q_half);
@@ -373,14 +374,16 @@ module ks_cpe_interp_comp
     return scaled[BIN_W-1:0];
   endfunction
 
+  assign term_value.i = to_component(first_x_q, rot_x);
+  assign term_value.q = to_component(first_y_q, rot_y);
+  assign last_term    = rot_valid && out_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_tap     <= '0;
       out_half    <= 1'b0;
       out_started <= 1'b0;
-      done_q      <= 1'b0;
     end else begin
-      done_q <= rot_valid && out_last;
       if (rot_valid) begin
         out_half <= !out_half;
         if (!out_half) begin
@@ -400,26 +403,26 @@ module ks_cpe_interp_comp
       first_x_q <= rot_x;
       first_y_q <= rot_y;
     end
-    if (rot_valid && out_half) begin
-      comp_q[out_tap].i <= to_component(first_x_q, rot_x);
-      comp_q[out_tap].q <= to_component(first_y_q, rot_y);
-    end
+    if (rot_valid && out_half) comp_q[out_tap] <= term_value;
   end
 
-  // Taps beyond Q/2 are sent as zero
+  // The last component goes to the queue in the cycle of its second term.
+  // Taps beyond Q/2 are sent as zero.
   always_comb begin
+    bin_t value;
     out_data.desc = pending_head.desc;
     for (int t = 0; t < PN_TAPS; t++) begin
+      value = last_term && out_tap == TAP_W'(t) ? term_value : comp_q[t];
       case (t)
-        0, 4:    out_data.comp[t] = pending_head.q_half >= 2'd2 ? comp_q[t] : '0;
-        1, 3:    out_data.comp[t] = pending_head.q_half >= 2'd1 ? comp_q[t] : '0;
-        default: out_data.comp[t] = comp_q[t];
+        0, 4:    out_data.comp[t] = pending_head.q_half >= 2'd2 ? value : '0;
+        1, 3:    out_data.comp[t] = pending_head.q_half >= 2'd1 ? value : '0;
+        default: out_data.comp[t] = value;
       endcase
     end
   end
 
-  assign out_push    = done_q;
-  assign pending_pop = done_q;
+  assign out_push    = last_term;
+  assign pending_pop = last_term;
 
   ks_fifo #(
     .T    (traj_t),

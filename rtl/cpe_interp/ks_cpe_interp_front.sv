@@ -119,8 +119,8 @@ module ks_cpe_interp_front
       req_entry  <= '0;
       req_coefs  <= 1'b0;
     end else if (accept) begin
-      active     <= 1'b1;
-      group      <= '0;
+      active     <= groups_needed != '0;
+      group      <= GROUP_W'(1);
       last_group <= groups_needed;
       req_ctx    <= avail.desc.ctx;
       req_entry  <= avail.entry;
@@ -131,16 +131,40 @@ module ks_cpe_interp_front
     end
   end
 
-  assign pilot_req_valid = active;
-  assign pilot_req       = '{ctx: req_ctx, entry: req_entry, group: 3'(group)};
+  // The first group is requested in the cycle that takes the symbol, and the
+  // others follow from the registers
+  logic [GROUP_W-1:0] now_group;
+  logic [GROUP_W-1:0] now_last;
+  logic [  CTX_W-1:0] now_ctx;
+  logic [ENTRY_W-1:0] now_entry;
+  logic               now_coefs;
 
   always_comb begin
-    request.valid = active;
-    request.first = group == '0;
-    request.last  = group == last_group;
-    request.entry = req_entry;
+    if (accept) begin
+      now_group = '0;
+      now_last  = groups_needed;
+      now_ctx   = avail.desc.ctx;
+      now_entry = avail.entry;
+      now_coefs = ctx_state[avail.desc.ctx].coef_ready;
+    end else begin
+      now_group = group;
+      now_last  = last_group;
+      now_ctx   = req_ctx;
+      now_entry = req_entry;
+      now_coefs = req_coefs;
+    end
+  end
+
+  assign pilot_req_valid = active || accept;
+  assign pilot_req       = '{ctx: now_ctx, entry: now_entry, group: 3'(now_group)};
+
+  always_comb begin
+    request.valid = active || accept;
+    request.first = now_group == '0;
+    request.last  = now_group == now_last;
+    request.entry = now_entry;
     for (int l = 0; l < LANES; l++) begin
-      request.lanes[l] = req_coefs && 6'({group, 2'(l)}) < pilot_count;
+      request.lanes[l] = now_coefs && 6'({now_group, 2'(l)}) < pilot_count;
     end
   end
 
@@ -315,7 +339,10 @@ module ks_cpe_interp_front
     cpe_valid |-> pending_valid);
 
   a_group_range : assert property (@(posedge clk) disable iff (!rst_n)
-    active |-> group <= last_group);
+    active |-> group <= last_group && group != '0);
+
+  a_one_symbol : assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> !active);
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

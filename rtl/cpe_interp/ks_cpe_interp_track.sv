@@ -35,16 +35,24 @@ module ks_cpe_interp_track
   // Angle queue
   // ---------------------------------------------------------------------------
   // The two oldest angles sit in registers so that a symbol can see the CPE
-  // of its successor in the buffered build.
+  // of its successor in the buffered build. An angle goes straight to them
+  // when the FIFO is empty.
   logic fifo_ready;
   logic fifo_valid;
+  logic fifo_push;
   logic fifo_pop;
   cpe_t fifo_head;
+  cpe_t arriving;
+  cpe_t incoming;
+  logic bypass;
+  logic move_up;
   cpe_t head;
   cpe_t next;
   logic head_valid;
   logic next_valid;
   logic issue;
+
+  assign arriving = '{desc: cpe_desc, angle: cpe_angle};
 
   ks_fifo #(
     .T    (cpe_t),
@@ -52,40 +60,45 @@ module ks_cpe_interp_track
   ) u_queue (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (cpe_valid),
+    .in_valid (fifo_push),
     .in_ready (fifo_ready),
-    .in_data  ('{desc: cpe_desc, angle: cpe_angle}),
+    .in_data  (arriving),
     .out_valid(fifo_valid),
     .out_ready(fifo_pop),
     .out_data (fifo_head),
     .count    (queued)
   );
 
-  // Slots left after this cycle's issue decide whether the FIFO head moves up
+  // Slots left after this cycle's issue decide whether the oldest waiting
+  // angle moves up
   logic [1:0] held;
   logic [1:0] held_after;
 
   assign held       = 2'(head_valid) + 2'(next_valid);
   assign held_after = held - 2'(issue);
   assign fifo_pop   = fifo_valid && held_after < 2'd2;
+  assign bypass     = cpe_valid && !fifo_valid && held_after < 2'd2;
+  assign fifo_push  = cpe_valid && !bypass;
+  assign move_up    = fifo_pop || bypass;
+  assign incoming   = fifo_valid ? fifo_head : arriving;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
       next_valid <= 1'b0;
     end else begin
-      head_valid <= held_after != 2'd0 || fifo_pop;
-      next_valid <= held_after == 2'd2 || (held_after == 2'd1 && fifo_pop);
+      head_valid <= held_after != 2'd0 || move_up;
+      next_valid <= held_after == 2'd2 || (held_after == 2'd1 && move_up);
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      head <= next_valid ? next : fifo_head;
-      if (next_valid && fifo_pop) next <= fifo_head;
+      head <= next_valid ? next : incoming;
+      if (next_valid && move_up) next <= incoming;
     end else begin
-      if (!head_valid && fifo_pop) head <= fifo_head;
-      else if (head_valid && !next_valid && fifo_pop) next <= fifo_head;
+      if (!head_valid && move_up) head <= incoming;
+      else if (head_valid && !next_valid && move_up) next <= incoming;
     end
   end
 
@@ -159,6 +172,9 @@ module ks_cpe_interp_track
   // verilator lint_off SYNCASYNCNET
   a_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
     cpe_valid |-> fifo_ready);
+
+  a_queue_behind_head : assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_valid |-> head_valid);
 
   a_next_behind_head : assert property (@(posedge clk) disable iff (!rst_n)
     next_valid |-> head_valid);
