@@ -16,6 +16,10 @@ run_sim = mkdir -p $(BUILD)/test && \
   if ! grep -q "TEST PASSED" $(BUILD)/test/$(1).log; then echo "FAIL $(1) (no pass line)"; exit 1; fi; \
   echo "PASS $(1)"
 
+# $(call random_state,SEED,MODULE): simulator options that start MODULE's
+# registers from random values
+random_state = --two-state=random:$(1) --two-state-module $(2)
+
 # $(call run_elab,NAME,FILELIST,TOP,BLACKBOXES): whole-design read with the
 # chip rules. The run record, not the log, gives the verdict.
 ELAB_RULES := --rules chip --no-latches
