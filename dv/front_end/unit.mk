@@ -6,4 +6,4 @@
 TESTS += front_end front_end_random_state
 
 test-front_end:              ; @$(call run_sim,front_end,dv/front_end/front_end.f,tb_front_end,11)
-test-front_end_random_state: ; @$(call run_sim,front_end_random_state,dv/front_end/front_end.f,tb_front_end,12,--two-state=random:12 --two-state-module ks_front_end)
+test-front_end_random_state: ; @$(call run_sim,front_end_random_state,dv/front_end/front_end.f,tb_front_end,12,$(call random_state,12,ks_front_end))

@@ -6,4 +6,4 @@
 TESTS += sync sync_random_state
 
 test-sync:              ; @$(call run_sim,sync,dv/sync/sync.f,tb_sync,21)
-test-sync_random_state: ; @$(call run_sim,sync_random_state,dv/sync/sync.f,tb_sync,22,--two-state=random:22 --two-state-module ks_sync)
+test-sync_random_state: ; @$(call run_sim,sync_random_state,dv/sync/sync.f,tb_sync,22,$(call random_state,22,ks_sync))

@@ -20,7 +20,15 @@ TOP_RUNS := \
   top-noise:top_nobuf:noise:29 \
   top-false-trigger:top_nobuf:false_trigger:30 \
   top-latency-nobuf:top_nobuf:latency:31 \
-  top-latency-buf:top_buf:latency:32
+  top-latency-buf:top_buf:latency:32 \
+  top-back-to-back-512:top_nobuf:back_to_back_512:34 \
+  top-back-to-back-64:top_nobuf:back_to_back_64:35 \
+  top-store-depth-nobuf:top_nobuf:store_depth:36 \
+  top-store-depth-buf:top_buf:store_depth:37 \
+  top-stronger-second:top_nobuf:stronger_second:38 \
+  top-buffered-short:top_buf:buffered_short:39 \
+  top-backoff:top_nobuf:backoff:40 \
+  top-accuracy-short:top_nobuf:accuracy_short:41
 
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
@@ -32,6 +40,19 @@ TESTS     += $(TOP_TESTS)
 $(addprefix test-,$(TOP_TESTS)): BUILD := $(TOP_BUILD)
 $(addprefix test-,$(TOP_TESTS)): test-%:
 	@$(call run_sim,$*,$(TOP_DIR)/$(call top_field,$*,2).f,$(call top_top,$*),$(call top_field,$*,4),$(call top_arg,$*))
+
+# -----------------------------------------------------------------------------
+# Accuracy over many packets, not part of make test
+# -----------------------------------------------------------------------------
+# ACCURACY_PACKETS sets the packet count and ACCURACY_BUILD the build
+ACCURACY_PACKETS ?= 200
+ACCURACY_BUILD   ?= nobuf
+
+.PHONY: top-accuracy
+
+top-accuracy: BUILD := $(TOP_BUILD)
+top-accuracy:
+	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=accuracy +packets=$(ACCURACY_PACKETS))
 
 # -----------------------------------------------------------------------------
 # Verilator builds of the same testbenches, for coverage
