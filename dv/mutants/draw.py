@@ -5,13 +5,17 @@
 # =============================================================================
 """Draw one-line RTL faults into the mutant table.
 
-Usage: draw.py [--count N] [--seed TEXT] [--table FILE]
+Usage: draw.py [--count N] [--seed TEXT] [--table FILE] [--relocate]
 
 The candidate lines of every unit are shuffled once by shuf, and the first
-lines in that order are taken with a cap per unit, half control and half
-data. Each line gets the first operator of OPERATORS that applies outside
-its target and its index expressions. Rows already in the table are kept
-exactly as they are, so a later draw only adds rows with new ids.
+lines in that order are taken with a cap per unit, so that the whole table
+stays spread over the units and split evenly between control and data. Each
+line gets the first operator of OPERATORS that applies outside its target
+and its index expressions. Rows already in the table are kept exactly as
+they are, so a later draw only adds rows with new ids.
+
+With --relocate nothing is drawn. A row whose old text has moved to one
+other line of its file follows it, and a row whose line is gone is dropped.
 """
 import argparse
 import csv
@@ -207,15 +211,45 @@ def read_table(table):
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+def write_table(table, rows):
+    with table.open("w", newline="") as handle:
+        handle.write("\n".join(HEADER) + "\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def relocate(root, table, rows):
+    """Follow rows whose old text has moved, and drop rows whose line is gone."""
+    kept = []
+    for row in rows:
+        lines = [line.strip() for line in (root / row["file"]).read_text().splitlines()]
+        number = int(row["line"])
+        found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            kept.append(row)
+        elif len(found) == 1:
+            print(f"{row['id']} moved from line {number} to {found[0]}")
+            row["line"] = str(found[0])
+            kept.append(row)
+        else:
+            print(f"{row['id']} line gone, row removed")
+    write_table(table, kept)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="kinsale")
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--relocate", action="store_true", help="follow moved lines, draw nothing")
     args = parser.parse_args()
     root = pathlib.Path(__file__).resolve().parents[2]
     table = root / args.table
     existing = read_table(table)
+    if args.relocate:
+        return relocate(root, table, existing)
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     candidates = {}
@@ -234,15 +268,21 @@ def main():
         capture_output=True, text=True, check=True,
     ).stdout.split()
 
-    # Spread over the units, then half control and half data
-    cap = math.ceil(args.count / len(UNITS))
-    quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    # Spread over the units, then half control and half data, over the whole table
+    total = len(existing) + args.count
+    cap = math.ceil(total / len(UNITS))
+    quota = {"control": (total + 1) // 2, "data": total // 2}
     per_unit = {unit: 0 for unit in UNITS}
+    for row in existing:
+        per_unit[row["unit"]] += 1
+        quota[row["kind"]] -= 1
     picked = []
     for key in order:
         unit, name, number, line, operator, new = candidates[key]
         line_kind = kind(line)
-        if per_unit[unit] >= cap or quota[line_kind] == 0:
+        if len(picked) == args.count:
+            break
+        if per_unit[unit] >= cap or quota[line_kind] <= 0:
             continue
         per_unit[unit] += 1
         quota[line_kind] -= 1
@@ -251,7 +291,7 @@ def main():
             "operator": operator, "old": line.strip(), "new": new.strip(),
             "test": "", "result": "", "note": "",
         })
-    if any(quota.values()):
+    if len(picked) < args.count:
         print(f"only {len(picked)} of {args.count} lines found")
         return 1
 
@@ -259,12 +299,7 @@ def main():
     last = max((int(row["id"][1:]) for row in existing), default=0)
     for offset, row in enumerate(picked, start=1):
         row["id"] = f"M{last + offset:02d}"
-
-    with table.open("w", newline="") as handle:
-        handle.write("\n".join(HEADER) + "\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(existing + picked)
+    write_table(table, existing + picked)
     print(f"added {len(picked)} rows, table holds {len(existing) + len(picked)}")
     return 0
 
