@@ -78,11 +78,17 @@ floor is 2 LSB RMS. A packet's SNR is the per-subcarrier ratio for a
 unit-energy constellation, so its amplitude is the noise RMS times
 ``10^(SNR/20)``. The multipath has ``L`` taps with power ``exp(-t/decay)``,
 complex Gaussian and normalized to unit total power, or one tap of unit
-magnitude and random phase (flat). The CFO is a phase ramp over the whole
-packet. The drift is a further phase ramp that starts at the header prefix,
-which the training does not show. The phase noise is a Wiener process over
-the whole stream, with an increment variance of ``2 pi beta Ts`` per sample.
-A false-trigger burst is the training chirp without a full-pilot symbol.
+magnitude and random phase (flat). An echo channel has a direct path and a
+single echo on its last tap, ``echo_db`` below the direct path, with random
+phases and unit total power. A channel can span fewer taps than the
+packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
+Section 5 can take a sidelobe up to 15 lags before the first path, so the
+tests that are not about the window edge keep the channel 15 taps shorter
+than ``L``. The CFO is a phase ramp over the whole packet. The drift is a
+further phase ramp that starts at the header prefix, which the training does
+not show. The phase noise is a Wiener process over the whole stream, with an
+increment variance of ``2 pi beta Ts`` per sample. A false-trigger burst is
+the training chirp without a full-pilot symbol.
 
 2.3 RF model and source
 -----------------------
@@ -118,6 +124,10 @@ settings are listed below, and the plusargs ``+sync_energy``,
      - 10486
    * - ``SEARCH_WINDOW``
      - 2048
+
+The accuracy tests lower ``XCORR_THRESH`` to 7864 (0.12). On their
+dispersive channel the correlation peak is often below 0.16, while the
+sidelobes in the prefix seldom reach 0.12.
 
 3. Reference receiver
 =====================
@@ -217,6 +227,14 @@ its LLR stream have arrived. The checks are listed below.
    * - Streams
      - Assertions in ``ks_tb_if``. An offered beat or record stays unchanged
        until taken, and control outputs are known out of reset.
+   * - Throughput
+     - In the back-to-back, store-depth, buffered and back-off tests, no
+       beat is offered while ``s_axis_tready`` is low, every packet is ok,
+       and ``CNT_OVERFLOWS``, ``CNT_TIMEOUTS``, ``CNT_TRUNCATIONS``,
+       ``CNT_DROPS`` and ``CNT_MISSES`` read zero.
+   * - Accuracy
+     - Mean post-equalizer SINR from the design's LLRs within 0.5 dB of the
+       same figure from the reference's rounded LLRs (Section 6).
    * - End of test
      - Every packet owed a record has one, no record or beat is left
        unmatched, and every APB transfer had the expected ``pslverr``.
@@ -239,7 +257,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - Content
    * - ``test-top-loopback``
      - none
-     - Model self-check of Section 6, without the design.
+     - Model self-check of Section 7, without the design.
    * - ``test-top-smoke``
      - no-buffer
      - One QPSK packet at ``N`` = 64 for each of ``C`` = 8 and 16, ``Q`` = 0,
@@ -303,11 +321,93 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-latency-buf``
      - buffered
      - As above against 784 cycles.
+   * - ``test-top-back-to-back-512``
+     - no-buffer
+     - Packets of one data symbol and one full-pilot symbol at the minimum
+       gap of 2048 samples, ``N`` = 512, ``C`` = 128, ``Q`` = 4, 45 dB SNR,
+       any modulation, echo channels. Six packets with ``b`` = 8 and ``L``
+       from 16 to 120, then six with ``b`` = 64 and ``L`` from 16 to 64.
+       Throughput checks.
+   * - ``test-top-back-to-back-64``
+     - no-buffer
+     - Eight one-symbol packets at the minimum gap at ``N`` = 64, ``C`` = 8,
+       ``b`` = 2, ``Q`` = 4, ``L`` up to 6. Then packets of 255, 200 and 255
+       data symbols (256-, 64- and 256-QAM) at the minimum gap with 16
+       pilots and exactly 48 data subcarriers (DC in use, no guard), ``b`` =
+       1, ``L`` = 7. Throughput checks.
+   * - ``test-top-store-depth-nobuf``
+     - no-buffer
+     - Packets of 1, 20, 1, 1, 20 and 1 data symbols at the minimum gap,
+       ``N`` = 512, ``C`` = 64, ``b`` = 0, ``Q`` = 4, ``L`` = 64, any
+       modulation. Throughput checks, so no overflow.
+   * - ``test-top-store-depth-buf``
+     - buffered
+     - As above.
+   * - ``test-top-stronger-second``
+     - no-buffer
+     - At ``N`` = 64 (``Q`` = 0) and ``N`` = 512 (``Q`` = 2), a one-symbol
+       16-QAM packet at 30 dB SNR followed at the minimum gap by a 64-QAM
+       packet 10 dB stronger. Then at ``N`` = 64 a 600-sample 10 dB burst
+       running straight into the training of a 30 dB packet, and a 20 dB
+       burst ending 100 samples before another. Flat channels. All six
+       packets ok with exact header and status fields, at least two more
+       false alarms, no drop or truncation.
+   * - ``test-top-buffered-short``
+     - buffered
+     - At ``N`` = 64 and 256, packets of 1 and 2 data symbols, each followed
+       by 8192 samples of noise, then four packets of 1 and 2 symbols at the
+       minimum gap. 45 dB SNR, no phase noise, every ``Q``, so every hard
+       decision is checked. Throughput checks.
+   * - ``test-top-backoff``
+     - no-buffer
+     - ``b`` > 0 with an echo channel of exactly ``L`` taps (echo 6 dB
+       down on tap ``L - 1``): ``N`` = 64 with ``C`` = 16, ``b`` = 4 and
+       ``C`` = 8, ``b`` = 3, ``N`` = 512 with ``C`` = 64, ``b`` = 16 and
+       ``C`` = 128, ``b`` = 64. Two packets with ``L = C - b`` and one with
+       half of it, ``Q`` of 0, 2 and 4, 45 dB SNR, no phase noise. A last
+       setting at ``N`` = 512, ``C`` = 128, ``b`` = 32, ``L`` = 96 keeps the
+       echo 15 taps inside the window. Every hard decision is checked.
+   * - ``test-top-accuracy-short``
+     - no-buffer
+     - Five packets at the accuracy settings of Section 6.
+
+The accuracy run over 200 packets is not part of ``make test``. It is made
+by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
+(``nobuf`` or ``buf``) change its packet count and build.
 
 The Verilator builds are made by ``make top-verilator``. The design
 testbench binary takes the test name as ``+test=NAME``.
 
-6. Model loopback
+6. Accuracy
+===========
+
+The accuracy settings are those of ``interface.rst`` Section 9: 64-QAM,
+``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, ``Q`` = 2, Wiener phase noise
+of 20 kHz and 30 dB SNR. Each packet has 16 data symbols, ``L`` = 48, an
+exponential profile with a decay of 3 samples over 33 taps and a CFO of up
+to 100 kHz. Packets are sent in batches of ten at the minimum gap.
+
+The design's equalized values are not visible at the ports, so they are
+recovered from the LLRs. Up to a distance of one from a decision boundary
+of its bit, the max-log metric is ``4 (y - boundary)`` in magnitude, and
+every axis value ``y`` of 64-QAM is that close to some boundary. The
+unsaturated LLR of that bit therefore gives ``y`` in steps of
+``16 / (llr_scale w_k)``, and the other LLRs of the axis pick the boundary. When every LLR of an axis is
+saturated, ``y`` is put where the nearest one saturates, and the value is
+counted as censored. The reference's CSI weights stand in for the design's.
+
+Each packet's ``llr_scale`` is the largest at which that LLR stays
+unsaturated on the strongest data subcarrier of the true channel, with a
+20 % margin. The SINR of ``algorithm.rst`` Section 6 is then measured three
+ways over the packet's data subcarriers: from the design's LLRs, from the
+reference's rounded LLRs through the same reconstruction, and from the
+reference's own equalized values. The reference uses the design's timing
+and CFO. The test passes when the mean of the first two over the packets
+agrees within 0.5 dB, when every packet was measured, and when the
+reconstruction moves the reference's mean by at most 0.25 dB from its exact
+figure, which shows that the LLRs carry the equalized values faithfully.
+
+7. Model loopback
 =================
 
 The loopback runs the transmitter, the channel and the reference receiver
@@ -322,7 +422,7 @@ settings of ``interface.rst`` Section 9 it requires a mean SINR between 13.5
 and 17.5 dB over four packets in each build, which brackets the
 double-precision model's figure of about 15.5 dB.
 
-7. Cover points
+8. Cover points
 ===============
 
 The scoreboard samples one covergroup per checked packet. Its points are
@@ -355,5 +455,9 @@ listed below.
      - A gap of more than 100 cycles between beats of a packet
    * - ``cp_partial_abort``
      - An abort beat after a partial symbol
+   * - ``cp_scenario``
+     - Packets of each scenario of the tests above: back to back, long back
+       to back, store depth, stronger second packet, burst before a packet,
+       buffered short packets, back-off and accuracy
    * - ``modulation_q``
      - Cross of modulation and ``Q``

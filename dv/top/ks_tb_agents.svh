@@ -130,10 +130,12 @@ class ks_tb_source;
     join_none
   endtask
 
-  // Front-end output of every sample sent, for the reference receiver
-  function cplx_array_t samples();
-    cplx_t result[] = new[adc.size()];
-    foreach (result[i]) result[i] = rf.corrected(adc[i]);
+  // Front-end output of the samples sent from first on, for the reference
+  // receiver. A negative count takes every sample to the end.
+  function cplx_array_t samples(int first = 0, int count = -1);
+    int last = count < 0 || first + count > adc.size() ? adc.size() : first + count;
+    cplx_t result[] = new[last > first ? last - first : 0];
+    foreach (result[i]) result[i] = rf.corrected(adc[first + i]);
     return result;
   endfunction
 

@@ -51,6 +51,18 @@ class ks_tb_channel;
     return taps;
   endfunction
 
+  // Direct path and one echo at delay count - 1, so the channel spans exactly
+  // count taps, unit total power
+  function cplx_array_t draw_echo(int count, real echo_db);
+    cplx_t taps[] = new[count];
+    real echo = count > 1 ? from_db20(echo_db) : 0.0;
+    real scale = 1.0 / $sqrt(1.0 + echo * echo);
+    foreach (taps[t]) taps[t] = cx(0.0);
+    taps[0] = cscale(cexpj(rng.range(-PI, PI)), scale);
+    if (count > 1) taps[count-1] = cscale(cexpj(rng.range(-PI, PI)), echo * scale);
+    return taps;
+  endfunction
+
   function void extend_to(int size);
     real variance = 2.0 * PI * pn_bandwidth / SAMPLE_RATE;
     while (air.size() < size) begin
@@ -68,7 +80,8 @@ class ks_tb_channel;
   // multipath tail runs into the following gap.
   function void append_packet(ks_tb_packet packet);
     ks_tb_pkt_cfg pkt = packet.pkt;
-    cplx_t taps[] = draw_taps(pkt.chan_len, pkt.decay, pkt.flat);
+    cplx_t taps[] = pkt.echo ? draw_echo(pkt.channel_span(), pkt.echo_db) :
+        draw_taps(pkt.channel_span(), pkt.decay, pkt.flat);
     real amplitude = noise_rms * from_db20(pkt.snr_db) * from_db20(pkt.level_db);
     real cfo = pkt.cfo_hz / SAMPLE_RATE;
     real start_phase = rng.range(-PI, PI);

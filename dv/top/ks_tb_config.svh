@@ -15,12 +15,30 @@ localparam int EXPONENT_MAX     = 3;
 localparam int LLR_MAX          = 31;
 localparam int BUILD_LATENCY[2] = '{640, 784};
 
+// Above N = 64 the timing rule of interface.rst Section 5 can pick a sidelobe
+// up to 15 lags before the first path, so channels are kept this far inside
+// the window unless a test wants the edge
+localparam int EARLY_LAGS       = 15;
+
 typedef enum int {
   HEADER_GOOD,
   HEADER_BAD_CRC,
   HEADER_NSYM_ZERO,
   HEADER_NSYM_OVER
 } header_fault_e;
+
+// Scenario a packet was sent for, recorded by the cover points
+typedef enum int {
+  SCENARIO_NONE,
+  SCENARIO_BACK_TO_BACK,
+  SCENARIO_LONG_BACK_TO_BACK,
+  SCENARIO_STORE_DEPTH,
+  SCENARIO_STRONGER_SECOND,
+  SCENARIO_BURST_BEFORE,
+  SCENARIO_BUFFERED_SHORT,
+  SCENARIO_BACKOFF,
+  SCENARIO_ACCURACY
+} scenario_e;
 
 function automatic int bits_per_subcarrier(int modulation);
   case (modulation)
@@ -222,9 +240,13 @@ class ks_tb_pkt_cfg;
   real           drift;
   real           decay;
   bit            flat;
+  bit            echo;
+  real           echo_db;
+  int            span;
   real           level_db;
   int            gap;
   header_fault_e fault;
+  scenario_e     scenario;
 
   constraint c_modulation {modulation inside {[MOD_BPSK : MOD_QAM256]};}
   constraint c_q {q inside {0, 2, 4};}
@@ -249,9 +271,13 @@ class ks_tb_pkt_cfg;
     this.drift        = 0.0;
     this.decay        = 4.0;
     this.flat         = 1'b1;
+    this.echo         = 1'b0;
+    this.echo_db      = -10.0;
+    this.span         = 0;
     this.level_db     = 0.0;
     this.gap          = MIN_GAP;
     this.fault        = HEADER_GOOD;
+    this.scenario     = SCENARIO_NONE;
   endfunction
 
   function int fp_count();
@@ -272,12 +298,22 @@ class ks_tb_pkt_cfg;
     return value;
   endfunction
 
+  // Taps of the channel drawn, L unless set shorter
+  function int channel_span();
+    return span > 0 ? span : chan_len;
+  endfunction
+
+  function string channel_name();
+    if (echo) return $sformatf("echo=%0.1f dB at %0d", echo_db, channel_span() - 1);
+    if (flat) return "flat";
+    return $sformatf("decay=%0.1f over %0d", decay, channel_span());
+  endfunction
+
   function string describe();
     return $sformatf(
         "%s Q=%0d L=%0d fp=%0d nsym=%0d flags=%0d scale=%0d SNR=%0.1f dB PN=%0.1f kHz CFO=%0.1f kHz %s gap=%0d",
         modulation_name(modulation), q, chan_len, fp_count(), nsym, flags, llr_scale, snr_db,
-        pn_bandwidth / 1.0e3, cfo_hz / 1.0e3, flat ? "flat" : $sformatf("decay=%0.1f", decay),
-        gap);
+        pn_bandwidth / 1.0e3, cfo_hz / 1.0e3, channel_name(), gap);
   endfunction
 
 endclass

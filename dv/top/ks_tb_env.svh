@@ -136,11 +136,15 @@ class ks_tb_env;
   // each packet's settings once the previous packet has ended in the air
   task automatic send(ks_tb_pkt_cfg list[$], expect_e outcomes[$], int lead = 512,
                       int tail = 4096, output ks_tb_packet sent[$]);
-    ks_tb_channel channel = new(rng, noise_rms);
-    int offset;
+    ks_tb_channel channel = compose(list, lead, tail, sent);
+    play(channel, sent, outcomes);
+  endtask
 
+  // Air stream of a batch. The packets' settings can still change before play.
+  function ks_tb_channel compose(ks_tb_pkt_cfg list[$], int lead, int tail,
+                                 output ks_tb_packet sent[$]);
+    ks_tb_channel channel = new(rng, noise_rms);
     sent.delete();
-    batch.delete();
     channel.append_silence(lead);
     foreach (list[p]) begin
       ks_tb_packet packet = tx.build(list[p]);
@@ -151,7 +155,13 @@ class ks_tb_env;
     channel.append_silence(tail);
     channel.finish();
     packets = tx.count;
+    return channel;
+  endfunction
 
+  task automatic play(ks_tb_channel channel, ks_tb_packet sent[$], expect_e outcomes[$]);
+    int offset;
+
+    batch.delete();
     if (sent.size() > 0) programmer.write_packet(sent[0].pkt);
     offset = source.load(channel);
     foreach (sent[p]) begin

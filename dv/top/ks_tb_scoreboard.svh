@@ -14,6 +14,7 @@ localparam real QUALITY_DB       = 3.0;
 localparam real QUALITY_FLOOR    = 1.0e-4;
 localparam real QUALITY_WEAK     = 0.1;
 localparam real SINR_TOLERANCE   = 0.5;
+localparam real MEASURE_LOSS_DB  = 0.25;
 localparam real CLEAN_SNR_DB     = 40.0;
 localparam int  REPORT_LIMIT     = 5;
 
@@ -40,12 +41,65 @@ function automatic int llr_of(logic [LLRS_PER_BEAT*LLR_W-1:0] data, int index);
   return int'(value);
 endfunction
 
+// Axis value y of one axis from its LLRs, first bit first. Up to a distance
+// of one from a boundary of its bit, the max-log metric is 4 (y - boundary) in
+// magnitude, and every y is that close to some boundary, so one unsaturated
+// LLR places y and the others pick the boundary. With every LLR saturated, y
+// is put where the nearest LLR saturates and the value is reported as
+// censored.
+function automatic real axis_from_llrs(int llrs[], real unit, output bit censored);
+  int count = llrs.size();
+  int levels = 1 << count;
+  real reach = (LLR_MAX - 0.5) / (4.0 * unit);
+  real candidates[$];
+  int placed = 0;
+  int best_cost = -1;
+  real best = 0.0;
+
+  // Placed by an unsaturated LLR first, then the saturation points
+  censored = 1'b1;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int position = 0; position < count; position++) begin
+      int shift = count - 1 - position;
+      bit open = llrs[position] > -LLR_MAX && llrs[position] < LLR_MAX;
+      for (int index = 0; index + 1 < levels; index++) begin
+        int below = ((index ^ (index >> 1)) >> shift) & 1;
+        int above = (((index + 1) ^ ((index + 1) >> 1)) >> shift) & 1;
+        real boundary = 2 * index + 2 - levels;
+        real slope = above ? 4.0 : -4.0;
+        if (below == above) continue;
+        if (pass == 0 && open) candidates.push_back(boundary + llrs[position] / (slope * unit));
+        if (pass == 1) begin
+          candidates.push_back(boundary + reach);
+          candidates.push_back(boundary - reach);
+        end
+      end
+    end
+    if (pass == 0) placed = candidates.size();
+  end
+
+  foreach (candidates[i]) begin
+    int cost = 0;
+    for (int position = 0; position < count; position++) begin
+      int predicted = ks_tb_reception::saturate(unit * axis_metric(candidates[i], count, position));
+      cost += (predicted - llrs[position]) * (predicted - llrs[position]);
+    end
+    if (best_cost < 0 || cost < best_cost) begin
+      best_cost = cost;
+      best      = candidates[i];
+      censored  = i >= placed;
+    end
+  end
+  return best;
+endfunction
+
 // =============================================================================
 // Cover points
 // =============================================================================
 covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulation, int q,
                                                 int fp, int outcome, int nsym, bit window_edge,
-                                                bit cpe_wrap, bit stalled, bit partial_abort);
+                                                bit cpe_wrap, bit stalled, bit partial_abort,
+                                                int scenario);
   cp_n : coverpoint n {bins size[] = {64, 128, 256, 512};}
   cp_prefix : coverpoint quarter;
   cp_modulation : coverpoint modulation {bins value[] = {[MOD_BPSK : MOD_QAM256]};}
@@ -66,6 +120,16 @@ covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulati
   cp_cpe_wrap : coverpoint cpe_wrap {bins crossed = {1};}
   cp_stalled : coverpoint stalled {bins stalled = {1};}
   cp_partial_abort : coverpoint partial_abort {bins partial = {1};}
+  cp_scenario : coverpoint scenario {
+    bins back_to_back = {SCENARIO_BACK_TO_BACK};
+    bins long_back_to_back = {SCENARIO_LONG_BACK_TO_BACK};
+    bins store_depth = {SCENARIO_STORE_DEPTH};
+    bins stronger_second = {SCENARIO_STRONGER_SECOND};
+    bins burst_before = {SCENARIO_BURST_BEFORE};
+    bins buffered_short = {SCENARIO_BUFFERED_SHORT};
+    bins backoff = {SCENARIO_BACKOFF};
+    bins accuracy = {SCENARIO_ACCURACY};
+  }
   modulation_q : cross cp_modulation, cp_q;
 endgroup
 
@@ -123,6 +187,13 @@ class ks_tb_scoreboard;
   real            sinr_pairs[$];
   ks_tb_packet_cg packet_cover;
 
+  // Accuracy figures per packet, in dB
+  real            accuracy_design[$];
+  real            accuracy_reference[$];
+  real            accuracy_exact[$];
+  int             accuracy_censored;
+  int             accuracy_axes;
+
   function new(bit buffered, ks_tb_source source, ks_tb_llr_sink llr_sink,
                ks_tb_status_sink status_sink);
     this.buffered     = buffered;
@@ -136,6 +207,8 @@ class ks_tb_scoreboard;
     this.packets_ok   = 0;
     this.llrs_checked = 0;
     this.packet_cover = new();
+    this.accuracy_censored = 0;
+    this.accuracy_axes     = 0;
   endfunction
 
   function void fail(string message);
@@ -302,6 +375,9 @@ class ks_tb_scoreboard;
       check_quality(entry, reference);
       check_llrs(entry, reference, delivered);
       measure_latency(entry, delivered);
+      if (packet.pkt.scenario == SCENARIO_ACCURACY && record.outcome == OUT_OK) begin
+        measure_accuracy(entry, reference, delivered);
+      end
     end
     if (record.outcome == OUT_OK) packets_ok++;
     sample_cover(entry, reference);
@@ -330,7 +406,7 @@ class ks_tb_scoreboard;
     packet_cover.sample(packet.cfg.n, packet.cfg.prefix == packet.cfg.n / 4, packet.pkt.modulation,
                  packet.pkt.q, packet.pkt.fp_count(), entry.item.record.outcome,
                  packet.header_nsym, packet.pkt.chan_len + packet.cfg.backoff == packet.cfg.prefix,
-                 cpe_wrap, stalled, partial_abort);
+                 cpe_wrap, stalled, partial_abort, packet.pkt.scenario);
   endfunction
 
   // Reference reception with the design's timing and CFO, or the true ones
@@ -342,12 +418,20 @@ class ks_tb_scoreboard;
     real cfo = packet.pkt.cfo_hz / SAMPLE_RATE;
     int dut_fp_body = int'(record.timing) + source.reset_base;
     int symbols = packet.symbols_sent;
+    int first;
+    int count;
     if (design_sync && timing_ok(packet, dut_fp_body - fp_body)) begin
       fp_body = dut_fp_body;
       cfo = real'(record.cfo) / 4294967296.0;
     end
     if (packet.header_nsym < symbols) symbols = packet.header_nsym;
-    return receiver.receive(source.samples(), fp_body, cfo, packet.pkt, symbols);
+
+    // Only the packet's own span is converted, which keeps long runs linear
+    first = fp_body - SHORT_LENGTH - packet.cfg.prefix - packet.cfg.backoff;
+    if (first < 0) first = 0;
+    count = fp_body - first + (packet.pkt.fp_count() + 1 + symbols) * packet.cfg.period();
+    return receiver.receive(source.samples(first, count), fp_body - first, cfo, packet.pkt,
+                            symbols);
   endfunction
 
   // The window may start anywhere that keeps the channel in the projection window
@@ -653,6 +737,76 @@ class ks_tb_scoreboard;
       latency.push_back(int'(beat.cycle - input_cycle));
       latency_text.push_back($sformatf("packet %0d symbol %0d", packet.id, i));
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Accuracy
+  // ---------------------------------------------------------------------------
+  // Post-equalizer SINR of algorithm.rst Section 6 from the design's LLRs and
+  // from the reference's rounded LLRs, through the same reconstruction, and
+  // the reference's own figure from its equalized values. The reference's CSI
+  // weights stand in for the design's, which are not visible at the ports.
+  function void measure_accuracy(ks_tb_expected entry, ks_tb_reception reference, int delivered);
+    ks_tb_packet packet = entry.packet;
+    ks_tb_static_cfg cfg = packet.cfg;
+    int m = packet.pkt.bits();
+    int axes = m > 1 ? 2 : 1;
+    int axis_bits = m / axes;
+    int fp = packet.pkt.fp_count();
+    real d = axis_scale(packet.pkt.modulation);
+    real signal = 0.0;
+    real design_error = 0.0;
+    real reference_error = 0.0;
+    int censored = 0;
+    int total = 0;
+    int index = 0;
+
+    for (int i = 1; i <= delivered; i++) begin
+      for (int j = 0; j < cfg.data_count(); j++) begin
+        int k = cfg.order[j];
+        real weight = reference.csi[k];
+        real unit = packet.pkt.llr_scale * (weight > 1.0e-6 ? weight : 1.0e-6) / 64.0;
+        cplx_t sent = packet.values[fp + i][k];
+        real design_axis[2] = '{0.0, 0.0};
+        real reference_axis[2] = '{0.0, 0.0};
+
+        for (int a = 0; a < axes; a++) begin
+          int design_llrs[] = new[axis_bits];
+          int reference_llrs[] = new[axis_bits];
+          bit design_censored;
+          bit reference_censored;
+          for (int p = 0; p < axis_bits; p++) begin
+            int c = j * m + (a * axis_bits + p + j % m) % m;
+            llr_beat_t beat = entry.beats[index + c / LLRS_PER_BEAT];
+            design_llrs[p]    = llr_of(beat.data, c % LLRS_PER_BEAT);
+            reference_llrs[p] = reference.llr(i, c);
+          end
+          design_axis[a]    = axis_from_llrs(design_llrs, unit, design_censored);
+          reference_axis[a] = axis_from_llrs(reference_llrs, unit, reference_censored);
+          censored += design_censored;
+          total++;
+        end
+
+        signal          += weight * cabs2(sent);
+        design_error    += weight * cabs2(csub(cx(d * design_axis[0], d * design_axis[1]), sent));
+        reference_error += weight * cabs2(csub(cx(d * reference_axis[0], d * reference_axis[1]),
+                                               sent));
+      end
+      index += packet.beats_per_symbol();
+    end
+
+    if (design_error <= 0.0 || reference_error <= 0.0) begin
+      fail($sformatf("%s: no error power to measure the SINR with", packet.describe()));
+      return;
+    end
+    accuracy_design.push_back(db10(signal / design_error));
+    accuracy_reference.push_back(db10(signal / reference_error));
+    accuracy_exact.push_back(ks_tb_ref_rx::sinr_db(reference, packet));
+    accuracy_censored += censored;
+    accuracy_axes     += total;
+    $display("  %s: SINR %0.2f dB from its LLRs, reference %0.2f dB from its rounded LLRs and %0.2f dB exact, %0d of %0d axis values censored",
+             packet.describe(), accuracy_design[$], accuracy_reference[$], accuracy_exact[$],
+             censored, total);
   endfunction
 
   // ---------------------------------------------------------------------------
