@@ -359,9 +359,9 @@ module tb_cpe_interp;
       for (int k = 0; k < PILOT_MAX; k++) begin
         real c_angle;
         real angle;
-        c_angle = $atan2(real'(coef_store[p.ctx][k].q), real'(coef_store[p.ctx][k].i));
         real noise_i;
         real noise_q;
+        c_angle = $atan2(real'(coef_store[p.ctx][k].q), real'(coef_store[p.ctx][k].i));
         angle = p.cpe[m] - c_angle;
         noise_i = p.noise * (real'($urandom_range(1000)) / 500.0 - 1.0);
         noise_q = p.noise * (real'($urandom_range(1000)) / 500.0 - 1.0);
