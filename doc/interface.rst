@@ -276,7 +276,7 @@ A packet is sent as the parts below, in this order.
      - ``(C + N)`` each, ``nsym``
      - Pilots, Gray-mapped data on the data subcarriers
    * - Gap
-     - at least 2048
+     - at least 3072
      - Nothing transmitted before the next packet's short training
 
 4.3 Short training
@@ -286,6 +286,16 @@ The short-training period is the 16-sample chirp
 ``t_n = exp(-j pi n^2 / 16)``, ``n = 0..15``, repeated 64 times, with the same
 mean power as the symbols. The repetition count covers wake, gain settling,
 detection and a coarse CFO estimate over at least 512 settled samples.
+
+The minimum gap is set by the estimator. At the slowest setting (``N`` =
+512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) the estimator writes its last
+channel entry about 1,230 cycles (4,920 samples) after the last sample of the
+full-pilot symbol. The next confirmation comes no sooner than the header and
+one data symbol (1,280 samples), the gap, the short training (1,024), the
+next prefix (128) and the detection delay (about 190) later, so the gap must
+exceed about 2,300 samples. 3,072 samples leave about 190 cycles of margin.
+At that gap the previous packet has also drained its store slots and
+released its context.
 
 4.4 Full-pilot symbol
 ---------------------

@@ -272,7 +272,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        4 to 15 pilots with at least 48 data subcarriers). Per setting six
        random packets (modulation, ``L`` with ``L + b <= C``, one or two
        full-pilot symbols, 1 to 8 data symbols, flags, LLR scale, 25 to 45 dB
-       SNR, phase noise up to 30 kHz, CFO up to 200 kHz, gaps from 2048
+       SNR, phase noise up to 30 kHz, CFO up to 200 kHz, gaps from 3072
        samples), an unsaturated 15 dB QPSK packet and a drifting packet whose
        CPE crosses ``+-pi``. Random ready on both outputs, input gaps on the
        second setting. In the third setting the RF model adds a DC offset of
@@ -324,7 +324,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
-       gap of 2048 samples, ``N`` = 512, ``C`` = 128, ``Q`` = 4, 45 dB SNR,
+       gap of 3072 samples, ``N`` = 512, ``C`` = 128, ``Q`` = 4, 45 dB SNR,
        any modulation, echo channels. Six packets with ``b`` = 8 and ``L``
        from 16 to 120, then six with ``b`` = 64 and ``L`` from 16 to 64.
        Throughput checks.

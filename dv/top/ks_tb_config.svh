@@ -6,7 +6,7 @@
 localparam int SHORT_PERIOD     = 16;
 localparam int SHORT_REPEATS    = 64;
 localparam int SHORT_LENGTH     = SHORT_PERIOD * SHORT_REPEATS;
-localparam int MIN_GAP          = 2048;
+localparam int MIN_GAP          = 3072;
 localparam int GAIN_NOMINAL     = 32;
 localparam int HEADER_BITS      = 24;
 localparam int HEADER_FIELD     = 10;
