@@ -146,15 +146,44 @@ threshold, and only for beats at least ``C - 16`` samples after that fall.
 The full-pilot body follows the training by ``C`` samples, so an earlier
 crossing is a noise peak of the training or of its multipath tail.
 
+Each lag also carries two path flags for the timing of Section 6. A lag is a
+path when ``|X|^2 >= 8 P_q`` (a metric of 1/16) and a far path when
+``|X|^2 >= 8 P_q`` at ``N`` = 64 or ``|X|^2 >= 16 P_q`` from ``N`` = 128 on.
+The sidelobes of the correlation have a mean near ``2 P_q``. At ``N`` = 64
+the lags before a path see a cyclic shift of the same body, and the largest
+of 15 sidelobes passes ``8 P_q`` in about 0.1 % of the packets. Against a
+longer body the sidelobes are those of unrelated samples, and the largest of
+15 passes ``8 P_q`` in 5 % (``N`` = 128) to 17 % (``N`` = 512) of the packets
+and ``16 P_q`` in at most 0.2 %.
+
 6. Timing
 =========
 
-The beat with the first counted crossing opens a window of 24 lags, two beats
-before it and three after it. The peak is the largest ``|X|^2`` in the window,
-the earliest one on a tie. ``det.start`` is the earliest lag of the window,
-up to the peak, whose ``|X|^2`` is at least a quarter of the peak (within
-6 dB). A strong path up to 12 lags after the first crossing therefore does
-not push the start past a first path within 6 dB of it.
+The beat with the first counted crossing opens a window of 32 lags, four
+beats before it and three after it, so the 15 lags before any peak are in the
+window. The peak is the largest ``|X|^2`` from the crossing beat on, the
+earliest one on a tie. ``det.start`` is the earliest of the 16 lags up to the
+peak that counts as below, or the peak when none does.
+
+.. list-table:: Lags that count for the start
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``|X|^2`` against the peak
+     - Flag needed (Section 5)
+   * - At least a quarter (within 6 dB)
+     - Path
+   * - At least a sixteenth (within 12 dB)
+     - Far path
+
+This is the rule of ``interface.rst`` Section 5 with the flags added. Without
+them a sidelobe within 12 dB of the peak sets the start early in a third to
+a half of the packets from ``N`` = 128 on, which moves the channel's tail out
+of the projection window. With them a first path is found when it is a path
+or far path of its own, which holds at 30 dB for a first path up to about
+7 dB under a later one at ``N`` = 64 and about 3 dB under from ``N`` = 128 on.
+A weaker first path leaves the start on the later path, late by up to 15
+samples, which the back-off covers when it is set for the channel.
 
 ``det.metric`` is ``|X|^2 / 32`` of the peak, saturated to 16 bits.
 
@@ -211,8 +240,9 @@ unit is idle and outputs nothing.
 
 With an unbroken input stream, ``det_valid`` comes 25 cycles after the
 crossing beat enters the input register. The front-end time stamp in that
-cycle is at most ``det.start + 175``, inside the 192 samples that the framer
-allows. Of the 25 cycles, the cross-correlation takes 7, the rest of the
+cycle is at most ``det.start + 182``, when the start is 15 lags before a peak
+in the first lane of the crossing beat, inside the 192 samples that the
+framer allows. Of the 25 cycles, the cross-correlation takes 7, the rest of the
 peak window 3, the refinement 2, the fine CORDIC 12 and the output register
 one.
 
@@ -269,6 +299,10 @@ of ``ks_sync`` starting from a random value before reset.
        over +-5 MHz, flat, two-path, four-path and late-path channels
    * - Random
      - 8 packets with random settings and gaps in the input
+   * - Weak first path
+     - A first path 3 to 7 dB under a later one 5 to 14 samples after it at
+       ``N`` = 64, and 3 dB under one 9 to 11 samples after it at ``N`` = 128,
+       256 and 512, 30 dB
    * - False triggers
      - Truncated trainings before a packet, a weak false lock before a packet
        30 dB over the noise, a training running into a stronger packet, a
@@ -284,12 +318,14 @@ of ``ks_sync`` starting from a random value before reset.
      - Four packets with two full-pilot symbols at the minimum gap
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 167 samples, the coarse error is
-below 7 kHz from 12 dB up, 47 kHz at 10 dB and 137 kHz at 5 dB.
+SNR. With the committed seed the latency is 179 samples, the coarse error is
+below 8 kHz from 12 dB up, 47 kHz at 10 dB and 137 kHz at 5 dB. The test
+passes with seeds 5, 7, 8, 9 and 10 as well.
 
 The timing rule has limits that follow from the sidelobes of a 64-sample
-correlation. With four paths at low SNR a sidelobe a few samples ahead of the
-first path can pass the 6 dB test, which gives an early start and only
-shortens the usable prefix. A first path 3 dB under a later one can fall
-below a quarter of the peak, which moves the start to the later path. Over
-six seeds of the test, one packet of about 200 started 10 samples early.
+correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
+under from ``N`` = 128 on, is often not a path of its own, because the
+sidelobes of the later path can take half its energy, and the start then
+stays on the later path. When the peak is weak, as in a long channel with no
+dominant path, a sidelobe that is a path can still pass the 6 dB test and
+set the start a few samples early.

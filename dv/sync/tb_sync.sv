@@ -274,6 +274,33 @@ module tb_sync;
     check(name, stream, base, -1, false_alarms);
   endtask
 
+  // A first path under a later and stronger one, at most 15 samples before
+  // it, at 30 dB. The timing must stay on the first path.
+  task automatic weak_first_path(int n, int prefix, real under_db, int delay);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    int          delays [];
+    real         gains  [];
+    delays = '{0, delay};
+    gains  = '{$pow(10.0, -under_db / 20.0), 1.0};
+    stream = new(NOISE_RMS);
+    packet = new(n, prefix, 1'b0, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+    stream.silence(LEAD + $urandom_range(63));
+    stream.place(packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check($sformatf("first path %.0f dB under one %0d later, N %0d", under_db, delay, n), stream,
+          base, -1, false_alarms);
+  endtask
+
   case_t cases[$];
   case_t c;
 
@@ -337,6 +364,15 @@ module tb_sync;
       c.cfo_hz  = uniform_range(-5.0e6, 5.0e6);
       one_packet($sformatf("random %0d", k), c, $urandom_range(1), 1'b1);
     end
+
+    // Weak first paths up to 7 dB under at N = 64 and 3 dB under above it
+    weak_first_path(64, 16, 3.0, 12);
+    weak_first_path(64, 8, 6.0, 5);
+    weak_first_path(64, 8, 5.0, 9);
+    weak_first_path(64, 16, 7.0, 14);
+    weak_first_path(128, 32, 3.0, 9);
+    weak_first_path(256, 32, 3.0, 11);
+    weak_first_path(512, 64, 3.0, 11);
 
     false_trigger_cases();
     noise_only();

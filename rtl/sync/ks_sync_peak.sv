@@ -13,6 +13,8 @@ module ks_sync_peak
   input  logic        [ TIME_W-1:0]       in_stamp,
   input  logic        [  LANES-1:0][20:0] in_power,
   input  logic        [  LANES-1:0]       in_above,
+  input  logic        [  LANES-1:0]       in_path,
+  input  logic        [  LANES-1:0]       in_far_path,
   input  logic signed [  LANES-1:0][ 9:0] in_first_re,
   input  logic signed [  LANES-1:0][ 9:0] in_first_im,
   input  logic signed [  LANES-1:0][ 9:0] in_second_re,
@@ -30,7 +32,7 @@ module ks_sync_peak
   // ---------------------------------------------------------------------------
   localparam int POWER_W = 21;
   localparam int HALF_W = 10;
-  localparam int PRE_BEATS = 2;
+  localparam int PRE_BEATS = 4;
   localparam int BEATS = PRE_BEATS + 4;
   localparam int LAGS = BEATS * LANES;
   localparam int INDEX_W = $clog2(LAGS);
@@ -43,6 +45,9 @@ module ks_sync_peak
   localparam int METRIC_SHIFT = 5;
   localparam int LIMIT = 1 << 13;
   localparam int WEIGHT_SHIFT = 3;
+  localparam int CLOSE_SHIFT = 2;
+  localparam int FAR_SHIFT = 4;
+  localparam int LOOK_BACK = 15;
 
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [HALF_W-1:0] half_t;
@@ -75,12 +80,15 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Window of 20 lags
+  // Window of 32 lags
   // ---------------------------------------------------------------------------
-  // The window holds two beats before the crossing beat, the crossing beat and
-  // three more, oldest lag at index 0. Ties keep the earliest lag.
+  // The window holds four beats before the crossing beat, the crossing beat and
+  // three more, oldest lag at index 0, so the 15 lags before any peak are in
+  // it. Ties keep the earliest lag.
   state_e              state_q;
   power_t [  LAGS-1:0] history_q;
+  logic   [  LAGS-1:0] path_q;
+  logic   [  LAGS-1:0] far_path_q;
   slot_t               slot_q;
   power_t              peak_power_q;
   index_t              peak_index_q;
@@ -98,6 +106,8 @@ module ks_sync_peak
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q    <= '0;
+      path_q       <= '0;
+      far_path_q   <= '0;
       slot_q       <= '0;
       peak_power_q <= '0;
       peak_index_q <= '0;
@@ -108,7 +118,9 @@ module ks_sync_peak
       base_lag_q   <= '0;
     end else begin
       if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
-        history_q <= {in_power, history_q[LAGS-1:LANES]};
+        history_q  <= {in_power, history_q[LAGS-1:LANES]};
+        path_q     <= {in_path, path_q[LAGS-1:LANES]};
+        far_path_q <= {in_far_path, far_path_q[LAGS-1:LANES]};
       end
       if (crossing) begin
         slot_q     <= slot_t'(PRE_BEATS + 1);
@@ -128,14 +140,23 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Earliest lag within 6 dB of the peak
+  // Earliest lag near the peak
   // ---------------------------------------------------------------------------
+  // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
+  // it is a path and one within 12 dB when it is a far path, so that a
+  // sidelobe of the correlation does not pass for a first path. The peak
+  // stands when no earlier lag counts.
+  logic   [LAGS-1:0] close;
+  logic   [LAGS-1:0] far;
   logic   [LAGS-1:0] near;
   index_t            earliest;
 
   always_comb begin
     for (int i = 0; i < LAGS; i++) begin
-      near[i] = ({history_q[i], 2'b00} >= {2'b00, peak_power_q}) && index_t'(i) <= peak_index_q;
+      close[i] = {history_q[i], CLOSE_SHIFT'(0)} >= {CLOSE_SHIFT'(0), peak_power_q};
+      far[i] = {history_q[i], FAR_SHIFT'(0)} >= {FAR_SHIFT'(0), peak_power_q};
+      near[i]  = ((close[i] && path_q[i]) || (far[i] && far_path_q[i]))
+               && index_t'(i) <= peak_index_q && i + LOOK_BACK >= int'(peak_index_q);
     end
     earliest = peak_index_q;
     for (int i = LAGS - 1; i >= 0; i--) begin
@@ -272,11 +293,16 @@ module ks_sync_peak
   a_found_pulse : assert property (@(posedge clk) disable iff (!rst_n)
     found |=> !found);
 
+  // The slot and index widths hold exactly the window, so only the lower
+  // bounds can fail.
   a_slot_range : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS) && slot_q <= slot_t'(BEATS - 1));
+    state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS));
 
   a_peak_in_window : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |-> peak_index_q >= index_t'(PRE_BEATS * LANES) && peak_index_q < index_t'(LAGS));
+    state_q == REFINE |-> peak_index_q >= index_t'(PRE_BEATS * LANES));
+
+  a_start_near_peak : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == REFINE |-> earliest <= peak_index_q && int'(earliest) + LOOK_BACK >= int'(peak_index_q));
 
   a_angle_once : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == REFINE |=> state_q == ANGLE || $past(clear));

@@ -17,10 +17,13 @@ module ks_sync_xcorr
   input  logic        [       4:0]           scale,
   input  sync_ref_t                          sync_ref,
   input  logic        [      15:0]           xcorr_thresh,
+  input  logic        [       2:0]           far_shift,
   output logic                               out_valid,
   output logic        [TIME_W-1:0]           out_stamp,
   output logic        [ LANES-1:0][    20:0] out_power,
   output logic        [ LANES-1:0]           out_above,
+  output logic        [ LANES-1:0]           out_path,
+  output logic        [ LANES-1:0]           out_far_path,
   output logic signed [ LANES-1:0][     9:0] out_first_re,
   output logic signed [ LANES-1:0][     9:0] out_first_im,
   output logic signed [ LANES-1:0][     9:0] out_second_re,
@@ -50,6 +53,7 @@ module ks_sync_xcorr
   localparam int WINDOW_POWER_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
+  localparam int PATH_SHIFT = 3;
 
   typedef logic [DEROTATION_W-1:0] phase_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -336,15 +340,16 @@ module ks_sync_xcorr
     return (half_t'(left) + half_t'(right)) * half_t'(2) + half_t'(2 * HALF_LEN);
   endfunction
 
-  half_t  [ LANES-1:0][1:0] half_re_q;
-  half_t  [ LANES-1:0][1:0] half_im_q;
-  corr_t  [ LANES-1:0]      corr_re_q;
-  corr_t  [ LANES-1:0]      corr_im_q;
-  limit_t                   limit_q;
-  logic   [TIME_W-1:0]      stamp_half_q;
-  logic                     valid_half_q;
-  half_t  [ LANES-1:0][1:0] half_re;
-  half_t  [ LANES-1:0][1:0] half_im;
+  half_t         [ LANES-1:0][1:0] half_re_q;
+  half_t         [ LANES-1:0][1:0] half_im_q;
+  corr_t         [ LANES-1:0]      corr_re_q;
+  corr_t         [ LANES-1:0]      corr_im_q;
+  limit_t                          limit_q;
+  window_power_t                   window_half_q;
+  logic          [TIME_W-1:0]      stamp_half_q;
+  logic                            valid_half_q;
+  half_t         [ LANES-1:0][1:0] half_re;
+  half_t         [ LANES-1:0][1:0] half_im;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -357,13 +362,14 @@ module ks_sync_xcorr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_re_q    <= '0;
-      half_im_q    <= '0;
-      corr_re_q    <= '0;
-      corr_im_q    <= '0;
-      limit_q      <= '0;
-      stamp_half_q <= '0;
-      valid_half_q <= 1'b0;
+      half_re_q     <= '0;
+      half_im_q     <= '0;
+      corr_re_q     <= '0;
+      corr_im_q     <= '0;
+      limit_q       <= '0;
+      window_half_q <= '0;
+      stamp_half_q  <= '0;
+      valid_half_q  <= 1'b0;
     end else begin
       valid_half_q <= valid_group_q;
       if (valid_group_q) begin
@@ -373,8 +379,9 @@ module ks_sync_xcorr
           corr_re_q[l] <= corr_t'(half_re[l][0]) + corr_t'(half_re[l][1]);
           corr_im_q[l] <= corr_t'(half_im[l][0]) + corr_t'(half_im[l][1]);
         end
-        limit_q      <= limit_t'(xcorr_thresh) * limit_t'(window_group_q);
-        stamp_half_q <= stamp_group_q;
+        limit_q       <= limit_t'(xcorr_thresh) * limit_t'(window_group_q);
+        window_half_q <= window_group_q;
+        stamp_half_q  <= stamp_group_q;
       end
     end
   end
@@ -384,6 +391,9 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // The metric |X|^2 / (128 P) is one for a perfect match, P the window power
   // of the levels, so the Q0.16 threshold compares |X|^2 * 2^9 with thr * P.
+  // A lag is a path when |X|^2 reaches 8 P, a metric of 1/16, and a far path
+  // when it reaches P << far_shift. The sidelobes of the correlation, whose
+  // mean is near 2 P, seldom reach either.
   function automatic power_t power_of(corr_t re, corr_t im);
     logic signed [POWER_W:0] re_wide;
     logic signed [POWER_W:0] im_wide;
@@ -392,17 +402,19 @@ module ks_sync_xcorr
     return power_t'(re_wide * re_wide + im_wide * im_wide);
   endfunction
 
-  power_t [ LANES-1:0]      square_q;
-  limit_t                   limit_square_q;
-  half_t  [ LANES-1:0][1:0] half_re_square_q;
-  half_t  [ LANES-1:0][1:0] half_im_square_q;
-  logic   [TIME_W-1:0]      stamp_square_q;
-  logic                     valid_square_q;
+  power_t        [ LANES-1:0]      square_q;
+  limit_t                          limit_square_q;
+  window_power_t                   window_square_q;
+  half_t         [ LANES-1:0][1:0] half_re_square_q;
+  half_t         [ LANES-1:0][1:0] half_im_square_q;
+  logic          [TIME_W-1:0]      stamp_square_q;
+  logic                            valid_square_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_q         <= '0;
       limit_square_q   <= '0;
+      window_square_q  <= '0;
       half_re_square_q <= '0;
       half_im_square_q <= '0;
       stamp_square_q   <= '0;
@@ -412,6 +424,7 @@ module ks_sync_xcorr
       if (valid_half_q) begin
         for (int l = 0; l < LANES; l++) square_q[l] <= power_of(corr_re_q[l], corr_im_q[l]);
         limit_square_q   <= limit_q;
+        window_square_q  <= window_half_q;
         half_re_square_q <= half_re_q;
         half_im_square_q <= half_im_q;
         stamp_square_q   <= stamp_half_q;
@@ -421,6 +434,8 @@ module ks_sync_xcorr
 
   power_t [ LANES-1:0]      power_q;
   logic   [ LANES-1:0]      above_q;
+  logic   [ LANES-1:0]      path_q;
+  logic   [ LANES-1:0]      far_path_q;
   half_t  [ LANES-1:0][1:0] out_re_q;
   half_t  [ LANES-1:0][1:0] out_im_q;
   logic   [TIME_W-1:0]      stamp_out_q;
@@ -430,6 +445,8 @@ module ks_sync_xcorr
     if (!rst_n) begin
       power_q     <= '0;
       above_q     <= '0;
+      path_q      <= '0;
+      far_path_q  <= '0;
       out_re_q    <= '0;
       out_im_q    <= '0;
       stamp_out_q <= '0;
@@ -438,7 +455,9 @@ module ks_sync_xcorr
       valid_out_q <= valid_square_q;
       if (valid_square_q) begin
         for (int l = 0; l < LANES; l++) begin
-          above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+          above_q[l]    <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+          path_q[l]     <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << PATH_SHIFT;
+          far_path_q[l] <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << far_shift;
         end
         power_q     <= square_q;
         out_re_q    <= half_re_square_q;
@@ -448,10 +467,12 @@ module ks_sync_xcorr
     end
   end
 
-  assign out_valid = valid_out_q;
-  assign out_stamp = stamp_out_q;
-  assign out_power = power_q;
-  assign out_above = above_q;
+  assign out_valid    = valid_out_q;
+  assign out_stamp    = stamp_out_q;
+  assign out_power    = power_q;
+  assign out_above    = above_q;
+  assign out_path     = path_q;
+  assign out_far_path = far_path_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
