@@ -82,10 +82,10 @@ module ks_derot_framer
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  // Each beat is read back delay_q beats after it was written, between
-  // LEAD_BEATS + ceil(b / 4) and DEPTH - 1. The back-off changes only while
-  // idle, so the delay is registered. A read never meets the write of its
-  // cycle, because the delay is at least one beat.
+  // Each beat is read back LEAD_BEATS + ceil(b / 4) beats after it was
+  // written, at most DEPTH - 1. The back-off changes only while idle, so the
+  // delay is registered. A read never meets the write of its cycle, because
+  // the delay is at least one beat.
   addr_t              write_addr_q;
   addr_t              delay_q;
   logic               filled_q;
