@@ -5,7 +5,7 @@
 # =============================================================================
 """Run each mutant of the table against its unit test.
 
-Usage: run.py [--all] [--jobs N] [--timeout SECONDS] [ID ...]
+Usage: run.py [--all] [--jobs N] [--timeout SECONDS] [--proof-timeout SECONDS] [ID ...]
 
 Without ids the rows of the units in enabled.txt run, with --all every row.
 Each mutant is applied to its own copy of the repository under
@@ -15,9 +15,11 @@ count as a kill.
 
 A mutant is killed when its test fails, survives when the test passes, and
 ends as timeout when the wall-clock limit stops it. A mutant that does not
-build, or whose line no longer holds the old text, is no kill either. The
-exit status is 1 unless every mutant run is killed or is a survivor that
-the table marks as equivalent or waived.
+build, or whose line no longer holds the old text, is no kill either. A
+survivor that the table marks as equivalent is proved again by eqy with
+dv/mutants/eqy/ID.eqy, on copies of the RTL with and without the mutant
+(gold.f and gate.f list their files). The exit status is 1 unless every
+mutant run is killed, proved equivalent or waived in the table.
 """
 import argparse
 import concurrent.futures
@@ -37,8 +39,9 @@ WORK = ROOT / "build" / "mutants"
 
 COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "sw", "doc/regmap.yaml"]
 BUILDS = ["ks_ofdm_rx_nobuf", "ks_ofdm_rx_buf"]
-ACCEPTED = ("equivalent", "waived")
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 SLANG = os.environ.get("SLANG", "slang")
+EQY = os.environ.get("EQY", "eqy")
 
 
 def read_rows():
@@ -51,10 +54,10 @@ def enabled_units():
     return {line.split("#", 1)[0].strip() for line in lines} - {""}
 
 
-def copy_tree(folder):
+def copy_tree(folder, names=COPIED):
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    for name in COPIED:
+    for name in names:
         source = ROOT / name
         target = folder / name
         target.parent.mkdir(parents=True, exist_ok=True)
@@ -89,14 +92,12 @@ def builds(folder, log):
     return True
 
 
-def run_test(folder, test, timeout, log):
-    """Status of make test-TEST in the copy, or None on the wall-clock limit."""
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+def run_limited(command, folder, log, timeout, environment=None):
+    """Exit status of a command in folder, or None once the wall-clock limit stops it."""
     with log.open("w") as handle:
         process = subprocess.Popen(
-            ["make", "--no-print-directory", f"test-{test}"], cwd=folder, env=environment,
-            stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+            command, cwd=folder, env=environment, stdout=handle, stderr=subprocess.STDOUT,
+            start_new_session=True,
         )
         try:
             return process.wait(timeout=timeout)
@@ -106,6 +107,42 @@ def run_test(folder, test, timeout, log):
             return None
 
 
+def run_test(folder, test, timeout, log):
+    """Status of make test-TEST in the copy, or None on the wall-clock limit."""
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "--no-print-directory", f"test-{test}"]
+    return run_limited(command, folder, log, timeout, environment)
+
+
+def source_list(base, name):
+    """Files of a source list, nested lists expanded, relative to base."""
+    files = []
+    for line in (base / name).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith(("-f ", "-F ")):
+            files += source_list(base, line[3:].strip())
+        elif line:
+            files.append(line)
+    return files
+
+
+def prove(row, timeout):
+    """True if eqy proves the mutant equal to the RTL, with both copied side by side."""
+    folder = WORK / f"{row['id']}-eqy"
+    shutil.rmtree(folder, ignore_errors=True)
+    for side in ("gold", "gate"):
+        copy_tree(folder / side, ["rtl"])
+        files = source_list(folder / side, f"rtl/{BUILDS[0]}.f")
+        (folder / f"{side}.f").write_text("".join(f"{side}/{name}\n" for name in files))
+    for harness in PROOFS.glob("*.sv"):
+        shutil.copy2(harness, folder)
+    if not apply(folder / "gate", row):
+        return False
+    command = [EQY, "-f", str(PROOFS / f"{row['id']}.eqy"), "-d", "work", "-j", "2"]
+    return run_limited(command, folder, folder / "eqy.log", timeout) == 0
+
+
 def baseline(test, timeout):
     folder = WORK / f"base-{test}"
     copy_tree(folder)
@@ -113,7 +150,7 @@ def baseline(test, timeout):
     return test, status == 0
 
 
-def mutant(row, timeout):
+def mutant(row, timeout, proof_timeout):
     folder = WORK / row["id"]
     start = time.monotonic()
     copy_tree(folder)
@@ -124,6 +161,10 @@ def mutant(row, timeout):
     else:
         status = run_test(folder, row["test"], timeout, folder / "test.log")
         outcome = "timeout" if status is None else "survived" if status == 0 else "killed"
+    if outcome == "survived" and row["result"] == "equivalent":
+        outcome = "survived (equivalent)" if prove(row, proof_timeout) else "survived (not proved)"
+    elif outcome == "survived" and row["result"] == "waived":
+        outcome = "survived (waived)"
     return row, outcome, time.monotonic() - start
 
 
@@ -132,12 +173,14 @@ def main():
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--all", action="store_true", help="every row, enabled or not")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=float, default=300.0)
+    parser.add_argument("--timeout", type=float, default=300.0, help="seconds for one test")
+    parser.add_argument("--proof-timeout", type=float, default=600.0, help="seconds for one proof")
     args = parser.parse_args()
 
-    if shutil.which(SLANG) is None:
-        print(f"FAIL mutants: {SLANG} not found on PATH")
-        return 1
+    for tool in (SLANG, EQY):
+        if shutil.which(tool) is None:
+            print(f"FAIL mutants: {tool} not found on PATH")
+            return 1
     rows = read_rows()
     if args.ids:
         known = {row["id"] for row in rows}
@@ -167,16 +210,15 @@ def main():
     counts = {}
     failures = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(mutant, row, args.timeout) for row in rows]
+        jobs = [pool.submit(mutant, row, args.timeout, args.proof_timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome, seconds = job.result()
-            accepted = outcome == "survived" and row["result"] in ACCEPTED
-            label = f"{outcome} ({row['result']})" if accepted else outcome
             where = f"{row['file']}:{row['line']}"
-            print(f"{row['id']:<4} {label:<22} {where:<46} test-{row['test']:<24} {seconds:4.0f} s",
+            print(f"{row['id']:<4} {outcome:<22} {where:<46} test-{row['test']:<24} {seconds:4.0f} s",
                   flush=True)
-            counts[outcome] = counts.get(outcome, 0) + 1
-            if outcome != "killed" and not accepted:
+            kind = outcome.split(" (")[0]
+            counts[kind] = counts.get(kind, 0) + 1
+            if outcome not in ("killed", "survived (equivalent)", "survived (waived)"):
                 failures.append(row["id"])
 
     killed = counts.get("killed", 0)
