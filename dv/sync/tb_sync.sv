@@ -77,11 +77,13 @@ module tb_sync;
     longint fe_stamp;
   } detection_t;
 
-  detection_t detections    [$];
+  detection_t detections        [$];
   int         false_alarms;
   int         errors;
   longint     sent;
   int         worst_latency;
+  longint     cycle;
+  longint     first_alarm_cycle;
 
   always @(posedge clk) begin
     detection_t d;
@@ -98,6 +100,8 @@ module tb_sync;
       end
     end
     if (rst_n && false_alarm) false_alarms++;
+    if (rst_n && false_alarm && first_alarm_cycle < 0) first_alarm_cycle = cycle;
+    cycle++;
   end
 
   // ---------------------------------------------------------------------------
@@ -307,6 +311,8 @@ module tb_sync;
   initial begin
     errors                 = 0;
     false_alarms           = 0;
+    cycle                  = 0;
+    first_alarm_cycle      = -1;
     sent                   = 0;
     worst_latency          = 0;
     sum_square_coarse      = 0.0;
@@ -379,6 +385,8 @@ module tb_sync;
     energy_gate();
     disabled_packet();
     back_to_back();
+    training_in_full_pilot();
+    warm_up_after_reset();
 
     $display("sync: worst detection latency %0d samples after det.start", worst_latency);
     foreach (worst_coarse[snr]) begin
@@ -596,6 +604,92 @@ module tb_sync;
     play(stream);
     flush();
     check("back to back", stream, base, -1, false_alarms);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hold-off after a detection
+  // ---------------------------------------------------------------------------
+  // A training burst 10 dB over the packet inside its full-pilot symbol ends
+  // more than one window before the hold-off, so it must raise nothing
+  task automatic training_in_full_pilot();
+    stream_model stream;
+    packet_model packet;
+    packet_model burst;
+    longint      base;
+    int          alarms;
+    int          first;
+    real         amplitude;
+    stream = new(NOISE_RMS);
+    packet = new(512, 128, 1'b0, 1);
+    packet.build();
+    burst = new(512, 128, 1'b0, 0, 240);
+    burst.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(512, 128);
+    stream.silence(LEAD);
+    stream.place(packet, 20.0, 0.8e6, flat_delays, flat_gains);
+    stream.silence(GAP);
+    first     = stream.placed[0].fp_body + 250;
+    amplitude = NOISE_RMS * $pow(10.0, 30.0 / 20.0);
+    for (int i = 0; i < 240; i++) begin
+      stream.signal_re[first+i] += amplitude * burst.re[i];
+      stream.signal_im[first+i] += amplitude * burst.im[i];
+    end
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream);
+    flush();
+    check("training in the full pilot", stream, base, -1, alarms);
+    if (false_alarms != alarms) begin
+      $error("training in the full pilot: %0d false alarms", false_alarms - alarms);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Warm-up after reset and after rx_enable
+  // ---------------------------------------------------------------------------
+  // The same training, too long for any search window, is played once from
+  // the first cycle after a reset and once right after rx_enable rises. Both
+  // wait for 24 fresh beats, so the first false alarm is equally late.
+  task automatic warm_up_after_reset();
+    stream_model stream;
+    packet_model burst;
+    longint      delay  [2];
+    stream = new(NOISE_RMS);
+    burst  = new(64, 16, 1'b0, 0, 2800);
+    burst.build();
+    burst.re = burst.re[0:2799];
+    burst.im = burst.im[0:2799];
+    stream.place(burst, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(GAP);
+    stream.digitize();
+    static_set.log2n      = 4'd6;
+    static_set.cp_quarter = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (k == 0) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        @(negedge clk) rst_n = 1'b1;
+      end else begin
+        set_symbol(64, 16);
+      end
+      first_alarm_cycle = -1;
+      delay[k]          = cycle;
+      play(stream);
+      flush();
+      delay[k] = first_alarm_cycle - delay[k];
+      detections.delete();
+    end
+    $display(
+      "warm-up: first false alarm %0d cycles into the training after reset, %0d after enable",
+      delay[0], delay[1]);
+    if (first_alarm_cycle < 0 || delay[0] != delay[1]) begin
+      $error("warm-up: the first false alarm differs after reset and after enable");
+      errors++;
+    end
   endtask
 
 endmodule
