@@ -672,7 +672,7 @@ module tb_joint_est;
           cx(
             real'(entry.inv.mant.i), real'(entry.inv.mant.q)
           ),
-          2.0 ** (-(14 + int'(entry.inv.shift)))
+          2.0 ** real'(-(14 + int'(entry.inv.shift)))
         );
         dut_h[k] = cdiv(cx(1.0, 0.0), inverse);
         error_energy += cabs2(csub(dut_h[k], model_h[k]));

@@ -173,7 +173,7 @@ module tb_pn_eq;
       d_q += p_i * real'(s.values[n].q) - p_q * real'(s.values[n].i);
     end
     c = chan_model[s.desc.ctx][k];
-    scale = 2.0 ** (s.fp_exponent - s.exponent - 2 - int'(c.inv.shift));
+    scale = 2.0 ** real'(s.fp_exponent - s.exponent - 2 - int'(c.inv.shift));
     z_i = (d_i * real'(c.inv.mant.i) - d_q * real'(c.inv.mant.q)) * scale;
     z_q = (d_i * real'(c.inv.mant.q) + d_q * real'(c.inv.mant.i)) * scale;
     tol = 0.5 + (absolute(real'(c.inv.mant.i)) + absolute(real'(c.inv.mant.q))) * scale /
