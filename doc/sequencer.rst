@@ -291,9 +291,12 @@ zero.
      - ``det.cfo`` and ``det.start`` at confirmation
    * - ``gain``
      - ``gain`` in the cycle of ``det_valid``
-   * - ``snr``, ``evm``
-     - Rounded means over the packet's measured symbols (7.2), zero when
-       none was measured
+   * - ``evm``
+     - Rounded mean over the packet's measured symbols (7.2), zero when none
+       was measured
+   * - ``snr``
+     - ``-10 log10`` of the mean EVM (7.2), ``0x7fff`` when the EVM sum is
+       zero, zero when no symbol was measured
 
 7.2 Quality means
 -----------------
@@ -308,13 +311,16 @@ invalid header) are taken back by restoring the snapshot before symbol
 every measured symbol counts. Symbols measured after the result count only
 up to ``nsym``. At most 256 symbols are counted.
 
-The means are formed by ``ks_sequencer_mean``, a restoring division of
+The mean EVM is formed by ``ks_sequencer_mean``, a restoring division of
 ``sum + count/2`` by the count, one quotient bit per cycle. It takes 18
-cycles per record. The symbol SNR is signed (below 0 dB when the pilot error
-exceeds the pilot power), so its sum is kept in two's complement. The
-divider takes it with 128 dB per symbol added, which makes the dividend
-positive, and inverts the top bit of the quotient, so a negative mean is
-rounded in the same direction as a positive one.
+cycles per record. The record's SNR is ``10 log10(count 2^16 / sum)`` of the
+same EVM sum, so that it is always the SNR of the record's own EVM. A mean of
+the symbols' SNRs in dB would sit above it whenever the symbols differ, by
+several dB for a short packet with one poor symbol. The SNR is formed beside
+the division from the leading-one positions of the sum and the count, a
+64-entry table of ``log2`` over the six bits below each, and a registered
+multiply by ``10 log10(2)``, within about 0.07 dB of the exact value. The
+symbols' own SNRs are not used.
 
 7.3 Order and events
 --------------------
@@ -413,9 +419,11 @@ Both run the same scenarios, listed below.
      - Content
    * - Ok and lock
      - Packets of 1 to 20 data symbols, ``locked`` until the header result
-   * - Negative SNR
-     - Symbol SNRs below 0 dB, down to -128 dB, so that the packet mean is
-       negative (the random packets also draw SNRs from -16 dB)
+   * - Record SNR
+     - Symbol SNRs at random, independent of the EVMs. Packets with no
+       pilot error, with EVMs near 48 dB, near 0 dB and spread from 0 to
+       43 dB. Every record's SNR must lie within 0.1 dB of ``-10 log10`` of
+       its mean EVM
    * - Back to back
      - A second packet allocated while the first drains
    * - Header errors

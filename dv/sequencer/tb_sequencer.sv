@@ -18,6 +18,7 @@ module tb_sequencer;
   localparam int PASS_CYCLES = 3;
   localparam int HDR_DEMAP = 2;
   localparam int OUT_BEATS = 2;
+  localparam int SNR_TOLERANCE = 26;
   localparam int DEPTH = 4;
   localparam int MAX_NSYM = 40;
   localparam int GUARD = 20000;
@@ -141,8 +142,8 @@ module tb_sequencer;
     int          lose_kind;
     int          lose_index;
     int          decode_latency;
-    int          snr_low;
-    int          snr_high;
+    int          evm_low;
+    int          evm_high;
     outcome_e    outcome;
     int          tag;
     // Filled in by the models
@@ -150,7 +151,6 @@ module tb_sequencer;
     bit          result_seen;
     bit          result_ok;
     longint      result_cycle;
-    int          header_snr;
     int          header_evm;
     bit          header_measured;
     bit          record_seen;
@@ -160,7 +160,6 @@ module tb_sequencer;
     bit          capture_framed;
     bit          header_sent;
     bit          channel_done;
-    int          data_snr[int];
     int          data_evm[int];
     longint      data_cycle[int];
 
@@ -176,8 +175,8 @@ module tb_sequencer;
       lose_kind      = -1;
       lose_index     = 0;
       decode_latency = 10;
-      snr_low        = -4096;
-      snr_high       = 16'h3FFF;
+      evm_low        = 0;
+      evm_high       = 16'hFFFF;
       outcome        = OUT_OK;
     endfunction
   endclass
@@ -230,31 +229,45 @@ module tb_sequencer;
     return !p.result_seen || p.data_cycle[index] < p.result_cycle;
   endfunction
 
-  function automatic int mean_of(input packet p, input bit take_snr);
-    longint sum;
-    int     count;
-    int     limit;
-    bit     take_back;
+  function automatic void evm_tally(input packet p, output longint sum, output int count);
+    int limit;
+    bit take_back;
     sum       = 0;
     count     = 0;
     limit     = header_valid(p) ? p.hdr_nsym : 0;
-    take_back = limit < TENTATIVE && p.data_snr.exists(limit + 1) && early(p, limit + 1);
+    take_back = limit < TENTATIVE && p.data_evm.exists(limit + 1) && early(p, limit + 1);
     if (p.header_measured) begin
-      sum += take_snr ? p.header_snr : p.header_evm;
+      sum += p.header_evm;
       count++;
     end
-    foreach (p.data_snr[index]) begin
+    foreach (p.data_evm[index]) begin
       bit counted;
       if (!p.header_sent) counted = 1'b1;
       else if (index <= limit) counted = 1'b1;
       else counted = early(p, index) && !take_back;
       if (counted) begin
-        sum += take_snr ? p.data_snr[index] : p.data_evm[index];
+        sum += p.data_evm[index];
         count++;
       end
     end
+  endfunction
+
+  function automatic int evm_mean(input packet p);
+    longint sum;
+    int     count;
+    evm_tally(p, sum, count);
     if (count == 0) return 0;
     return int'((real'(sum) / real'(count)) + 0.5 - 1e-9);
+  endfunction
+
+  // -10 log10 of the mean EVM in Q8.8, 0x7fff for no error, 0 for no symbol
+  function automatic int evm_snr(input packet p);
+    longint sum;
+    int     count;
+    evm_tally(p, sum, count);
+    if (count == 0) return 0;
+    if (sum == 0) return 32767;
+    return int'(256.0 * 10.0 * $log10(real'(count) * 65536.0 / real'(sum)));
   endfunction
 
   task automatic check_record(input status_t r, input packet p);
@@ -269,8 +282,8 @@ module tb_sequencer;
       fail($sformatf("packet %0d: record before its header result", p.id));
     if (p.capture_framed && !p.channel_done)
       fail($sformatf("packet %0d: record before its channel", p.id));
-    snr_expected = mean_of(p, 1'b1);
-    evm_expected = mean_of(p, 1'b0);
+    snr_expected = evm_snr(p);
+    evm_expected = evm_mean(p);
     snr_record   = int'($signed(r.snr));
     if (r.tag != TAG_W'(p.tag))
       fail($sformatf("packet %0d: tag %0d, expected %0d", p.id, r.tag, p.tag));
@@ -293,7 +306,7 @@ module tb_sequencer;
     if (r.cfo != PHASE_W'(p.cfo) || r.timing != TIME_W'(p.start) || r.gain != GAIN_W'(p.gain)) begin
       fail($sformatf("packet %0d: detection fields differ", p.id));
     end
-    if (snr_record > snr_expected + 1 || snr_record + 1 < snr_expected
+    if (snr_record > snr_expected + SNR_TOLERANCE || snr_record + SNR_TOLERANCE < snr_expected
         || r.evm > evm_expected + 1 || r.evm + 1 < evm_expected) begin
       fail($sformatf(
            "packet %0d: snr %0d evm %0d, expected %0d %0d",
@@ -587,18 +600,14 @@ module tb_sequencer;
         eq_count++;
         if (eq_count == PASS_CYCLES) begin
           symbol s;
-          int    snr;
           int    evm;
           eq_count = 0;
           s = eq_queue.pop_front();
-          snr = s.pkt.snr_low + int'($urandom_range(0, s.pkt.snr_high - s.pkt.snr_low));
-          evm = $urandom_range(0, 16'hFFFF);
+          evm = $urandom_range(s.pkt.evm_low, s.pkt.evm_high);
           if (s.kind == SYM_HEADER) begin
-            s.pkt.header_snr      = snr;
             s.pkt.header_evm      = evm;
             s.pkt.header_measured = 1'b1;
           end else begin
-            s.pkt.data_snr[s.index]   = snr;
             s.pkt.data_evm[s.index]   = evm;
             s.pkt.data_cycle[s.index] = cycle;
           end
@@ -607,7 +616,7 @@ module tb_sequencer;
           quality_desc.ctx   <= CTX_W'(s.ctx);
           quality_desc.kind  <= s.kind;
           quality_desc.index <= NSYM_W'(s.index);
-          quality.snr        <= 16'(snr);
+          quality.snr        <= 16'($urandom());
           quality.evm        <= 16'(evm);
           demap_queue.push_back(s);
         end
@@ -863,15 +872,16 @@ module tb_sequencer;
     end
   endtask
 
-  // Symbol SNRs below 0 dB, all of them down to the most negative value in
-  // the first packet, so that the sums and the means are negative
-  task automatic scenario_negative_snr();
+  // The record's SNR follows the EVM sum and not the symbol SNRs, which the
+  // equalizer model draws at random: a packet with no error, one near 48 dB,
+  // one near 0 dB and one whose symbols span 0 to 43 dB
+  task automatic scenario_record_snr();
     packet p;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 4; n++) begin
       p          = new_packet();
-      p.hdr_nsym = $urandom_range(2, 8);
-      p.snr_low  = n == 0 ? -32768 : -2048;
-      p.snr_high = n == 0 ? -1 : 1024;
+      p.hdr_nsym = $urandom_range(1, 8);
+      p.evm_low  = n == 0 ? 0 : n == 1 ? 1 : n == 2 ? 60000 : 3;
+      p.evm_high = n == 0 ? 0 : n == 1 ? 8 : 16'hFFFF;
       detect(p);
       settle();
     end
@@ -1354,7 +1364,7 @@ module tb_sequencer;
     step(2);
 
     scenario_ok();
-    scenario_negative_snr();
+    scenario_record_snr();
     scenario_lock();
     scenario_back_to_back();
     scenario_header_errors();

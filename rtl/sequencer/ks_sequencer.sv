@@ -176,7 +176,6 @@ module ks_sequencer
   outcome_e [CONTEXTS-1:0]              outcome;
   logic     [CONTEXTS-1:0][        1:0] flags;
   logic     [CONTEXTS-1:0][ NSYM_W-1:0] delivered;
-  logic     [CONTEXTS-1:0][  SUM_W-1:0] snr_sum;
   logic     [CONTEXTS-1:0][  SUM_W-1:0] evm_sum;
   logic     [CONTEXTS-1:0][COUNT_W-1:0] quality_count;
   logic     [   TAG_W-1:0]              next_tag;
@@ -221,7 +220,6 @@ module ks_sequencer
       .outcome       (outcome[c]),
       .flags         (flags[c]),
       .delivered     (delivered[c]),
-      .snr_sum       (snr_sum[c]),
       .evm_sum       (evm_sum[c]),
       .quality_count (quality_count[c])
     );
@@ -503,7 +501,6 @@ module ks_sequencer
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (mean_start),
-    .in_snr   (snr_sum[head.ctx]),
     .in_evm   (evm_sum[head.ctx]),
     .in_count (quality_count[head.ctx]),
     .busy     (mean_busy),

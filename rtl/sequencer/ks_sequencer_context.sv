@@ -50,8 +50,8 @@ module ks_sequencer_context
   input logic                    overflow_valid,
   input logic        [CTX_W-1:0] overflow_ctx,
   input logic                    quality_valid,
-  // The backoff of a descriptor, and the index of a consumed symbol, are not
-  // used
+  // The backoff of a descriptor, the index of a consumed symbol and the
+  // symbol SNR are not used. The record's SNR follows from its EVM.
   // verilator lint_off UNUSEDSIGNAL
   input sym_desc_t               quality_desc,
   input quality_t                quality,
@@ -73,7 +73,6 @@ module ks_sequencer_context
   output outcome_e                 outcome,
   output logic       [        1:0] flags,
   output logic       [ NSYM_W-1:0] delivered,
-  output logic       [  SUM_W-1:0] snr_sum,
   output logic       [  SUM_W-1:0] evm_sum,
   output logic       [COUNT_W-1:0] quality_count
 );
@@ -88,7 +87,6 @@ module ks_sequencer_context
   localparam logic [NSYM_W-1:0] NSYM_MAX = '1;
 
   typedef struct packed {
-    sum_t   snr;
     sum_t   evm;
     count_t count;
   } tally_t;
@@ -275,11 +273,11 @@ module ks_sequencer_context
   logic                   held_valid;
   sym_kind_e              held_kind;
   logic      [NSYM_W-1:0] held_index;
-  quality_t               held_quality;
+  logic      [      15:0] held_evm;
   logic                   take_valid;
   sym_kind_e              take_kind;
   logic      [NSYM_W-1:0] take_index;
-  quality_t               take_quality;
+  logic      [      15:0] take_evm;
   logic      [NSYM_W-1:0] keep_limit;
   logic                   restore;
   tally_t                 restore_value;
@@ -287,11 +285,11 @@ module ks_sequencer_context
   logic                   tentative;
   tally_t                 tally_sum;
 
-  assign take_valid   = (held_valid || quality_hit) && !header_hit;
-  assign take_kind    = held_valid ? held_kind : quality_desc.kind;
-  assign take_index   = held_valid ? held_index : quality_desc.index;
-  assign take_quality = held_valid ? held_quality : quality;
-  assign keep_limit   = header_ok ? hdr_result.nsym : '0;
+  assign take_valid = (held_valid || quality_hit) && !header_hit;
+  assign take_kind  = held_valid ? held_kind : quality_desc.kind;
+  assign take_index = held_valid ? held_index : quality_desc.index;
+  assign take_evm   = held_valid ? held_evm : quality.evm;
+  assign keep_limit = header_ok ? hdr_result.nsym : '0;
 
   always_comb begin
     restore       = 1'b0;
@@ -322,9 +320,7 @@ module ks_sequencer_context
     if (tally.count == COUNT_MAX) counted = 1'b0;
   end
 
-  // The symbol SNR is signed
-  assign tally_sum.snr   = tally.snr + {{(SUM_W - 16) {take_quality.snr[15]}}, take_quality.snr};
-  assign tally_sum.evm   = tally.evm + sum_t'(take_quality.evm);
+  assign tally_sum.evm   = tally.evm + sum_t'(take_evm);
   assign tally_sum.count = tally.count + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -354,9 +350,9 @@ module ks_sequencer_context
   // Snapshot k holds the tally before data symbol k + 1
   always_ff @(posedge clk) begin
     if (quality_hit && header_hit) begin
-      held_kind    <= quality_desc.kind;
-      held_index   <= quality_desc.index;
-      held_quality <= quality;
+      held_kind  <= quality_desc.kind;
+      held_index <= quality_desc.index;
+      held_evm   <= quality.evm;
     end
     for (int k = 0; k < TENTATIVE; k++) begin
       if (counted && tentative && take_index == NSYM_W'(k + 1)) snapshot[k] <= tally;
@@ -374,7 +370,6 @@ module ks_sequencer_context
   assign outcome        = ctx.aborted ? outcome_q : OUT_OK;
   assign flags          = ctx.hdr_ok ? flags_q : '0;
   assign delivered      = delivered_q;
-  assign snr_sum        = tally.snr;
   assign evm_sum        = tally.evm;
   assign quality_count  = tally.count;
 

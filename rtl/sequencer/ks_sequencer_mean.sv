@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_sequencer_mean.sv
-// Packet means of the quality sums, bit-serial
+// Packet mean EVM and its SNR for the status record
 // =============================================================================
 module ks_sequencer_mean #(
   parameter  int unsigned SUM_W   = 24,
@@ -14,7 +14,6 @@ module ks_sequencer_mean #(
   // verilator lint_on SYNCASYNCNET
 
   input logic               in_valid,
-  input logic [  SUM_W-1:0] in_snr,
   input logic [  SUM_W-1:0] in_evm,
   input logic [COUNT_W-1:0] in_count,
 
@@ -24,10 +23,8 @@ module ks_sequencer_mean #(
   output logic [MEAN_W-1:0] out_evm
 );
 
-  // Each sum is at most the count times a 16-bit value, so the rounded
+  // The sum is at most the count times a 16-bit value, so the rounded
   // quotient has MEAN_W bits and restoring division takes one cycle per bit.
-  // The SNR sum is signed. It is offset by half the range per symbol, which
-  // makes it positive, and the offset leaves the quotient as its top bit.
   localparam int unsigned REM_W = SUM_W + 1;
   localparam int unsigned STEP_W = $clog2(MEAN_W);
 
@@ -66,50 +63,138 @@ module ks_sequencer_mean #(
   // ---------------------------------------------------------------------------
   // Restoring division
   // ---------------------------------------------------------------------------
-  // The inputs are taken as they are, and half the count is added in the
-  // next cycle so that the quotient is rounded.
+  // The sum is taken as it is, and half the count is added in the next cycle
+  // so that the quotient is rounded.
   typedef logic [REM_W:0] diff_t;
 
-  function automatic rem_t offset_snr(logic [SUM_W-1:0] sum, rem_t count);
-    return {sum[SUM_W-1], sum} + (count << (MEAN_W - 1));
-  endfunction
-
   rem_t  divisor;
-  rem_t  snr_rem;
   rem_t  evm_rem;
-  diff_t snr_diff;
   diff_t evm_diff;
-  mean_t snr_quotient;
   mean_t evm_quotient;
-  logic  snr_fits;
   logic  evm_fits;
 
   // One subtraction gives both the step's remainder and its quotient bit
-  assign snr_diff = diff_t'(snr_rem) - diff_t'(divisor);
   assign evm_diff = diff_t'(evm_rem) - diff_t'(divisor);
-  assign snr_fits = !snr_diff[REM_W];
   assign evm_fits = !evm_diff[REM_W];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       divisor <= rem_t'(in_count);
-      snr_rem <= offset_snr(in_snr, rem_t'(in_count));
       evm_rem <= rem_t'(in_evm);
     end else if (loaded) begin
       divisor      <= divisor << (MEAN_W - 1);
-      snr_rem      <= snr_rem + (divisor >> 1);
       evm_rem      <= evm_rem + (divisor >> 1);
-      snr_quotient <= '0;
       evm_quotient <= '0;
     end else if (running) begin
       divisor      <= divisor >> 1;
-      snr_rem      <= snr_fits ? snr_diff[REM_W-1:0] : snr_rem;
       evm_rem      <= evm_fits ? evm_diff[REM_W-1:0] : evm_rem;
-      snr_quotient <= {snr_quotient[MEAN_W-2:0], snr_fits};
       evm_quotient <= {evm_quotient[MEAN_W-2:0], evm_fits};
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // SNR of the mean EVM
+  // ---------------------------------------------------------------------------
+  // snr = 10 log10(count 2^16 / sum) in Q8.8, from the sum rather than the
+  // rounded mean so that it keeps its precision above 40 dB. Each log2 is the
+  // leading-one position and a table over the six bits below it. It runs
+  // beside the division and is ready long before it.
+  localparam int unsigned LOG_FRAC = 10;
+  localparam int unsigned LOG_W = 8 + LOG_FRAC;
+  localparam int unsigned MANT_W = 6;
+  localparam int unsigned SUM_POS_W = $clog2(SUM_W);
+  localparam int unsigned COUNT_POS_W = $clog2(COUNT_W);
+  localparam int unsigned PRODUCT_W = LOG_W + 18;
+  localparam real LN2 = 0.69314718055994531;
+
+  // 10 log10(2) in Q2.14
+  localparam logic [16:0] DB_PER_OCTAVE = 17'd49321;
+
+  typedef logic signed [LOG_W-1:0] log_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // log2(1 + (i + 1/2) / 64) in Q0.10
+  function automatic log_t mantissa_log(int i);
+    return log_t'(longint'($floor($ln(1.0 + (real'(i) + 0.5) / 64.0) / LN2 * 1024.0 + 0.5)));
+  endfunction
+
+  log_t mantissa_table[2**MANT_W];
+
+  for (genvar i = 0; i < 2 ** MANT_W; i++) begin : g_mantissa
+    assign mantissa_table[i] = mantissa_log(i);
+  end
+
+  logic [      SUM_W-1:0] sum_q;
+  logic [    COUNT_W-1:0] count_q;
+  logic [  SUM_POS_W-1:0] sum_lead;
+  logic [     MANT_W-1:0] sum_mantissa;
+  logic [COUNT_POS_W-1:0] count_lead;
+  logic [     MANT_W-1:0] count_mantissa;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      sum_q   <= in_evm;
+      count_q <= in_count;
+    end
+  end
+
+  always_comb begin
+    sum_lead = '0;
+    for (int b = 0; b < SUM_W; b++) begin
+      if (sum_q[b]) sum_lead = SUM_POS_W'(b);
+    end
+    count_lead = '0;
+    for (int b = 0; b < COUNT_W; b++) begin
+      if (count_q[b]) count_lead = COUNT_POS_W'(b);
+    end
+  end
+
+  // Six bits below the leading one, zero below bit 0
+  assign sum_mantissa   = MANT_W'({sum_q, MANT_W'(0)} >> sum_lead);
+  assign count_mantissa = MANT_W'({count_q, MANT_W'(0)} >> count_lead);
+
+  logic     log_valid_q;
+  logic     scale_valid_q;
+  logic     zero_q;
+  logic     zero_scale_q;
+  log_t     ratio_log_q;
+  product_t snr_product_q;
+  product_t snr_scaled;
+  mean_t    snr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_q   <= 1'b0;
+      scale_valid_q <= 1'b0;
+    end else begin
+      log_valid_q   <= loaded;
+      scale_valid_q <= log_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loaded) begin
+      ratio_log_q <= log_t'(count_lead) * log_t'(1 << LOG_FRAC) + mantissa_table[count_mantissa]
+                   + log_t'(MEAN_W << LOG_FRAC) - log_t'(sum_lead) * log_t'(1 << LOG_FRAC)
+                   - mantissa_table[sum_mantissa];
+      zero_q <= sum_q == '0;
+    end
+    if (log_valid_q) begin
+      snr_product_q <= product_t'(ratio_log_q) * product_t'({1'b0, DB_PER_OCTAVE});
+      zero_scale_q  <= zero_q;
+    end
+    if (scale_valid_q) begin
+      if (zero_scale_q || snr_scaled > product_t'(32767)) snr_q <= 16'h7fff;
+      else if (snr_scaled < -product_t'(32768)) snr_q <= 16'h8000;
+      else snr_q <= snr_scaled[MEAN_W-1:0];
+    end
+  end
+
+  assign snr_scaled = (snr_product_q + product_t'(1 <<< 15)) >>> 16;
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
   // A zero count has no symbols to average
   logic count_zero;
 
@@ -119,7 +204,7 @@ module ks_sequencer_mean #(
 
   assign busy      = loaded || running || finish;
   assign out_valid = finish;
-  assign out_snr   = count_zero ? '0 : {~snr_quotient[MEAN_W-1], snr_quotient[MEAN_W-2:0]};
+  assign out_snr   = count_zero ? '0 : snr_q;
   assign out_evm   = count_zero ? '0 : evm_quotient;
 
   // ---------------------------------------------------------------------------
@@ -130,8 +215,10 @@ module ks_sequencer_mean #(
     in_valid |-> !busy);
 
   a_quotient_fits : assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_count != '0 |-> offset_snr(in_snr, rem_t'(in_count)) < rem_t'(in_count) << MEAN_W
-                                && rem_t'(in_evm) < rem_t'(in_count) << MEAN_W);
+    in_valid && in_count != '0 |-> rem_t'(in_evm) < rem_t'(in_count) << MEAN_W);
+
+  a_snr_before_mean : assert property (@(posedge clk) disable iff (!rst_n)
+    scale_valid_q |-> running);
   // verilog_format: on
 
 endmodule
