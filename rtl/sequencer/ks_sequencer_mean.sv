@@ -153,35 +153,59 @@ module ks_sequencer_mean #(
   assign sum_mantissa   = MANT_W'({sum_q, MANT_W'(0)} >> sum_lead);
   assign count_mantissa = MANT_W'({count_q, MANT_W'(0)} >> count_lead);
 
-  logic     log_valid_q;
-  logic     scale_valid_q;
-  logic     zero_q;
-  logic     zero_scale_q;
-  log_t     ratio_log_q;
-  product_t snr_product_q;
-  product_t snr_scaled;
-  mean_t    snr_q;
+  logic                       lead_valid_q;
+  logic                       log_valid_q;
+  logic                       ratio_valid_q;
+  logic                       scale_valid_q;
+  logic     [  SUM_POS_W-1:0] sum_lead_q;
+  logic     [     MANT_W-1:0] sum_mantissa_q;
+  logic     [COUNT_POS_W-1:0] count_lead_q;
+  logic     [     MANT_W-1:0] count_mantissa_q;
+  logic                       zero_q;
+  logic                       zero_log_q;
+  logic                       zero_ratio_q;
+  logic                       zero_scale_q;
+  log_t                       sum_log_q;
+  log_t                       count_log_q;
+  log_t                       ratio_log_q;
+  product_t                   snr_product_q;
+  product_t                   snr_scaled;
+  mean_t                      snr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lead_valid_q  <= 1'b0;
       log_valid_q   <= 1'b0;
+      ratio_valid_q <= 1'b0;
       scale_valid_q <= 1'b0;
     end else begin
-      log_valid_q   <= loaded;
-      scale_valid_q <= log_valid_q;
+      lead_valid_q  <= loaded;
+      log_valid_q   <= lead_valid_q;
+      ratio_valid_q <= log_valid_q;
+      scale_valid_q <= ratio_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (loaded) begin
-      ratio_log_q <= log_t'(count_lead) * log_t'(1 << LOG_FRAC) + mantissa_table[count_mantissa]
-                   + log_t'(MEAN_W << LOG_FRAC) - log_t'(sum_lead) * log_t'(1 << LOG_FRAC)
-                   - mantissa_table[sum_mantissa];
-      zero_q <= sum_q == '0;
+      sum_lead_q       <= sum_lead;
+      sum_mantissa_q   <= sum_mantissa;
+      count_lead_q     <= count_lead;
+      count_mantissa_q <= count_mantissa;
+      zero_q           <= sum_q == '0;
+    end
+    if (lead_valid_q) begin
+      sum_log_q   <= log_t'({sum_lead_q, LOG_FRAC'(0)}) + mantissa_table[sum_mantissa_q];
+      count_log_q <= log_t'({count_lead_q, LOG_FRAC'(0)}) + mantissa_table[count_mantissa_q];
+      zero_log_q  <= zero_q;
     end
     if (log_valid_q) begin
+      ratio_log_q  <= count_log_q + log_t'(MEAN_W << LOG_FRAC) - sum_log_q;
+      zero_ratio_q <= zero_log_q;
+    end
+    if (ratio_valid_q) begin
       snr_product_q <= product_t'(ratio_log_q) * product_t'({1'b0, DB_PER_OCTAVE});
-      zero_scale_q  <= zero_q;
+      zero_scale_q  <= zero_ratio_q;
     end
     if (scale_valid_q) begin
       if (zero_scale_q || snr_scaled > product_t'(32767)) snr_q <= 16'h7fff;
