@@ -351,6 +351,63 @@ module tb_fft;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Twiddle rounding
+  // ---------------------------------------------------------------------------
+  // The NumPy check allows a few LSBs, so a wrong tie would pass it. Every sum
+  // of each twiddle rank is rounded here to nearest, ties to even, and
+  // compared with the rank's own result.
+  int rounding_checks = 0;
+  int rounding_ties = 0;
+
+  function automatic longint round_even(longint value, int shift);
+    longint kept;
+    longint dropped;
+    longint half;
+    kept    = value >>> shift;
+    dropped = value - (kept <<< shift);
+    half    = longint'(1) <<< (shift - 1);
+    if (dropped > half || (dropped == half && kept[0])) return kept + 1;
+    return kept;
+  endfunction
+
+  task automatic check_rounding(string rank, longint value, int shift, longint rounded);
+    rounding_checks++;
+    if (value - ((value >>> shift) <<< shift) == longint'(1) <<< (shift - 1)) rounding_ties++;
+    if (rounded != round_even(value, shift)) begin
+      $error("%s: sum %0d shifted by %0d rounds to %0d, want %0d", rank, value, shift, rounded,
+             round_even(value, shift));
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (rst_n && u_dut.u_rank_a.sum_valid_q) begin
+          check_rounding("rank A", longint'($signed(u_dut.u_rank_a.sum_q[l][c])),
+                         u_dut.u_rank_a.SHIFT + int'(u_dut.u_rank_a.sum_scale_q), longint'($signed(
+                         u_dut.u_rank_a.rounded[l][c])));
+        end
+        if (rst_n && u_dut.u_rank_b.sum_valid_q) begin
+          check_rounding("rank B", longint'($signed(u_dut.u_rank_b.sum_q[l][c])),
+                         u_dut.u_rank_b.SHIFT + int'(u_dut.u_rank_b.sum_scale_q), longint'($signed(
+                         u_dut.u_rank_b.rounded[l][c])));
+        end
+        if (rst_n && u_dut.u_rank_c.sum_valid_q) begin
+          check_rounding("rank C", longint'($signed(u_dut.u_rank_c.sum_q[l][c])),
+                         u_dut.u_rank_c.SHIFT + int'(u_dut.u_rank_c.sum_scale_q), longint'($signed(
+                         u_dut.u_rank_c.rounded[l][c])));
+        end
+        if (rst_n && u_dut.u_rank_d.sum_valid_q) begin
+          check_rounding("rank D", longint'($signed(u_dut.u_rank_d.sum_q[l][c])),
+                         u_dut.u_rank_d.SHIFT + int'(u_dut.u_rank_d.sum_scale_q), longint'($signed(
+                         u_dut.u_rank_d.rounded[l][c])));
+        end
+      end
+    end
+  end
+
   // Symbols not yet delivered when reset is asserted are dropped, and so is
   // the partial output of the one in progress.
   always @(negedge rst_n) begin
@@ -574,6 +631,7 @@ module tb_fft;
     $fclose(out_file);
     $display("tb_fft: %0d symbols sent, %0d dropped by reset, %0d cycles", symbols_sent,
              symbols_dropped, cycle);
+    $display("tb_fft: %0d twiddle sums rounded, %0d of them ties", rounding_checks, rounding_ties);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
