@@ -395,14 +395,22 @@ transmitted over the whole band.
 
 Detection starts on the lag-16 autocorrelation of the short training and is
 confirmed by a cross-correlation peak against the synchronization reference
-within the search window. Only a confirmed detection is a packet: it gets a
-packet tag and exactly one status record. The CFO is estimated from the lag-16
-autocorrelation summed over at least 512 settled short-training samples and
-refined by the cross-correlation. The acquisition range is
-``|CFO| <= 5 MHz``. The symbol timing is the earliest lag, among the 16 lags up to
-the cross-correlation peak, whose correlation energy is within 12 dB of the
-peak, so that a strong late path does not move the window past the first
-path.
+within the search window. The confirmation metric is the single-lag
+``|X|^2 / (128 P)``, where ``X`` is the correlation with the reference and
+``P`` the window power, against ``XCORR_THRESH``. Only a confirmed detection
+is a packet: it gets a packet tag and exactly one status record. A
+confirmation whose full-pilot start lies inside a packet that is being framed
+and whose length is known is a false alarm. The CFO is estimated from the
+lag-16 autocorrelation summed over at least 512 settled short-training
+samples and refined by the cross-correlation. The acquisition range is
+``|CFO| <= 5 MHz``.
+
+The symbol timing is the earliest lag, among the 16 lags up to the
+cross-correlation peak, whose correlation energy is within 12 dB of the peak
+and stands clear of the reference's sidelobes, so that a strong late path
+does not move the window past the first path. A lag within 6 dB of the peak
+needs ``|X|^2 >= 8 P``. A lag 6 to 12 dB under the peak needs
+``|X|^2 >= 8 P`` at ``N`` = 64 and ``|X|^2 >= 16 P`` from ``N`` = 128 on.
 
 The FFT window of each symbol starts ``b`` samples before the end of its
 prefix. The NCO phase is zero at the first sample of the first full-pilot
@@ -497,10 +505,12 @@ The record layout is given below.
      - ``rf_gain`` at confirmation
    * - 114:99
      - ``snr``
-     - Pilot SNR estimate, Q8.8 dB
+     - ``-10 log10(evm)`` before saturation of ``evm``, Q8.8 dB
    * - 130:115
      - ``evm``
-     - Pilot error power over pilot power, Q0.16, saturating
+     - Pilot error power over pilot power, Q0.16, saturating, the mean of
+       the per-symbol values over the packet's header and data symbols up
+       to ``nsym``
    * - 159:131
      - reserved
      - zero
