@@ -24,6 +24,34 @@ RESULTS      := $(BUILD)/results
 # Empty runs the tests at the parallelism of the calling make
 TEST_JOBS ?=
 
+# Units in the order of the datapath
+UNITS := regs front_end sync derot_framer fft joint_est cpe_interp pn_eq \
+         demapper header_dec sequencer
+
+SYN_DIR       := $(BUILD)/syn
+UNIT_SDC      := syn/ks_unit.sdc
+RECEIVER_SDC  := syn/ks_ofdm_rx.sdc
+LAYOUT_CONFIG := syn/config.mk
+SYNTH_STEPS   := $(addprefix synth-,$(UNITS) $(BUILDS))
+PNR_STEPS     := $(addprefix pnr-,$(UNITS))
+
+# Larger units take too long to lay out alone
+PNR_MAX_CELLS ?= 250000
+
+# Slow-corner kit for synthesis, macros after the cells
+PDK_ROOT        ?= /opt/pdk
+KIT_REF         := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+KIT_SLOW_CELLS  := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+KIT_MACROS       = $(SRAM_MACROS)
+KIT_SLOW_MACROS  = $(foreach macro,$(KIT_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+KIT_TECH_LEF    := $(KIT_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
+KIT_TIE_HIGH    := sg13g2_tiehi L_HI
+KIT_TIE_LOW     := sg13g2_tielo L_LO
+KIT_PORT_BUFFER := sg13g2_buf_1
+
+# The layout platform bars these cells as well
+KIT_DONT_USE := sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2
+
 filelist = rtl/ks_ofdm_rx_$(1).f
 toplevel = ks_ofdm_rx_$(1)
 
@@ -31,7 +59,8 @@ LINT_STEPS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(B
 ELAB_STEPS := $(addprefix elab-,$(BUILDS))
 
 .PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \
-        $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+        $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS)) \
+        synth pnr $(SYNTH_STEPS) $(PNR_STEPS)
 
 .DEFAULT_GOAL := all
 
@@ -133,6 +162,40 @@ $(addprefix result-,$(TESTS)): result-%:
 	else \
 	  echo fail > $(RESULTS)/$*; \
 	fi
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout, not part of CI
+# -----------------------------------------------------------------------------
+# Each unit is synthesized alone under the unit constraints, and each build
+# whole under the receiver's. Layout takes one unit at a time.
+synth:
+	@( $(call run_steps,synth,$(SYNTH_STEPS)) ); status=$$?; \
+	$(call synth_table,$(addprefix $(SYN_DIR)/,$(UNITS) $(BUILDS))); \
+	exit $$status
+
+$(addprefix synth-,$(UNITS)): synth-%:
+	@rm -f $(SYN_DIR)/$*/summary.txt
+	@$(call require,$(SYNTH))
+	@$(call check_list,rtl/$*/$*.f)
+	@$(call run_synth,synth-$*,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(UNIT_SDC),$(SYN_DIR)/$*)
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@rm -f $(SYN_DIR)/$*/summary.txt
+	@$(call require,$(SYNTH))
+	@$(call check_list,$(call filelist,$*))
+	@$(call run_synth,synth-$*,$(call toplevel,$*),$(call filelist,$*),$(RECEIVER_SDC),$(SYN_DIR)/$*)
+
+pnr:
+	@$(call run_steps,pnr,$(PNR_STEPS))
+
+$(PNR_STEPS): pnr-%: synth-%
+	@$(call require,$(ROUTER))
+	@cells=$$(sed -n 's/^cells //p' $(SYN_DIR)/$*/summary.txt); \
+	if [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
+	  echo "  not laid out: $$cells cells, over the limit of $(PNR_MAX_CELLS)"; \
+	  echo "FAIL pnr-$*"; exit 1; \
+	fi
+	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*)
 
 # -----------------------------------------------------------------------------
 # Formatting report, not part of CI

@@ -1,0 +1,86 @@
+# =============================================================================
+# config.mk
+# Layout of one unit by the stock flow
+# =============================================================================
+
+# UNIT names the unit and UNIT_DIR its synthesis folder, which holds the
+# netlist and the summary
+SYN_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+PDK_ROOT ?= /opt/pdk
+
+ifeq ($(UNIT),)
+  $(error UNIT is not set)
+endif
+ifeq ($(wildcard $(UNIT_DIR)/ks_$(UNIT).v),)
+  $(error no netlist $(UNIT_DIR)/ks_$(UNIT).v)
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NICKNAME = $(UNIT)
+export DESIGN_NAME     = ks_$(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_DIR)/ks_$(UNIT).v
+export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
+export SDC_FILE            = $(SYN_HOME)ks_unit.sdc
+
+export CORNERS = slow fast
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+# Only the macros that the netlist instantiates are read
+SRAM_REF    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+UNIT_MACROS := $(sort $(shell sed -n \
+  's/^[[:space:]]*\(RM_IHPSG13_[A-Za-z0-9_]*\)[[:space:]].*/\1/p' $(SYNTH_NETLIST_FILES)))
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(UNIT_MACROS),$(SRAM_REF)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(UNIT_MACROS),$(SRAM_REF)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_REF)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_REF)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(UNIT_MACROS),$(SRAM_REF)/lib/$(macro)_typ_1p20V_25C.lib)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# The power ring needs a core of at least 100 um, placed 20 um inside the
+# die. A unit whose cells fill less than that at the target utilization gets
+# the smallest such core.
+UTILIZATION := 40
+CORE_MARGIN := 20
+CORE_LEAST  := 100
+
+UNIT_AREA := $(shell sed -n 's/^area //p' $(UNIT_DIR)/summary.txt 2> /dev/null)
+ifeq ($(UNIT_AREA),)
+  $(error no area in $(UNIT_DIR)/summary.txt)
+endif
+SMALL     := $(shell awk -v area="$(UNIT_AREA)" -v util=$(UTILIZATION) -v least=$(CORE_LEAST) \
+  'BEGIN { print (area * 100 / util < least * least) ? 1 : 0 }')
+
+ifeq ($(SMALL),1)
+  export CORE_AREA = 20 20 120 120
+  export DIE_AREA  = 0 0 140 140
+else
+  export CORE_UTILIZATION = $(UTILIZATION)
+  export CORE_MARGIN
+endif
+
+# The register block exports its tables as over 5,000 port bits, more than
+# every second track of its die edge holds, so pins may take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 40 40
+export PDN_TCL           = $(SYN_HOME)pdn.tcl
+export PRE_FLOORPLAN_TCL = $(SYN_HOME)floorplan.tcl
+
+# -----------------------------------------------------------------------------
+# Repair and finish
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT   = 100
+
+# Decap cells break a Metal1 rule of the kit's sign-off deck
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
