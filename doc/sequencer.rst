@@ -111,6 +111,8 @@ owed are fewer than ``CFG.status_depth`` (4).
 
    * - Condition
      - Action
+   * - The detection starts inside the packet being framed (below)
+     - ``false_alarm`` event, no tag and no record
    * - No entry can be reserved
      - ``missed`` event, nothing else
    * - Reception disabled
@@ -120,6 +122,16 @@ owed are fewer than ``CFG.status_depth`` (4).
      - Context allocated (the lower free index), framing started
    * - Otherwise
      - Record with outcome dropped
+
+Once the header of the packet being framed has passed, the packet's end is
+known. It is the sample after the body of its last data symbol,
+``start + (F + nsym) (N + C) + N``, with ``start`` the packet's ``det.start``
+and ``F`` its full-pilot count. A detection whose ``det.start`` lies before
+that end is a trigger on the packet's own data symbols and is not confirmed.
+The end is formed by shifts and adds in three registered steps after the
+header result, and a detection in those three cycles is dropped. The
+comparison uses the low 20 bits of the difference, which covers the longest
+packet (about 165,000 samples).
 
 The estimator is idle when ``est_busy`` is low and no context waits for its
 channel. Every confirmation takes the next tag, counting from 0 after reset
@@ -334,7 +346,8 @@ never waits for FIFO space.
 The events are registered one-cycle pulses. ``record`` and the outcome bit
 of every outcome but ok pulse together, one cycle after the record enters
 the FIFO. ``missed`` pulses one cycle after its detection, and
-``false_alarm`` repeats its input one cycle later.
+``false_alarm`` pulses one cycle after its input or after a detection inside
+the packet being framed.
 
 8. Power outputs
 ================
@@ -441,6 +454,10 @@ Both run the same scenarios, listed below.
    * - Dropped
      - Estimator busy or awaited, a header passed while framing, both
        contexts busy with the records in confirmation order
+   * - Inside a packet
+     - Two detections that start inside a packet whose header passed, one of
+       them on its last body sample, each a false alarm with no tag, then a
+       dropped detection that starts on the sample after the packet
    * - Disabled
      - Disable in mid-packet, a detection while disabled, and disable after
        and before the start reaches the framer

@@ -811,6 +811,28 @@ module tb_sequencer;
     pkt_set   = $urandom;
   endtask
 
+  // Drives a detection that starts inside the packet being framed, which must
+  // count as a false alarm and take no tag
+  task automatic detect_inside(input int unsigned start);
+    step();
+    det_valid  = 1'b1;
+    det.start  = TIME_W'(start);
+    det.cfo    = PHASE_W'($urandom);
+    det.metric = 16'($urandom);
+    false_alarms_sent++;
+    step();
+    det_valid = 1'b0;
+  endtask
+
+  // First sample after the last data body of a packet with a valid header
+  function automatic int unsigned packet_end(input packet p);
+    int unsigned body;
+    int unsigned prefix;
+    body   = 1 << static_set.log2n;
+    prefix = static_set.cp_quarter ? body / 4 : body / 8;
+    return p.start + (p.hdr_nsym + 1 + p.two_fp) * (body + prefix) + body;
+  endfunction
+
   // Waits until every expected record has arrived and the models are idle
   task automatic settle();
     int guard;
@@ -1145,6 +1167,23 @@ module tb_sequencer;
     step(4);
     second = new_packet();
     detect(second, OUT_DROPPED);
+    settle();
+
+    // Triggers on the data of a packet whose header passed, and a detection
+    // just past its end
+    first = new_packet();
+    first.hdr_nsym = 30;
+    detect(first);
+    while (!first.result_seen) step();
+    step(8);
+    detect_inside(first.start + 1200);
+    detect_inside(packet_end(first) - 1);
+    second = new_packet();
+    by_start.delete(second.start);
+    second.start = packet_end(first);
+    by_start[second.start] = second;
+    detect(second, OUT_DROPPED);
+    if (fr_state == FR_IDLE) fail("framing ended before the inside detections");
     settle();
 
     // Both contexts busy, records in confirmation order

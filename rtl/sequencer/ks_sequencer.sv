@@ -15,7 +15,7 @@ module ks_sequencer
 
   input  logic                     rx_enable,
   output logic                     rx_idle,
-  // Only max_nsym and timeout of the settings are used
+  // The back-off and pilot count of the settings are not used
   // verilator lint_off UNUSEDSIGNAL
   input  static_set_t              static_set,
   // verilator lint_on UNUSEDSIGNAL
@@ -245,6 +245,7 @@ module ks_sequencer
   logic   allocate_now;
   logic   confirm;
   logic   missed;
+  logic   inside_extent;
 
   assign can_reserve = fill_t'(record_count) + fill_t'(token_count) < fill_t'(DEPTH);
 
@@ -265,8 +266,8 @@ module ks_sequencer
   assign passed_framing = owner_valid && !owner_done_now && ctx_state[owner].hdr_ok
                        && !ctx_state[owner].aborted;
 
-  assign confirm = det_valid && can_reserve;
-  assign missed = det_valid && !can_reserve;
+  assign confirm = det_valid && !inside_extent && can_reserve;
+  assign missed = det_valid && !inside_extent && !can_reserve;
   assign allocate_now = confirm && rx_enable && free_any && est_idle && !passed_framing
                      && !replaced_valid;
 
@@ -428,6 +429,44 @@ module ks_sequencer
     if (owner_done_now) framing_end[owner] = 1'b1;
     if (replaced_done_now) framing_end[replaced_ctx] = 1'b1;
   end
+
+  // ---------------------------------------------------------------------------
+  // Extent of the packet being framed
+  // ---------------------------------------------------------------------------
+  // Once a header has passed, the packet ends with the body of its last data
+  // symbol. A detection that starts before that end is a trigger on the
+  // packet's own data, so it is taken as a false alarm. The end is ready three
+  // cycles after the header result, and a detection before then is dropped.
+  localparam int unsigned SYMBOLS_W = NSYM_W + 1;
+  localparam int unsigned SPAN_W = 18;
+  // Covers the longest packet either side of its end
+  localparam int unsigned GAP_W = SPAN_W + 2;
+
+  logic [          3:0] prefix_shift;
+  logic [SYMBOLS_W-1:0] extent_symbols;
+  logic [   SPAN_W-1:0] extent_span;
+  logic [    GAP_W-1:0] extent_end;
+  logic [          2:0] extent_known;
+  logic [    GAP_W-1:0] extent_gap;
+
+  assign prefix_shift = static_set.log2n - (static_set.cp_quarter ? 4'd2 : 4'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) extent_known <= '0;
+    else extent_known <= {extent_known[1:0], 1'b1} & {3{passed_framing}};
+  end
+
+  always_ff @(posedge clk) begin
+    extent_symbols <= SYMBOLS_W'(ctx_state[owner].nsym)
+                    + (ctx_state[owner].set.two_fp ? SYMBOLS_W'(2) : SYMBOLS_W'(1));
+    extent_span    <= (SPAN_W'(extent_symbols) << static_set.log2n)
+                    + (SPAN_W'(extent_symbols) << prefix_shift)
+                    + (SPAN_W'(1) << static_set.log2n);
+    extent_end <= start_det.start[GAP_W-1:0] + GAP_W'(extent_span);
+  end
+
+  assign extent_gap = det.start[GAP_W-1:0] - extent_end;
+  assign inside_extent = det_valid && passed_framing && extent_known[2] && extent_gap[GAP_W-1];
 
   // ---------------------------------------------------------------------------
   // Timeout and disable
@@ -595,7 +634,7 @@ module ks_sequencer
       events.truncated    <= record_push && record.outcome == OUT_TRUNCATED;
       events.dropped      <= record_push && record.outcome == OUT_DROPPED;
       events.disabled     <= record_push && record.outcome == OUT_DISABLED;
-      events.false_alarm  <= false_alarm;
+      events.false_alarm  <= false_alarm || inside_extent;
       events.missed       <= missed;
 
       locked              <= owner_valid && !owner_stopped && header_pending[owner];
@@ -648,6 +687,12 @@ module ks_sequencer
 
   a_timer_range : assert property (@(posedge clk) disable iff (!rst_n)
     $stable(static_set.timeout) |-> timer <= static_set.timeout);
+
+  a_alarm_or_detection : assert property (@(posedge clk) disable iff (!rst_n)
+    !(det_valid && false_alarm));
+
+  a_inside_not_confirmed : assert property (@(posedge clk) disable iff (!rst_n)
+    inside_extent |-> !confirm && !missed);
 
   a_pulses : assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({det_valid, frame_valid, hdr_valid, sym_done_valid, overflow_valid}));
