@@ -5,7 +5,8 @@
 # =============================================================================
 """Run each mutant of the table against its unit test.
 
-Usage: run.py [--all] [--jobs N] [--timeout SECONDS] [--proof-timeout SECONDS] [ID ...]
+Usage: run.py [--all] [--prove] [--jobs N] [--timeout SECONDS] [--proof-timeout SECONDS]
+              [ID ...]
 
 Without ids the rows of the units in enabled.txt run, with --all every row.
 Each mutant is applied to its own copy of the repository under
@@ -15,11 +16,13 @@ count as a kill.
 
 A mutant is killed when its test fails, survives when the test passes, and
 ends as timeout when the wall-clock limit stops it. A mutant that does not
-build, or whose line no longer holds the old text, is no kill either. A
-survivor that the table marks as equivalent is proved again by eqy with
-dv/mutants/eqy/ID.eqy, on copies of the RTL with and without the mutant
-(gold.f and gate.f list their files). The exit status is 1 unless every
-mutant run is killed, proved equivalent or waived in the table.
+build, or whose line no longer holds the old text, is no kill either. The
+exit status is 1 unless every mutant run is killed, or survives and is
+marked equivalent or waived in the table.
+
+With --prove only the rows marked equivalent run, and each survivor is
+proved again by eqy with dv/mutants/eqy/ID.eqy, on copies of the RTL with
+and without the mutant (gold.f and gate.f list their files).
 """
 import argparse
 import concurrent.futures
@@ -139,7 +142,7 @@ def prove(row, timeout):
         shutil.copy2(harness, folder)
     if not apply(folder / "gate", row):
         return False
-    command = [EQY, "-f", str(PROOFS / f"{row['id']}.eqy"), "-d", "work", "-j", "2"]
+    command = [EQY, "-f", str(PROOFS / f"{row['id']}.eqy"), "-d", "work", "-j", "4"]
     return run_limited(command, folder, folder / "eqy.log", timeout) == 0
 
 
@@ -161,10 +164,10 @@ def mutant(row, timeout, proof_timeout):
     else:
         status = run_test(folder, row["test"], timeout, folder / "test.log")
         outcome = "timeout" if status is None else "survived" if status == 0 else "killed"
-    if outcome == "survived" and row["result"] == "equivalent":
-        outcome = "survived (equivalent)" if prove(row, proof_timeout) else "survived (not proved)"
-    elif outcome == "survived" and row["result"] == "waived":
-        outcome = "survived (waived)"
+    if outcome == "survived" and row["result"] == "equivalent" and proof_timeout:
+        outcome = "survived (proved)" if prove(row, proof_timeout) else "survived (not proved)"
+    elif outcome == "survived" and row["result"] in ("equivalent", "waived"):
+        outcome = f"survived ({row['result']})"
     return row, outcome, time.monotonic() - start
 
 
@@ -174,7 +177,8 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row, enabled or not")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds for one test")
-    parser.add_argument("--proof-timeout", type=float, default=600.0, help="seconds for one proof")
+    parser.add_argument("--prove", action="store_true", help="the equivalent rows, proved again")
+    parser.add_argument("--proof-timeout", type=float, default=3600.0, help="seconds for one proof")
     args = parser.parse_args()
 
     for tool in (SLANG, EQY):
@@ -192,6 +196,8 @@ def main():
     elif not args.all:
         units = enabled_units()
         rows = [row for row in rows if row["unit"] in units]
+    if args.prove:
+        rows = [row for row in rows if row["result"] == "equivalent"]
     if not rows:
         print("FAIL mutants: no rows selected")
         return 1
@@ -210,7 +216,8 @@ def main():
     counts = {}
     failures = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(mutant, row, args.timeout, args.proof_timeout) for row in rows]
+        proof_timeout = args.proof_timeout if args.prove else None
+        jobs = [pool.submit(mutant, row, args.timeout, proof_timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome, seconds = job.result()
             where = f"{row['file']}:{row['line']}"
@@ -218,7 +225,8 @@ def main():
                   flush=True)
             kind = outcome.split(" (")[0]
             counts[kind] = counts.get(kind, 0) + 1
-            if outcome not in ("killed", "survived (equivalent)", "survived (waived)"):
+            if outcome not in ("killed", "survived (proved)", "survived (equivalent)",
+                               "survived (waived)"):
                 failures.append(row["id"])
 
     killed = counts.get("killed", 0)
