@@ -181,7 +181,7 @@ def main():
     parser.add_argument("--proof-timeout", type=float, default=3600.0, help="seconds for one proof")
     args = parser.parse_args()
 
-    for tool in (SLANG, EQY):
+    for tool in (SLANG, EQY) if args.prove else (SLANG,):
         if shutil.which(tool) is None:
             print(f"FAIL mutants: {tool} not found on PATH")
             return 1
