@@ -104,8 +104,15 @@ gate the moving sums hold old samples, so triggers wait for 24 fresh beats.
 =============
 
 The 64-sample value of ``C`` at every sixteenth beat is a block. After a
-trigger the first block, which can reach back before the trigger, is
-skipped, and the next eight blocks (512 settled samples) are summed. The sum
+trigger two blocks are skipped, and the next eight blocks (512 settled
+samples) are summed. The first skipped block can reach back before the
+trigger. The second is skipped because the trigger can come as early as 24
+samples into the training, so that block can still pair samples that hold a
+late path with samples that do not. With an echo 6 dB down at 80 samples,
+that block alone can turn the angle of the sum by about 0.015 rad (a CFO
+error near 56 kHz). With both blocks skipped, the older sample of the first
+summed product is at least 136 samples into the training, past any channel
+that the prefix allows. The sum
 is scaled to 14 bits, its angle ``A`` is taken by a 14-stage CORDIC, and the
 coarse word is ``A * 2^12`` (``A`` a 16-bit binary angle over 16 samples, the
 word in units of ``2^-32`` cycles per sample). The range is +-12 MHz.
@@ -299,6 +306,10 @@ of ``ks_sync`` starting from a random value before reset.
        over +-5 MHz, flat, two-path, four-path and late-path channels
    * - Random
      - 8 packets with random settings and gaps in the input
+   * - Late echo
+     - An echo 3 to 10 dB under the first path, 40 to 100 samples after it,
+       at 20 to 45 dB with a noise floor of 2 LSB RMS, so that the ADC does
+       not clip
    * - Weak first path
      - A first path 3 to 7 dB under a later one 5 to 14 samples after it at
        ``N`` = 64, and 3 dB under one 9 to 11 samples after it at ``N`` = 128,
@@ -319,7 +330,7 @@ of ``ks_sync`` starting from a random value before reset.
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 179 samples, the coarse error is
-below 8 kHz from 12 dB up, 47 kHz at 10 dB and 137 kHz at 5 dB. The test
+below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. The test
 passes with seeds 5, 7, 8, 9 and 10 as well.
 
 The timing rule has limits that follow from the sidelobes of a 64-sample

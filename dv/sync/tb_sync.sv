@@ -10,6 +10,8 @@ module tb_sync;
   localparam int TIMING_TOLERANCE = 2;
   localparam int MATCH_WINDOW = 128;
   localparam real NOISE_RMS = 16.0;
+  // Keeps a 45 dB packet with its echo below the ADC's full scale
+  localparam real ECHO_NOISE_RMS = 2.0;
   localparam int LEAD = 600;
   localparam int GAP = 2048;
 
@@ -305,6 +307,33 @@ module tb_sync;
           base, -1, false_alarms);
   endtask
 
+  // A late echo 3 to 10 dB under the first path. The CFO must be as good as
+  // on a flat channel, because the training stays periodic through the echo.
+  task automatic late_echo(int n, int prefix, real under_db, int delay, real snr_db);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    int          delays [];
+    real         gains  [];
+    delays = '{0, delay};
+    gains  = '{1.0, $pow(10.0, -under_db / 20.0)};
+    stream = new(ECHO_NOISE_RMS);
+    packet = new(n, prefix, 1'b0, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+    stream.silence(LEAD + $urandom_range(63));
+    stream.place(packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check($sformatf("echo %.0f dB under at %0d, N %0d, %.0f dB", under_db, delay, n, snr_db),
+          stream, base, -1, false_alarms);
+  endtask
+
   case_t cases[$];
   case_t c;
 
@@ -379,6 +408,14 @@ module tb_sync;
     weak_first_path(128, 32, 3.0, 9);
     weak_first_path(256, 32, 3.0, 11);
     weak_first_path(512, 64, 3.0, 11);
+
+    // Late echoes
+    late_echo(512, 128, 6.0, 80, 45.0);
+    late_echo(512, 128, 6.0, 96, 38.0);
+    late_echo(512, 128, 3.0, 100, 30.0);
+    late_echo(512, 64, 10.0, 40, 45.0);
+    late_echo(256, 64, 6.0, 60, 45.0);
+    late_echo(128, 32, 3.0, 48, 20.0);
 
     false_trigger_cases();
     noise_only();

@@ -20,6 +20,7 @@ module ks_sync_coarse
   // Widths
   // ---------------------------------------------------------------------------
   localparam int BLOCKS = 8;
+  localparam int SKIP_BLOCKS = 2;
   localparam int BLOCK_W = 32;
   localparam int SUM_W = BLOCK_W + $clog2(BLOCKS);
   localparam int XY_W = 16;
@@ -46,9 +47,12 @@ module ks_sync_coarse
   // ---------------------------------------------------------------------------
   // Block sums
   // ---------------------------------------------------------------------------
-  // The first block after the trigger may hold samples from before it, so it
-  // is skipped. A cut (end of the plateau) drops the newest block, which can
-  // hold samples past the short training.
+  // Two blocks after the trigger are skipped. The first can hold samples from
+  // before the trigger. The trigger can come 24 samples into the training, so
+  // the second can still pair a sample that holds a late path with one that
+  // does not, which biases the angle on a channel with a strong late echo. A
+  // cut (end of the plateau) drops the newest block, which can hold samples
+  // past the short training.
   state_e                    state_q;
   count_t                    blocks_q;
   sum_t                      sum_re_q;
@@ -91,8 +95,16 @@ module ks_sync_coarse
       end else begin
         case (state_q)
           SKIP: begin
-            if (cut) state_q <= DONE;
-            else if (block_valid) state_q <= ACCUMULATE;
+            if (cut) begin
+              state_q <= DONE;
+            end else if (block_valid) begin
+              if (blocks_q == count_t'(SKIP_BLOCKS - 1)) begin
+                blocks_q <= '0;
+                state_q  <= ACCUMULATE;
+              end else begin
+                blocks_q <= blocks_q + 1'b1;
+              end
+            end
           end
 
           ACCUMULATE: begin
