@@ -10,6 +10,7 @@ include tools/tools.mk
 
 TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
+include dv/coverage/coverage.mk
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
