@@ -400,7 +400,10 @@ within the search window. The confirmation metric is the single-lag
 ``P`` the window power, against ``XCORR_THRESH``. Only a confirmed detection
 is a packet: it gets a packet tag and exactly one status record. A
 confirmation whose full-pilot start lies inside a packet that is being framed
-and whose length is known is a false alarm. The CFO is estimated from the
+and whose header has passed is a false alarm. Such a packet ends at
+``start + (F + nsym)(N + C) + N``, with ``F`` its full-pilot count. A
+confirmation inside a packet whose header is still pending ends that packet's
+framing (Section 8). The CFO is estimated from the
 lag-16 autocorrelation summed over at least 512 settled short-training
 samples and refined by the cross-correlation. The acquisition range is
 ``|CFO| <= 5 MHz``.
