@@ -40,10 +40,11 @@ make targets (``make test-NAME``).
      - Serious
      - Pilot coefficients are written first and the equalizer follows the
        ``1/H`` writer. The two halves of the band are interleaved
-       separately. The remaining start-of-packet excess is a listed known
-       issue.
-     - ``top-latency-nobuf``, ``top-latency-buf`` (latency of every data
-       symbol reported)
+       separately. The header of ``N`` = 256 and 512 is equalized over
+       the lower half of the band, and the demapper works while the header
+       is decoded.
+     - ``top-latency-nobuf`` (worst data symbol 639 cycles),
+       ``top-latency-buf`` (worst 725 cycles)
    * - R3
      - Counting the estimator's multiply-accumulates at ``N`` = 512 gave a
        run far over budget with 8 multipliers, overflowing the store on
@@ -60,7 +61,8 @@ make targets (``make test-NAME``).
      - The projection window is ``L + b`` taps, ``b`` travels in the symbol
        descriptor and ``L + b <= C``.
      - ``joint_est`` (``b > 0``, channel of exactly ``L`` taps, no noise),
-       ``model``
+       ``model``, ``top-backoff`` (one packet of that test is a listed known
+       issue of the synchronizer)
    * - R5
      - In the buffered build a one-symbol packet interpolated towards
        whatever followed it, because its trajectory was formed before the
@@ -68,7 +70,7 @@ make targets (``make test-NAME``).
      - Serious
      - A data symbol's trajectory is formed only once the count is known.
      - ``cpe_interp_buf`` and ``pn_eq_cpe_buf`` (packets of 1 and 2 data
-       symbols), ``top-smoke-buf``
+       symbols), ``top-buffered-short``
    * - R6
      - With a ``1/N`` inverse DFT the subtracted sum of ``M`` was ``N``
        times too small, and a half-symbol segment counted twice in the
@@ -83,18 +85,16 @@ make targets (``make test-NAME``).
      - One estimator workspace could not finish before the next packet's
        full-pilot capture at the minimum gap.
      - Serious
-     - The short training and the minimum gap are set so the estimator has
-       finished, and a confirmation while it is busy is dropped with a
-       record.
-     - Not yet covered: back-to-back shortest packets at the minimum gap at
-       ``N`` = 512, ``C`` = 128, ``Q`` = 4 and at ``N`` = 64 have no test
+     - The minimum gap (3,072 samples) is derived from the estimator's
+       measured run time, and a confirmation while it is busy is dropped
+       with a record.
+     - ``top-back-to-back-512``, ``top-back-to-back-64``
    * - R8
      - With 8 store slots, ``N`` = 512, ``C`` = 64, ``Q`` = 4 overflowed on
        a one-symbol packet.
      - Serious
      - The store holds 6,144 bins, 12 slots at ``N`` = 512.
-     - Not yet covered at the top level. ``pn_eq_wrap`` covers the ring at
-       every ``N``
+     - ``top-store-depth-nobuf``, ``top-store-depth-buf``, ``pn_eq_wrap``
    * - R9
      - Queued symbols had no read port for their pilots, so the backlog grew
        at ``N`` = 64, ``C`` = 8.
@@ -108,8 +108,8 @@ make targets (``make test-NAME``).
      - Serious
      - A power step while the header is pending ends framing and restarts
        acquisition. A longer header then gives a truncated outcome.
-     - ``sync`` (false trigger before a real packet), ``top-false-trigger``.
-       The 10 dB stronger second packet has no test yet
+     - ``top-stronger-second``, ``top-false-trigger``, ``front_end``
+       (step reference held at the lock power)
    * - R11
      - A false lock on noise produced a dropped record before it was
        rejected.
@@ -145,11 +145,10 @@ A second reading of the plan gave the cases below.
      - With ``L = C`` the back-off is zero, and timing on the strongest of
        several paths cut off the earlier paths.
      - Serious
-     - Timing moves back from the peak to the earliest lag within 6 dB of
-       it.
-     - ``sync`` (timing within 2 samples of the first path over four
-       channel types). A first path 3 dB under a later one still starts
-       late in a few packets, which is a listed known issue
+     - Timing moves back from the peak to the earliest of the 16 lags
+       before it that is within 12 dB of the peak and clear of the
+       reference's sidelobes.
+     - ``sync`` (first path 3 to 7 dB under a later one), ``top-random``
    * - S3
      - A one-symbol acknowledgement in the no-buffer build took about 733
        cycles against 640.
@@ -157,8 +156,7 @@ A second reading of the plan gave the cases below.
      - The two halves of the band are interleaved separately, so output
        starts after half a symbol, and at ``N`` of 256 and 512 the header is
        decoded from the lower half.
-     - ``top-latency-nobuf``. The header's half-band pass is not built yet
-       and the start-of-packet excess is a listed known issue
+     - ``top-latency-nobuf`` (639 cycles), ``pn_eq_half``
    * - S4
      - With the status port stalled and the FIFO full, a further confirmed
        packet had nowhere to put its record.
