@@ -564,7 +564,7 @@ module tb_sync;
     if (rst_n && asleep && (u_dut.valid_q || u_dut.sample_i_q != $past(u_dut.sample_i_q))) begin
       gated_toggles++;
     end
-    asleep <= sync_set.energy_gate && !energy_wake && u_dut.state_q == u_dut.ARMED;
+    asleep <= sync_set.energy_gate && !energy_wake && u_dut.state_q.name() == "ARMED";
   end
 
   task automatic energy_gate();
