@@ -39,6 +39,9 @@ module ks_sync
   localparam int STEP_MASK = 256;
   localparam int TAIL = 384;
   localparam int FALL_MARGIN = 16;
+  localparam int LONG_PLATEAU = 768;
+  localparam int SPREAD_DELAY = 8;
+  localparam int SPREAD_SPAN = 128;
   localparam int WARM_W = $clog2(AUTO_WARM + 1);
   localparam int RUN_W = $clog2(PLATEAU_END + 1);
   localparam int XWARM_W = $clog2(XCORR_WARM + 1);
@@ -68,6 +71,7 @@ module ks_sync
   logic                    window_over;
   logic                    tail_over;
   logic                    step_seen;
+  logic                    own_body;
   elapsed_t                since_trigger;
   logic     [SYMBOL_W-1:0] symbol_len;
 
@@ -192,12 +196,17 @@ module ks_sync
   logic        [LANES-1:0]       xcorr_above;
   logic        [LANES-1:0]       xcorr_path;
   logic        [LANES-1:0]       xcorr_far_path;
+  logic                          xcorr_spread;
   logic        [      2:0]       far_shift;
   logic signed [LANES-1:0][ 9:0] first_re;
   logic signed [LANES-1:0][ 9:0] first_im;
   logic signed [LANES-1:0][ 9:0] second_re;
   logic signed [LANES-1:0][ 9:0] second_im;
   logic        [      4:0]       scale_q;
+  logic                          below_q;
+  stamp_t                        fall_stamp_q;
+  logic                          long_plateau_q;
+  stamp_t                        spread_from;
 
   // The level step of the cross-correlation follows the training power, about
   // 0.35 to 0.7 of the RMS of a derotated component, and stays fixed after
@@ -230,12 +239,15 @@ module ks_sync
     .sync_ref     (sync_ref),
     .xcorr_thresh (sync_set.xcorr_thresh),
     .far_shift    (far_shift),
+    .spread_allow (long_plateau_q && below_q),
+    .spread_from  (spread_from),
     .out_valid    (xcorr_valid),
     .out_stamp    (xcorr_stamp),
     .out_power    (xcorr_power),
     .out_above    (xcorr_above),
     .out_path     (xcorr_path),
     .out_far_path (xcorr_far_path),
+    .out_spread   (xcorr_spread),
     .out_first_re (first_re),
     .out_first_im (first_im),
     .out_second_re(second_re),
@@ -254,9 +266,9 @@ module ks_sync
   // A crossing counts only once the autocorrelation has fallen below its
   // threshold, and no earlier than C - 16 samples after that fall. The full-
   // pilot body follows the training by C samples, so earlier crossings are
-  // noise peaks in the training or in its multipath tail.
-  logic                     below_q;
-  stamp_t                   fall_stamp_q;
+  // noise peaks in the training or in its multipath tail. The plateau must
+  // also have lasted 768 samples from the trigger, which truncated trainings
+  // and data symbols do not reach.
   logic      [SYMBOL_W-1:0] prefix_len;
   logic                     past_prefix;
 
@@ -265,19 +277,29 @@ module ks_sync
   assign past_prefix = elapsed_t'(xcorr_stamp - fall_stamp_q - TIME_W'(prefix_len)
                                   + FALL_MARGIN) >= 0;
   assign peak_enable = state_q == SEARCH && xcorr_warm_q == XWARM_W'(XCORR_WARM) && below_q
-                     && past_prefix;
+                     && long_plateau_q && past_prefix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      below_q      <= 1'b0;
-      fall_stamp_q <= '0;
+      below_q        <= 1'b0;
+      fall_stamp_q   <= '0;
+      long_plateau_q <= 1'b0;
     end else if (trigger) begin
-      below_q <= 1'b0;
+      below_q        <= 1'b0;
+      long_plateau_q <= 1'b0;
     end else if (auto_valid) begin
       below_q <= !auto_above;
-      if (!auto_above && !below_q) fall_stamp_q <= auto_stamp;
+      if (!auto_above && !below_q) begin
+        fall_stamp_q   <= auto_stamp;
+        long_plateau_q <= since_trigger >= elapsed_t'(LONG_PLATEAU);
+      end
     end
   end
+
+  // The spread sum opens 24 samples after the single-lag gate and stays open
+  // for 128 samples. Opened earlier, it adds up the correlation of the prefix
+  // with the reference and can confirm ahead of the body.
+  assign spread_from = fall_stamp_q + TIME_W'(prefix_len) + TIME_W'(SPREAD_DELAY);
 
   ks_sync_peak u_peak (
     .clk         (clk),
@@ -290,6 +312,7 @@ module ks_sync
     .in_above    (xcorr_above),
     .in_path     (xcorr_path),
     .in_far_path (xcorr_far_path),
+    .in_spread   (xcorr_spread),
     .in_first_re (first_re),
     .in_first_im (first_im),
     .in_second_re(second_re),
@@ -312,7 +335,12 @@ module ks_sync
   assign window_over = auto_valid && since_trigger >= elapsed_t'(sync_set.search_window);
   assign tail_over     = auto_valid && plateau_end_q
                        && elapsed_t'(auto_stamp - plateau_stamp_q) >= elapsed_t'(TAIL);
-  assign step_seen = power_step && since_trigger >= elapsed_t'(STEP_MASK);
+  // A training whose echo cancels part of it can be 6 dB weaker than its own
+  // body, so a step right after a full plateau is taken as that body.
+  assign own_body      = long_plateau_q && below_q
+                       && elapsed_t'(auto_stamp - fall_stamp_q - TIME_W'(prefix_len))
+                          < elapsed_t'(SPREAD_SPAN);
+  assign step_seen = power_step && since_trigger >= elapsed_t'(STEP_MASK) && !own_body;
   assign trigger       = state_q == ARMED && auto_valid && auto_above && !holdoff_q
                        && auto_warm_q == WARM_W'(AUTO_WARM);
   assign plateau_cut   = state_q == SEARCH && auto_valid && !plateau_end_q && !auto_above_half

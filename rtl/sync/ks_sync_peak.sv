@@ -15,6 +15,7 @@ module ks_sync_peak
   input  logic        [  LANES-1:0]       in_above,
   input  logic        [  LANES-1:0]       in_path,
   input  logic        [  LANES-1:0]       in_far_path,
+  input  logic                            in_spread,
   input  logic signed [  LANES-1:0][ 9:0] in_first_re,
   input  logic signed [  LANES-1:0][ 9:0] in_first_im,
   input  logic signed [  LANES-1:0][ 9:0] in_second_re,
@@ -57,6 +58,15 @@ module ks_sync_peak
   typedef logic signed [ADVANCE_W-1:0] advance_t;
   typedef logic signed [PHASE_W-1:0] word_t;
 
+  typedef struct packed {
+    power_t     power;
+    logic [1:0] lane;
+    half_t      first_re;
+    half_t      first_im;
+    half_t      second_re;
+    half_t      second_im;
+  } candidate_t;
+
   typedef enum logic [1:0] {
     IDLE,
     TRACK,
@@ -80,28 +90,86 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
+  // Strongest lags of the last three beats
+  // ---------------------------------------------------------------------------
+  // A spread crossing can come after the strongest path has passed, so its
+  // peak is also sought in the three beats before the crossing beat. The
+  // older pair is reduced a beat ahead, and ties keep the earlier beat.
+  candidate_t       current;
+  candidate_t       last_q;
+  candidate_t       before_q;
+  candidate_t       pair_q;
+  logic             pair_older_q;
+  candidate_t       previous;
+  logic       [1:0] previous_back;
+
+  assign current = '{
+      power: beat_power,
+      lane: beat_lane,
+      first_re: in_first_re[beat_lane],
+      first_im: in_first_im[beat_lane],
+      second_re: in_second_re[beat_lane],
+      second_im: in_second_im[beat_lane]
+    };
+
+  always_comb begin
+    if (pair_q.power >= last_q.power) begin
+      previous      = pair_q;
+      previous_back = pair_older_q ? 2'd3 : 2'd2;
+    end else begin
+      previous      = last_q;
+      previous_back = 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q       <= '0;
+      before_q     <= '0;
+      pair_q       <= '0;
+      pair_older_q <= 1'b0;
+    end else if (in_valid) begin
+      last_q       <= current;
+      before_q     <= last_q;
+      pair_q       <= before_q.power >= last_q.power ? before_q : last_q;
+      pair_older_q <= before_q.power >= last_q.power;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window of 32 lags
   // ---------------------------------------------------------------------------
   // The window holds four beats before the crossing beat, the crossing beat and
-  // three more, oldest lag at index 0, so the 15 lags before any peak are in
-  // it. Ties keep the earliest lag.
-  state_e              state_q;
-  power_t [  LAGS-1:0] history_q;
-  logic   [  LAGS-1:0] path_q;
-  logic   [  LAGS-1:0] far_path_q;
-  slot_t               slot_q;
-  power_t              peak_power_q;
-  index_t              peak_index_q;
-  half_t               first_re_q;
-  half_t               first_im_q;
-  half_t               second_re_q;
-  half_t               second_im_q;
-  logic   [TIME_W-1:0] base_lag_q;
-  logic                crossing;
-  logic                take_peak;
+  // three more, oldest lag at index 0, so the 15 lags before a peak in the
+  // crossing beat are in it. Ties keep the earliest lag.
+  state_e                  state_q;
+  power_t     [  LAGS-1:0] history_q;
+  logic       [  LAGS-1:0] path_q;
+  logic       [  LAGS-1:0] far_path_q;
+  slot_t                   slot_q;
+  power_t                  peak_power_q;
+  index_t                  peak_index_q;
+  half_t                   first_re_q;
+  half_t                   first_im_q;
+  half_t                   second_re_q;
+  half_t                   second_im_q;
+  logic       [TIME_W-1:0] base_lag_q;
+  logic                    single;
+  logic                    spread;
+  logic                    crossing;
+  logic                    look_back;
+  logic                    take_peak;
+  candidate_t              taken;
+  slot_t                   taken_slot;
 
-  assign crossing  = state_q == IDLE && enable && in_valid && (|in_above);
+  assign single = enable && (|in_above);
+  assign spread = enable && in_spread;
+  assign crossing = state_q == IDLE && in_valid && (single || spread);
+  assign look_back = crossing && !single && previous.power >= beat_power;
   assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
+  assign taken = look_back ? previous : current;
+  assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
+                    : crossing ? slot_t'(PRE_BEATS) : slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,12 +197,12 @@ module ks_sync_peak
         slot_q <= slot_q + 1'b1;
       end
       if (take_peak) begin
-        peak_power_q <= beat_power;
-        peak_index_q <= index_t'({(crossing ? slot_t'(PRE_BEATS) : slot_q), beat_lane});
-        first_re_q   <= in_first_re[beat_lane];
-        first_im_q   <= in_first_im[beat_lane];
-        second_re_q  <= in_second_re[beat_lane];
-        second_im_q  <= in_second_im[beat_lane];
+        peak_power_q <= taken.power;
+        peak_index_q <= index_t'({taken_slot, taken.lane});
+        first_re_q   <= taken.first_re;
+        first_im_q   <= taken.first_im;
+        second_re_q  <= taken.second_re;
+        second_im_q  <= taken.second_im;
       end
     end
   end
@@ -299,7 +367,10 @@ module ks_sync_peak
     state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS));
 
   a_peak_in_window : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |-> peak_index_q >= index_t'(PRE_BEATS * LANES));
+    state_q == REFINE |-> peak_index_q >= index_t'(LANES));
+
+  a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
+    crossing && single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_start_near_peak : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == REFINE |-> earliest <= peak_index_q && int'(earliest) + LOOK_BACK >= int'(peak_index_q));

@@ -18,12 +18,15 @@ module ks_sync_xcorr
   input  sync_ref_t                          sync_ref,
   input  logic        [      15:0]           xcorr_thresh,
   input  logic        [       2:0]           far_shift,
+  input  logic                               spread_allow,
+  input  logic        [TIME_W-1:0]           spread_from,
   output logic                               out_valid,
   output logic        [TIME_W-1:0]           out_stamp,
   output logic        [ LANES-1:0][    20:0] out_power,
   output logic        [ LANES-1:0]           out_above,
   output logic        [ LANES-1:0]           out_path,
   output logic        [ LANES-1:0]           out_far_path,
+  output logic                               out_spread,
   output logic signed [ LANES-1:0][     9:0] out_first_re,
   output logic signed [ LANES-1:0][     9:0] out_first_im,
   output logic signed [ LANES-1:0][     9:0] out_second_re,
@@ -54,6 +57,12 @@ module ks_sync_xcorr
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
+  localparam int FLOOR_SHIFT = 2;
+  localparam int SPREAD_SHIFT = 8;
+  localparam int SPREAD_BEATS = 4;
+  localparam int SPREAD_SPAN = 128;
+  localparam int SPREAD_W = POWER_W + $clog2(LANES * SPREAD_BEATS);
+  localparam int SPREAD_LIMIT_W = SPREAD_W + SPREAD_SHIFT;
 
   typedef logic [DEROTATION_W-1:0] phase_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -67,6 +76,8 @@ module ks_sync_xcorr
   typedef logic [BEAT_POWER_W-1:0] beat_power_t;
   typedef logic [WINDOW_POWER_W-1:0] window_power_t;
   typedef logic [LIMIT_W-1:0] limit_t;
+  typedef logic [SPREAD_W-1:0] spread_t;
+  typedef logic [SPREAD_LIMIT_W-1:0] spread_limit_t;
 
   // Quarter-wave table, round(255 * sin((i + 0.5) * pi / 128))
   // verilog_format: off
@@ -432,47 +443,130 @@ module ks_sync_xcorr
     end
   end
 
-  power_t [ LANES-1:0]      power_q;
-  logic   [ LANES-1:0]      above_q;
-  logic   [ LANES-1:0]      path_q;
-  logic   [ LANES-1:0]      far_path_q;
-  half_t  [ LANES-1:0][1:0] out_re_q;
-  half_t  [ LANES-1:0][1:0] out_im_q;
-  logic   [TIME_W-1:0]      stamp_out_q;
-  logic                     valid_out_q;
+  power_t      [ LANES-1:0]      power_q;
+  logic        [ LANES-1:0]      above_q;
+  logic        [ LANES-1:0]      path_q;
+  logic        [ LANES-1:0]      far_path_q;
+  half_t       [ LANES-1:0][1:0] power_re_q;
+  half_t       [ LANES-1:0][1:0] power_im_q;
+  spread_t                       beat_spread_q;
+  limit_t                        limit_power_q;
+  logic        [TIME_W-1:0]      stamp_power_q;
+  logic                          valid_power_q;
+  logic                          spread_open_q;
+  spread_t                       beat_spread;
+  logic signed [TIME_W-1:0]      since_open;
+
+  assign since_open = $signed(stamp_square_q - spread_from);
+
+  // Only lags of at least 4 P enter the spread sum, which keeps most
+  // sidelobes (mean near 2 P) out of it.
+  always_comb begin
+    beat_spread = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << FLOOR_SHIFT) begin
+        beat_spread += spread_t'(square_q[l]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_q     <= '0;
-      above_q     <= '0;
-      path_q      <= '0;
-      far_path_q  <= '0;
-      out_re_q    <= '0;
-      out_im_q    <= '0;
-      stamp_out_q <= '0;
-      valid_out_q <= 1'b0;
+      power_q       <= '0;
+      above_q       <= '0;
+      path_q        <= '0;
+      far_path_q    <= '0;
+      power_re_q    <= '0;
+      power_im_q    <= '0;
+      beat_spread_q <= '0;
+      limit_power_q <= '0;
+      stamp_power_q <= '0;
+      valid_power_q <= 1'b0;
+      spread_open_q <= 1'b0;
     end else begin
-      valid_out_q <= valid_square_q;
+      valid_power_q <= valid_square_q;
       if (valid_square_q) begin
         for (int l = 0; l < LANES; l++) begin
           above_q[l]    <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
           path_q[l]     <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << PATH_SHIFT;
           far_path_q[l] <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << far_shift;
         end
-        power_q     <= square_q;
-        out_re_q    <= half_re_square_q;
-        out_im_q    <= half_im_square_q;
-        stamp_out_q <= stamp_square_q;
+        power_q       <= square_q;
+        power_re_q    <= half_re_square_q;
+        power_im_q    <= half_im_square_q;
+        beat_spread_q <= beat_spread;
+        limit_power_q <= limit_square_q;
+        stamp_power_q <= stamp_square_q;
+        spread_open_q <= spread_allow && since_open >= 0 && since_open < SPREAD_SPAN;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spread over 16 lags
+  // ---------------------------------------------------------------------------
+  // A channel with no dominant path spreads the correlation over many lags,
+  // each below the threshold. Their sum over the last 16 lags confirms when
+  // sum * 2^8 > thr * P, a metric of twice the threshold. The sum is cleared
+  // outside the span that the synchronizer opens after a full plateau.
+  spread_t [SPREAD_BEATS-1:0]      spread_history_q;
+  spread_t                         spread_sum_q;
+  spread_t                         spread_sum;
+  power_t  [       LANES-1:0]      out_power_q;
+  logic    [       LANES-1:0]      out_above_q;
+  logic    [       LANES-1:0]      out_path_q;
+  logic    [       LANES-1:0]      out_far_path_q;
+  logic                            out_spread_q;
+  half_t   [       LANES-1:0][1:0] out_re_q;
+  half_t   [       LANES-1:0][1:0] out_im_q;
+  logic    [      TIME_W-1:0]      stamp_out_q;
+  logic                            valid_out_q;
+
+  assign spread_sum = spread_sum_q + beat_spread_q - spread_history_q[SPREAD_BEATS-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spread_history_q <= '0;
+      spread_sum_q     <= '0;
+      out_power_q      <= '0;
+      out_above_q      <= '0;
+      out_path_q       <= '0;
+      out_far_path_q   <= '0;
+      out_spread_q     <= 1'b0;
+      out_re_q         <= '0;
+      out_im_q         <= '0;
+      stamp_out_q      <= '0;
+      valid_out_q      <= 1'b0;
+    end else begin
+      valid_out_q <= valid_power_q;
+      if (valid_power_q) begin
+        if (spread_open_q) begin
+          spread_history_q <= {spread_history_q[SPREAD_BEATS-2:0], beat_spread_q};
+          spread_sum_q     <= spread_sum;
+        end else begin
+          spread_history_q <= '0;
+          spread_sum_q     <= '0;
+        end
+        out_spread_q <= spread_open_q && spread_limit_t'({spread_sum, SPREAD_SHIFT'(0)})
+                        > spread_limit_t'(limit_power_q);
+        out_power_q <= power_q;
+        out_above_q <= above_q;
+        out_path_q <= path_q;
+        out_far_path_q <= far_path_q;
+        out_re_q <= power_re_q;
+        out_im_q <= power_im_q;
+        stamp_out_q <= stamp_power_q;
       end
     end
   end
 
   assign out_valid    = valid_out_q;
   assign out_stamp    = stamp_out_q;
-  assign out_power    = power_q;
-  assign out_above    = above_q;
-  assign out_path     = path_q;
-  assign out_far_path = far_path_q;
+  assign out_power    = out_power_q;
+  assign out_above    = out_above_q;
+  assign out_path     = out_path_q;
+  assign out_far_path = out_far_path_q;
+  assign out_spread   = out_spread_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -490,12 +584,15 @@ module ks_sync_xcorr
   // verilator lint_off SYNCASYNCNET
   // The disable conditions read the asynchronous reset as a sampled signal.
   a_latency : assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> ##7 out_valid);
+    in_valid |-> ##8 out_valid);
 
   // A half sums 32 terms of at most 14 in magnitude
   a_half_range : assert property (@(posedge clk) disable iff (!rst_n)
     valid_half_q |-> half_re_q[0][0] <= half_t'(448) && half_re_q[0][0] >= -half_t'(448)
       && half_im_q[3][1] <= half_t'(448) && half_im_q[3][1] >= -half_t'(448));
+
+  a_spread_only_open : assert property (@(posedge clk) disable iff (!rst_n)
+    valid_power_q && !spread_open_q |=> !out_spread && spread_sum_q == '0);
 
   a_window_power_bound : assert property (@(posedge clk) disable iff (!rst_n)
     window_power_q <= window_power_t'(REF_LEN * 2 * 49));
