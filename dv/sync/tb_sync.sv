@@ -334,6 +334,52 @@ module tb_sync;
           stream, base, -1, false_alarms);
   endtask
 
+  // A channel given by its taps, at a fixed SNR and a small CFO
+  task automatic spread_channel(string name, int n, int prefix, int delays[], real gains[],
+                                real snr_db);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    stream = new(NOISE_RMS);
+    packet = new(n, prefix, 1'b0, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+    stream.silence(LEAD + $urandom_range(63));
+    stream.place(packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream);
+    flush();
+    check(name, stream, base, -1, false_alarms);
+  endtask
+
+  // Two paths of equal power, the later one past the 15-lag look-back
+  task automatic two_equal_paths(int n, int prefix, int delay);
+    int  delays[];
+    real gains [];
+    delays = '{0, delay};
+    gains  = '{1.0, 1.0};
+    spread_channel($sformatf("two equal paths %0d apart, N %0d", delay, n), n, prefix, delays,
+                   gains, 30.0);
+  endtask
+
+  // Exponential power profile, e^(-k / decay) on tap k
+  task automatic exponential_profile(int n, int prefix, real decay, int taps);
+    int  delays[];
+    real gains [];
+    delays = new[taps];
+    gains  = new[taps];
+    for (int k = 0; k < taps; k++) begin
+      delays[k] = k;
+      gains[k]  = $exp(-real'(k) / (2.0 * decay));
+    end
+    spread_channel($sformatf("decay %.0f over %0d taps, N %0d", decay, taps, n), n, prefix, delays,
+                   gains, 30.0);
+  endtask
+
   case_t cases[$];
   case_t c;
 
@@ -416,6 +462,13 @@ module tb_sync;
     late_echo(512, 64, 10.0, 40, 45.0);
     late_echo(256, 64, 6.0, 60, 45.0);
     late_echo(128, 32, 3.0, 48, 20.0);
+
+    // Channels with no dominant path
+    two_equal_paths(128, 32, 20);
+    two_equal_paths(256, 64, 50);
+    two_equal_paths(512, 128, 75);
+    exponential_profile(128, 32, 9.0, 21);
+    exponential_profile(256, 64, 9.0, 21);
 
     false_trigger_cases();
     noise_only();
@@ -509,6 +562,34 @@ module tb_sync;
     play(stream);
     flush();
     check("power step into a packet", stream, base, 1, alarms);
+
+    // Truncated training, then a packet 16 dB stronger on two equal paths
+    begin
+      int  delays[];
+      real gains [];
+      delays = '{0, 20};
+      gains  = '{1.0, 1.0};
+      set_symbol(128, 32);
+      stream    = new(NOISE_RMS);
+      truncated = new(128, 32, 1'b0, 0, 500);
+      truncated.build();
+      truncated.re = truncated.re[0:499];
+      truncated.im = truncated.im[0:499];
+      packet       = new(128, 32, 1'b0, 2);
+      packet.build();
+      for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+      stream.silence(LEAD);
+      stream.place(truncated, 14.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+      stream.silence(200);
+      stream.place(packet, 30.0, 1.5e6, delays, gains);
+      stream.silence(GAP);
+      stream.digitize();
+      base   = sent;
+      alarms = false_alarms;
+      play(stream);
+      flush();
+      check("truncated training then two equal paths", stream, base, 1, alarms);
+    end
 
     // Noise burst just before the packet
     stream = new(NOISE_RMS);
