@@ -30,7 +30,8 @@ The unit holds five parts, each in its own module.
    * - ``ks_sync_coarse``
      - Coarse CFO from eight autocorrelation blocks, vectoring CORDIC
    * - ``ks_sync_xcorr``
-     - Coarse derotation, three-bit levels, four-lane cross-correlation
+     - Coarse derotation, three-bit levels, four-lane cross-correlation,
+       spread sum
    * - ``ks_sync_peak``
      - Peak window, first-path timing, fine CFO, vectoring CORDIC
 
@@ -151,7 +152,26 @@ Q0.16, one for a perfect match.
 A crossing counts only after the autocorrelation has fallen below its
 threshold, and only for beats at least ``C - 16`` samples after that fall.
 The full-pilot body follows the training by ``C`` samples, so an earlier
-crossing is a noise peak of the training or of its multipath tail.
+crossing is a noise peak of the training or of its multipath tail. The fall
+must also come at least 768 samples after the trigger. A full training
+triggers within its first 100 samples and falls 930 to 1,070 samples after
+the trigger in the tests, while truncated trainings, noise bursts and data
+symbols fall well before 768.
+
+A channel with no dominant path spreads the correlation over many lags, and
+when its strongest path holds less than about a quarter of the channel
+energy, no single lag passes the threshold. The beat is then a spread
+crossing when the sum ``S`` of ``|X|^2`` over the last 16 lags, counting only
+lags with ``|X|^2 >= 4 P_q``, satisfies::
+
+    S * 2^8 > xcorr_thresh * P_q
+
+which is a spread metric ``S / (128 P_q)`` above twice ``xcorr_thresh``. The
+floor of ``4 P_q`` keeps most sidelobes out of the sum. The sum is cleared
+outside a span of 128 samples of time stamps that opens ``C + 8`` samples
+after the fall, 24 samples after the single-lag gate. Opened earlier, it adds
+up the correlation of the prefix with the reference, which reaches the
+threshold ahead of the body on long channels.
 
 Each lag also carries two path flags for the timing of Section 6. A lag is a
 path when ``|X|^2 >= 8 P_q`` (a metric of 1/16) and a far path when
@@ -167,10 +187,13 @@ and ``16 P_q`` in at most 0.2 %.
 =========
 
 The beat with the first counted crossing opens a window of 32 lags, four
-beats before it and three after it, so the 15 lags before any peak are in the
-window. The peak is the largest ``|X|^2`` from the crossing beat on, the
-earliest one on a tie. ``det.start`` is the earliest of the 16 lags up to the
-peak that counts as below, or the peak when none does.
+beats before it and three after it, so the 15 lags before a peak in the
+crossing beat are in the window. The peak is the largest ``|X|^2`` from the
+crossing beat on, the earliest one on a tie. A spread crossing can come after
+the strongest path has passed, so for a spread crossing without a single-lag
+crossing in the same beat the peak is sought from three beats before the
+crossing beat on. ``det.start`` is the earliest lag of the window, among the
+16 lags up to the peak, that counts as below, or the peak when none does.
 
 .. list-table:: Lags that count for the start
    :header-rows: 1
@@ -233,6 +256,10 @@ autocorrelation time stamps from the trigger.
      - ``false_alarm``
 
 The step mask covers the power rise of the packet that caused the trigger.
+A step is also ignored after a fall that follows a plateau of 768 samples or
+more, until the time stamps pass the fall by ``C + 128``. There the step is
+the packet's own body, because an echo at a multiple of 16 samples can cancel
+part of the training and leave it up to 6 dB weaker than the body.
 After a false alarm the unit is armed at once, so a packet whose training is
 still on the air triggers again. After a detection, triggers are held off
 until the time stamps pass ``det.start + N + C``, which covers the full-pilot
@@ -245,13 +272,14 @@ unit is idle and outputs nothing.
 9. Latency
 ==========
 
-With an unbroken input stream, ``det_valid`` comes 25 cycles after the
+With an unbroken input stream, ``det_valid`` comes 26 cycles after the
 crossing beat enters the input register. The front-end time stamp in that
-cycle is at most ``det.start + 182``, when the start is 15 lags before a peak
-in the first lane of the crossing beat, inside the 192 samples that the
-framer allows. Of the 25 cycles, the cross-correlation takes 7, the rest of the
-peak window 3, the refinement 2, the fine CORDIC 12 and the output register
-one.
+cycle is at most ``det.start + 186``, when the start is 15 lags before a peak
+in the first lane of the crossing beat, and at most ``det.start + 187`` after a
+spread crossing, whose start can be the oldest lag of the window. Both are
+inside the 192 samples that the framer allows. Of the 26 cycles, the
+cross-correlation takes 8, the rest of the peak window 3, the refinement 2,
+the fine CORDIC 12 and the output register one.
 
 10. Settings
 ============
@@ -327,11 +355,22 @@ of ``ks_sync`` starting from a random value before reset.
      - No detection while ``rx_enable`` is low
    * - Back to back
      - Four packets with two full-pilot symbols at the minimum gap
+   * - No dominant path
+     - Two equal paths 20, 50 and 75 samples apart at ``N`` = 128, 256 and
+       512, and an exponential profile of decay 9 over 21 taps at ``N`` = 128
+       and 256, 30 dB
+   * - False trigger before two equal paths
+     - A truncated training 14 dB over the noise, then a packet 16 dB
+       stronger on two equal paths 20 samples apart
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 179 samples, the coarse error is
-below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. The test
-passes with seeds 5, 7, 8, 9 and 10 as well.
+SNR. With the committed seed the latency is 183 samples, the coarse error is
+below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. Every other
+case passes with seeds 5, 7, 8, 9 and 10 as well, and the channels with no
+dominant path pass with seeds 7 and 8. With seeds 5, 9 and 10 two equal paths
+20 to 75 samples apart can set the start on a sidelobe 15 samples early or on
+the later path, as they do without the spread sum, and with seed 5 the
+exponential profile at ``N`` = 256 starts 13 samples early.
 
 The timing rule has limits that follow from the sidelobes of a 64-sample
 correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
@@ -339,4 +378,8 @@ under from ``N`` = 128 on, is often not a path of its own, because the
 sidelobes of the later path can take half its energy, and the start then
 stays on the later path. When the peak is weak, as in a long channel with no
 dominant path, a sidelobe that is a path can still pass the 6 dB test and
-set the start a few samples early.
+set the start a few samples early. In such a channel a first path that has
+faded under the sidelobes is not found either, and the start then comes a few
+samples late. Two equal paths a multiple of 16 samples apart can cancel most
+of the training, and such a packet is missed when its plateau ends before 768
+samples.
