@@ -394,10 +394,16 @@ transmitted over the whole band.
 ==============================
 
 Detection starts on the lag-16 autocorrelation of the short training and is
-confirmed by a cross-correlation peak against the synchronization reference
-within the search window. The confirmation metric is the single-lag
-``|X|^2 / (128 P)``, where ``X`` is the correlation with the reference and
-``P`` the window power, against ``XCORR_THRESH``. Only a confirmed detection
+confirmed by the cross-correlation against the synchronization reference
+within the search window. A trigger counts only if its autocorrelation
+plateau falls at least 768 samples after the trigger. With ``X`` the
+correlation with the reference and ``P`` the window power, a lag confirms
+when ``|X|^2 * 2^9 > XCORR_THRESH * P``, or when the sum ``S`` of ``|X|^2``
+over the last 16 lags, counting only lags with ``|X|^2 >= 4 P``, satisfies
+``S * 2^8 > XCORR_THRESH * P``. The sum counts only from ``C + 8`` to
+``C + 136`` samples after the plateau's fall, so that energy spread over
+several paths confirms a packet. A power step is ignored from the fall to
+``C + 128`` samples after it. Only a confirmed detection
 is a packet: it gets a packet tag and exactly one status record. A
 confirmation whose full-pilot start lies inside a packet that is being framed
 and whose header has passed is a false alarm. Such a packet ends at
