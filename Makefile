@@ -59,9 +59,16 @@ toplevel = ks_ofdm_rx_$(1)
 LINT_STEPS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 ELAB_STEPS := $(addprefix elab-,$(BUILDS))
 
+# Proof jobs, each a task of formal/UNIT.sby named UNIT-TASK
+SBY          ?= sby
+FORMAL_DIR   := $(BUILD)/formal
+FORMAL_JOBS  := pn_eq-store pn_eq-intake pn_eq-output pn_eq-order pn_eq-progress \
+                sequencer-records sequencer-latency
+FORMAL_STEPS := $(addprefix formal-,$(FORMAL_JOBS))
+
 .PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \
         $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS)) \
-        synth pnr $(SYNTH_STEPS) $(PNR_STEPS)
+        synth pnr $(SYNTH_STEPS) $(PNR_STEPS) formal $(FORMAL_STEPS)
 
 .DEFAULT_GOAL := all
 
@@ -163,6 +170,27 @@ $(addprefix result-,$(TESTS)): result-%:
 	else \
 	  echo fail > $(RESULTS)/$*; \
 	fi
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# A job passes only when SymbiYosys ends it as PASS. A failed, undecided or
+# broken proof, or a missing proof file, fails the job.
+formal:
+	@$(call run_steps,formal,$(FORMAL_STEPS))
+
+$(FORMAL_STEPS): formal-%:
+	@$(call require,$(SBY))
+	@unit=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	if [ ! -f formal/$$unit.sby ]; then echo "FAIL $@ (formal/$$unit.sby not found)"; exit 1; fi; \
+	mkdir -p $(FORMAL_DIR); \
+	$(SBY) -f --prefix $(FORMAL_DIR)/$$unit formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; \
+	rc=$$?; grep "summary:" $(FORMAL_DIR)/$*.log | sed 's/^.*summary: /  /' | grep -v "Elapsed"; \
+	result=$$(sed -n 's/.*\] DONE (\([A-Z]*\),.*/\1/p' $(FORMAL_DIR)/$*.log | tail -n 1); \
+	if [ $$rc -ne 0 ] || [ "$$result" != PASS ]; then \
+	  echo "FAIL $@ ($${result:-no result}, exit $$rc)"; exit 1; \
+	fi; \
+	echo "PASS $@"
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout, not part of CI

@@ -1,0 +1,378 @@
+.. ============================================================================
+.. formal.rst
+.. Proofs of the equalizer and the sequencer
+.. ============================================================================
+
+=======================================
+Kinsale-OFDM receiver: formal proofs
+=======================================
+
+1. Method
+=========
+
+The proofs run in SymbiYosys on Yosys, which reads the RTL through its
+slang front end. That front end proves immediate assertions and clocked
+assertions of one expression only. Every property is therefore written in a
+checker module in that form, over history registers of the checker's own,
+and written again beside it as a concurrent assertion. The proofs read the
+first form (``FORMAL`` defined) and the simulator reads the second, in the
+tests of Section 4.
+
+A proof script first reads the unit alone with its own assertions ignored,
+because they use implications that Yosys does not prove. It then makes the
+internal nets that a checker needs into ports of the unit (``expose``), and
+reads the harness, which holds the unit, the checkers and the assumptions on
+the unit's inputs. The unit is read with ``--no-implicit-memories`` so that
+its arrays stay registers that the harness can read.
+
+Three kinds of proof are used, as given in the following table.
+
+.. list-table:: Proof kinds
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Kind
+     - Engine
+     - Meaning of a pass
+   * - k-induction
+     - ``smtbmc`` with Yices
+     - Holds in every reachable state. The depth is the induction length.
+   * - PDR
+     - ``abc pdr``
+     - Holds in every reachable state
+   * - Bounded
+     - ``abc bmc3``
+     - Holds in the first D cycles after reset only, D being the depth
+
+Induction needs invariants that tie the unit's registers to the checkers'
+counts. They sit in the harness, are named ``i_*`` and are proved together
+with the properties of their job. They are proof aids and have no simulation
+form.
+
+``make formal`` runs every job, and ``make formal-UNIT-TASK`` runs one, for
+example ``make formal-pn_eq-store``. Each job writes its work and log to
+``build/formal``. A job passes only when SymbiYosys ends it as PASS, so a
+failed, undecided or broken proof fails the target, as does a missing proof
+file.
+
+2. Phase-noise equalizer
+========================
+
+2.1 Configuration
+-----------------
+
+The harness ``formal/ks_pn_eq_formal.sv`` holds the whole ``ks_pn_eq`` at
+N = 64, with ``log2n`` driven as a constant so that it propagates through
+the unit. The store is proved at its full size of 96 slots of 16 rows and
+32 pilot entries, because the unit takes its size from ``STORE_BINS`` in
+``ks_pkg`` and not from its ``CFG`` parameter.
+
+The datapath's products are cut to free values, which can only add
+behaviour, and the SRAM models hold no logic under synthesis, so all memory
+read data is free. The control reads only whether a beat holds an occupied
+bin, so the occupancy table is chosen by the solver per beat, once after
+reset, with a pilot in every eighth bin of an occupied beat.
+
+2.2 Assumptions
+---------------
+
+The inputs follow ``design.rst`` Section 3. Reset is low in the first cycle
+and free after it. The assumptions are listed below.
+
+.. list-table:: Equalizer assumptions
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assumption
+     - Inputs
+   * - ``e_fft``
+     - Whole symbols of 16 beats in order, ``sop`` on beat 0 and ``eop`` on
+       beat 15, one descriptor per symbol, gaps anywhere, no kind 3
+   * - ``e_traj_owed``
+     - A trajectory only for a symbol whose avail was taken, one per symbol
+   * - ``e_traj_hold``
+     - A stalled trajectory keeps its descriptor
+   * - ``e_traj_settled``
+     - No trajectory in the first three cycles after reset
+   * - ``e_request``
+     - Pilot requests only for entries taken and not yet released
+   * - ``e_release``
+     - Entries released in the order they were taken
+   * - ``e_chan``
+     - 1/H beats of a context in natural order after its coefficients
+   * - ``e_coef``
+     - Coefficients of a context only while none of its passes is in flight
+   * - ``e_q_half``, ``e_occupied``
+     - ``q_half`` at most 2, and at least one occupied beat
+
+The jobs ``order`` and ``progress`` drop ``e_traj_owed``, because the pass
+and the datapath do not depend on the slot's contents. A trajectory can
+then arrive early and the bounded check reaches more passes.
+
+2.3 Properties
+--------------
+
+The checker ``ks_pn_eq_store_props`` follows the slot ring and the
+pilot-entry ring from the unit's admission and release events, and
+``ks_pn_eq_stream_props`` watches the ports. The properties are listed
+below.
+
+.. list-table:: Equalizer properties
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Property
+     - Statement
+     - Job
+   * - ``p_slot_free``
+     - A symbol is admitted only into a slot that holds no unread symbol
+     - ``store``
+   * - ``p_slot_next``, ``p_slot_count``
+     - Slots are taken in ring order, and the unit's count equals the
+       slots held
+     - ``store``
+   * - ``p_slot_write``
+     - Every store write goes to the slot of the symbol being written,
+       which is held and not yet full
+     - ``store``
+   * - ``p_slot_complete``
+     - A symbol has written exactly 16 beats when the next one is admitted
+     - ``store``
+   * - ``p_slot_read``
+     - Every store read is of a full slot whose trajectory was taken, at
+       that slot's rows
+     - ``store``
+   * - ``p_slot_pass``, ``p_slot_traj``
+     - The n-th trajectory is given the slot of the n-th admitted symbol,
+       which is full when the trajectory is taken
+     - ``store``
+   * - ``p_slot_release``
+     - Slots are released oldest first, once their pass has started
+     - ``store``
+   * - ``p_entry_free``
+     - A symbol is admitted only with a pilot entry that is not held
+     - ``store``
+   * - ``p_entry_order``
+     - Entries are allocated, filled, offered and released in ring order
+     - ``store``
+   * - ``p_entry_write``
+     - Pilot rows are written only to the entry of the symbol just stored,
+       before it is offered or released, groups 0 to 7 in order
+     - ``store``
+   * - ``p_avail_filled``, ``p_avail_desc``
+     - Avail offers filled entries in arrival order, each with the
+       descriptor and exponent of its symbol
+     - ``store``
+   * - ``p_admit_first``, ``p_overflow_once``, ``p_overflow_ctx``
+     - Every header or data symbol is either admitted at its first beat or
+       counted by exactly one ``overflow_valid`` with its context, two
+       cycles after that beat
+     - ``intake``
+   * - ``p_avail_latency``
+     - A symbol is on offer 12 cycles after its last FFT beat at the latest
+     - ``intake``
+   * - ``p_avail_hold``
+     - A stalled avail keeps its valid and its data
+     - ``intake``
+   * - ``p_out_hold``
+     - A stalled output beat keeps its valid and its data
+     - ``output``
+   * - ``p_quality_once``, ``p_quality_desc``
+     - Exactly one quality result per output symbol, 7 cycles after its
+       last beat, with that symbol's descriptor
+     - ``output``
+   * - ``p_out_framed``
+     - Output symbols open with ``sop``, close with ``eop`` and carry rising
+       beat numbers below 16
+     - ``order``
+   * - ``p_out_order``, ``p_queue_bound``
+     - Output symbols leave in trajectory order with their trajectory's
+       descriptor, and at most three trajectories are in flight
+     - ``order``
+   * - ``p_pass_progress``
+     - While a trajectory waits or a pass holds a slot, and the demapper is
+       ready and both channels are written, a trajectory is taken, a beat
+       read or a slot released within 6 such cycles
+     - ``progress``
+
+The slot and entry properties together state the customer's requirement:
+no store slot or pilot entry is written before the symbol it holds has been
+read and released.
+
+2.4 Invariants
+--------------
+
+The store and intake jobs prove the following invariants with their
+properties: the unit's ring pointers and counts equal the checker's
+(``i_entries``, ``i_slots``), the held slots split exactly into trajectories
+owed, passes, offers and entries being filled (``i_slots``), the stages of a
+symbol from capture to avail match the checker's counts and age
+(``i_capture``, ``i_stages``, ``i_intake``), the pass's pending and active
+slots are the oldest held ones (``i_passes``), the input register matches
+the FFT stream (``i_stream``, ``i_input``), and the watched symbol's entry
+holds its descriptor (``i_watch``).
+
+3. Sequencer
+============
+
+3.1 Configuration
+-----------------
+
+The harness ``formal/ks_sequencer_formal.sv`` holds ``ks_sequencer`` in its
+default build configuration (``CFG_NOBUF``, four status entries, two
+contexts). Every input is free, except that reset is low in the first cycle,
+so the properties hold for any behaviour of the units around the sequencer.
+
+3.2 Properties
+--------------
+
+The checker ``ks_sequencer_props`` counts the records owed from the
+confirmations (``det_valid`` with a status entry reserved) and the records
+that leave on the status port. The properties are listed below.
+
+.. list-table:: Sequencer properties
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Property
+     - Statement
+     - Job
+   * - ``p_record_order``
+     - A record leaves only while one is owed, and its tag is that of the
+       oldest confirmation without a record, so tags rise by one and no
+       record is lost, duplicated or invented
+     - ``records``
+   * - ``p_owed_bound``
+     - At most four records are owed
+     - ``records``
+   * - ``p_fifo_room``
+     - The status FIFO never refuses a record, so it never overflows
+     - ``records``
+   * - ``p_status_hold``
+     - A stalled record keeps its valid and its data
+     - ``records``
+   * - ``p_allocate_free``, ``p_allocate_one``, ``p_allocate_confirmed``
+     - A context is allocated only when free, one at a time, and only for a
+       confirmation
+     - ``records``
+   * - ``p_release_recorded``, ``p_context_owner``
+     - A context is freed only as its record enters the status FIFO, and is
+       active exactly from its allocation to then
+     - ``records``
+   * - ``p_record_prompt``
+     - Once the oldest confirmation is ready (dropped, disabled, or its
+       packet complete), its record enters the status FIFO within 20 cycles
+     - ``latency``
+   * - ``p_packet_bound``
+     - A packet is complete within the bound after its allocation
+     - Simulation only
+
+The ``records`` job proves, with the invariants ``i_queue``, ``i_tags`` and
+``i_contexts``, that the owed records sit as tokens or in the FIFO with
+consecutive tags and that each active context has exactly one token. The
+bound of ``p_record_prompt`` is tight, because 19 cycles fails.
+
+3.3 Record bound
+----------------
+
+A confirmation's record therefore leaves, as soon as the status port takes
+it, at most 20 cycles after its packet and every older packet are complete.
+The time a packet takes to complete depends on the framer, the back end and
+the estimator, and it was not proved. With a bounded model of those units
+(gaps of two cycles, responses within four, a timeout of 6), a bounded check
+of 40 cycles took 3 minutes and PDR did not finish in 4, which is too long
+for this target. ``p_packet_bound`` is checked in simulation instead, with a
+bound of 1,500 cycles.
+
+4. Simulation of the properties
+===============================
+
+The tests of ``dv/formal`` bind the checkers, in their concurrent form, to
+the units and drive random traffic. A run fails on any assertion, and also
+when its traffic falls short of the activity below. The tests are listed in
+the following table.
+
+.. list-table:: Simulation tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Make target
+     - Content
+   * - ``test-sva_pn_eq``
+     - The equalizer at N = 64 for 24,000 cycles with a reset after 15,000.
+       FFT symbols of random kind with gaps, a CPE that takes avail,
+       requests pilots, releases entries and returns trajectories in order,
+       an estimator that rewrites idle contexts, and stall windows of the
+       CPE and the demapper. At least 300 output symbols, two wraps of the
+       slot ring and four overflows are required.
+   * - ``test-sva_sequencer``
+     - The sequencer for 60,000 cycles and a drain of 4,000, with random
+       detections, power steps, disables and status backpressure, a framer,
+       a back end with lost symbols and header results, and an estimator.
+       Every confirmation must have its record after the drain, and at
+       least 100 records are required.
+
+The watched-symbol check of ``p_avail_desc`` follows every admitted symbol
+that finds the checker free in simulation, and a symbol of the solver's
+choice in the proof.
+
+5. Results
+==========
+
+The results of ``make formal`` are given below. The times are those of one
+run on two cores, 2 minutes 27 seconds in all.
+
+.. list-table:: Proof jobs
+   :header-rows: 1
+   :widths: 24 16 12 14 34
+
+   * - Job
+     - Kind
+     - Depth
+     - Time
+     - Result
+   * - ``pn_eq-store``
+     - k-induction
+     - 6
+     - 31 s
+     - Pass
+   * - ``pn_eq-intake``
+     - k-induction
+     - 6
+     - 45 s
+     - Pass
+   * - ``pn_eq-output``
+     - PDR
+     - --
+     - 17 s
+     - Pass
+   * - ``pn_eq-order``
+     - Bounded
+     - 18
+     - 15 s
+     - Pass, first 18 cycles only
+   * - ``pn_eq-progress``
+     - Bounded
+     - 24
+     - 22 s
+     - Pass, first 24 cycles only
+   * - ``sequencer-records``
+     - k-induction
+     - 4
+     - 7 s
+     - Pass
+   * - ``sequencer-latency``
+     - PDR
+     - --
+     - 4 s
+     - Pass
+
+No property failed on the RTL. As a check of the proofs, admission into a
+full store (``slots_used <= slot_last + 1``) was planted in a copy of the
+equalizer. ``pn_eq-store`` then failed on ``p_slot_free`` and
+``test-sva_pn_eq`` failed on ``p_slot_free`` and ``p_slot_read``.
+
+The ``order`` and ``progress`` jobs are bounded because induction would need
+invariants over the pass and the six datapath stages, and PDR had not
+finished after 5 minutes. Their properties hold in simulation over the full
+runs of Section 4.
