@@ -16,7 +16,7 @@ assertions of one expression only. Every property is therefore written in a
 checker module in that form, over history registers of the checker's own,
 and written again beside it as a concurrent assertion. The proofs read the
 first form (``FORMAL`` defined) and the simulator reads the second, in the
-tests of Section 4.
+tests of Section 5.
 
 A proof script first reads the unit alone with its own assertions ignored,
 because they use implications that Yosys does not prove. It then makes the
@@ -284,7 +284,37 @@ of 40 cycles took 3 minutes and PDR did not finish in 4, which is too long
 for this target. ``p_packet_bound`` is checked in simulation instead, with a
 bound of 1,500 cycles.
 
-4. Simulation of the properties
+4. Shared FIFO
+==============
+
+The harness ``formal/ks_fifo_formal.sv`` holds ``ks_fifo`` with its default
+32-bit word, once with four slots and once with three, so that a pointer
+that does not wrap by itself is covered. Every input is free. The checker
+``ks_fifo_props`` follows one pushed word at a time, chosen by the solver,
+and counts the words in front of it. The properties are listed below.
+
+.. list-table:: FIFO properties
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Property
+     - Statement
+     - Job
+   * - ``p_flags``
+     - The count equals pushes less pops, ``in_ready`` is low exactly when
+       full and ``out_valid`` is high exactly when not empty
+     - ``depth4``, ``depth3``
+   * - ``p_order``
+     - A word leaves after the words pushed before it, unchanged
+     - ``depth4``, ``depth3``
+   * - ``p_out_hold``
+     - A stalled output keeps its valid and its data
+     - ``depth4``, ``depth3``
+
+The invariant ``i_ring`` keeps both pointers on the ring, the fill apart,
+and the watched word in its slot.
+
+5. Simulation of the properties
 ===============================
 
 The tests of ``dv/formal`` bind the checkers, in their concurrent form, to
@@ -311,16 +341,20 @@ the following table.
        a back end with lost symbols and header results, and an estimator.
        Every confirmation must have its record after the drain, and at
        least 100 records are required.
+   * - ``test-sva_fifo``
+     - FIFOs of three and four 8-bit words for 20,000 cycles with a reset
+       half way, random pushes held until taken, and a bias that swings
+       between filling and draining. At least 2,000 words must leave each.
 
 The watched-symbol check of ``p_avail_desc`` follows every admitted symbol
 that finds the checker free in simulation, and a symbol of the solver's
 choice in the proof.
 
-5. Results
+6. Results
 ==========
 
 The results of ``make formal`` are given below. The times are those of one
-run on two cores, 2 minutes 27 seconds in all.
+run on two cores, 2 minutes 28 seconds in all.
 
 .. list-table:: Proof jobs
    :header-rows: 1
@@ -366,6 +400,16 @@ run on two cores, 2 minutes 27 seconds in all.
      - --
      - 4 s
      - Pass
+   * - ``fifo-depth4``
+     - k-induction
+     - 8
+     - 1 s
+     - Pass
+   * - ``fifo-depth3``
+     - k-induction
+     - 8
+     - 1 s
+     - Pass
 
 No property failed on the RTL. As a check of the proofs, admission into a
 full store (``slots_used <= slot_last + 1``) was planted in a copy of the
@@ -375,4 +419,4 @@ equalizer. ``pn_eq-store`` then failed on ``p_slot_free`` and
 The ``order`` and ``progress`` jobs are bounded because induction would need
 invariants over the pass and the six datapath stages, and PDR had not
 finished after 5 minutes. Their properties hold in simulation over the full
-runs of Section 4.
+runs of Section 5.
