@@ -155,7 +155,7 @@ def line_set(text):
 
 class Source:
 
-    FUNCTION = re.compile(r"^\s*(?:function|task)\b[^(;]*?\b(\w+)\s*[(;]")
+    FUNCTION = re.compile(r"^\s*(?:function|task)\b.*?(?<![$\w])(\w+)\s*[(;]")
     END = re.compile(r"^\s*end(?:function|task)\b")
 
     def __init__(self, path):
