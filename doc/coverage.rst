@@ -137,8 +137,8 @@ few cannot be. They are listed below.
        the simulator does, so that it reaches its end and writes its database.
    * - Compilation
      - C++ at ``-O1``, with the coverage tables split by
-       ``--output-split-cfuncs 1000``. Unsplit, the top-level table took over
-       twenty minutes to compile.
+       ``--output-split-cfuncs 1000``. Unsplit, the top-level table took more than
+       fifteen minutes to compile.
    * - Arms of functions
      - Verilator 5.052 declares a point for a function arm that holds only a
        ``return`` but never counts it. Other arms of a function that becomes
