@@ -16,7 +16,9 @@ through its ports only. It is written from ``interface.rst``,
 mailboxes between the monitors and the scoreboard and no methodology
 library. The same sources run in the simulator and build in Verilator for
 line and branch coverage. Every stimulus comes from a SplitMix64 generator
-seeded from the simulator seed, so a seed gives the same waveform in both.
+seeded through ``$urandom`` from the simulator seed. The two simulators give
+``$urandom`` different sequences, so the same seed gives different packets in
+each.
 
 The components are listed below.
 
