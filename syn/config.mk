@@ -68,8 +68,10 @@ else
 endif
 
 # The register block exports its tables as over 5,000 port bits, more than
-# every second track of its die edge holds, so pins may take every track
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# one layer each way holds at its die edge. Pins on every track of one layer
+# left shorts at the edge, so they take two layers each way.
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
 
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 40 40
