@@ -64,7 +64,8 @@ The figures below were measured by the make targets named in each row.
 | Line and branch coverage | 90 % | 97.0 % lines, 93.7 % branches (known issue: failing Verilator runs) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 23 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership | 9 jobs pass, two bounded | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate with 0.22 ns of slack in both builds (about 1.57 million cells); the joint estimator synthesized alone under the unit constraints misses by 0.95 ns; no layout of the whole design | `make synth` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in both builds (0.01 ns of slack no-buffer, 0.15 ns buffered, about 1.57 million cells); the joint estimator synthesized alone misses by 0.95 ns (known issue) | `make synth` |
+| Layout of each unit (slow and fast corners, DRC, routing) | every unit clean | 9 of 11 units pass; the equalizer misses setup by 0.32 ns and the estimator is not laid out (known issues); the whole design is not laid out | `make pnr` |
 | Idle-listen power | at most 15 % of active power | not measured (known issue) | none |
 
 The test suite (`make test`) runs 61 tests: 59 pass and 2 fail as listed known issues.
