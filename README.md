@@ -39,13 +39,13 @@ The specification is in `doc/` (start with `doc/interface.rst`, then `doc/algori
 
 ## Building and testing
 
-The test command, also run by `.ci/run`, is
+The test command, which `.ci/run` runs, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
-`lint` runs Verilator and slang on both builds, `elab` reads each build for synthesis with the chip rules, and `test` runs every unit and top-level test and ends with a line `N passed, M failed`. `make formal` and `make mutants` also run in CI. `make coverage`, `make synth` and `make pnr` run outside it. The test plan is `doc/test_plan.rst`, the review findings and their tests are in `doc/design_review.rst`, and `doc/formal.rst`, `doc/mutants.rst`, `doc/coverage.rst` and `syn/README.rst` describe the other steps. The tools, their versions and which of them runs each step are listed in `tools/README.rst`.
+`lint` runs Verilator and slang on both builds, `elab` reads each build for synthesis with the chip rules, `test` runs every unit and top-level test and ends with a line `N passed, M failed`, `formal` runs the proofs and `mutants` the mutant table. `make coverage`, `make synth` and `make pnr` run outside it. The test plan is `doc/test_plan.rst`, the review findings and their tests are in `doc/design_review.rst`, and `doc/formal.rst`, `doc/mutants.rst`, `doc/coverage.rst` and `syn/README.rst` describe the other steps. The tools, their versions and which of them runs each step are listed in `tools/README.rst`.
 
 ## Results
 
@@ -55,7 +55,7 @@ The figures below were measured by the make targets named in each row.
 |---|---|---|---|
 | Latency, no-buffer build, N=512, C=64, Q=2, last LLR after last input sample | 640 cycles | worst 639, best 525 over 48 data symbols | `make test-top-latency-nobuf` |
 | Latency, buffered build, same settings | 784 cycles | worst 726, best 655 over 48 data symbols | `make test-top-latency-buf` |
-| Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.33 and 14.88 dB) | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
+| Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.21 and 14.80 dB), all 200 packets received | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
 | Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received | `make test-top-back-to-back-512`, `make test-top-back-to-back-64` |
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
 | Model against expression (22), buffered build | within 1 dB | -3.34 dB (known issue) | `make test-model-buffered-asymptotic` |
