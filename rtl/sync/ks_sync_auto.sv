@@ -50,9 +50,9 @@ module ks_sync_auto
   typedef logic [SQUARE_W+3:0] compare_t;
 
   function automatic square_t square(norm_t value);
-    logic signed [SQUARE_W:0] extended;
-    extended = (SQUARE_W + 1)'(value);
-    return square_t'(extended * extended);
+    logic signed [SQUARE_W-1:0] result;
+    result = value * value;
+    return square_t'(result);
   endfunction
 
   typedef struct packed {
@@ -85,7 +85,9 @@ module ks_sync_auto
   // ---------------------------------------------------------------------------
   function automatic product_t multiply(logic signed [IN_W-1:0] left,
                                         logic signed [IN_W-1:0] right);
-    return product_t'(left) * product_t'(right);
+    product_t result;
+    result = left * right;
+    return result;
   endfunction
 
   products_t [ LANES-1:0] product_q;
@@ -268,6 +270,7 @@ module ks_sync_auto
   // ---------------------------------------------------------------------------
   // Metric products
   // ---------------------------------------------------------------------------
+  square_t                  thresh_product;
   square_t                  square_re_q;
   square_t                  square_im_q;
   norm_power_t              thresh_power_q;
@@ -279,6 +282,8 @@ module ks_sync_auto
   square_t                  power_square_q;
   logic        [TIME_W-1:0] stamp_limit_q;
   logic                     valid_limit_q;
+
+  assign thresh_product = auto_thresh * norm_power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,14 +304,14 @@ module ks_sync_auto
       if (valid_norm_q) begin
         square_re_q <= square(norm_re_q);
         square_im_q <= square(norm_im_q);
-        thresh_power_q <= norm_power_t'((square_t'(auto_thresh) * square_t'(norm_power_q)) >> NORM_W);
+        thresh_power_q <= norm_power_t'(thresh_product >> NORM_W);
         power_pass_q <= norm_power_q;
         stamp_square_q <= stamp_norm_q;
       end
       if (valid_square_q) begin
         magnitude_q    <= square_re_q + square_im_q;
-        limit_q        <= square_t'(thresh_power_q) * square_t'(power_pass_q);
-        power_square_q <= square_t'(power_pass_q) * square_t'(power_pass_q);
+        limit_q        <= thresh_power_q * power_pass_q;
+        power_square_q <= power_pass_q * power_pass_q;
         stamp_limit_q  <= stamp_square_q;
       end
     end
@@ -360,9 +365,11 @@ module ks_sync_auto
   // ---------------------------------------------------------------------------
   // Each truncating shift can add one to |C| against P/2
   function automatic logic magnitude_bound(square_t magnitude, norm_power_t power);
-    logic [SQUARE_W+1:0] half;
-    half = (SQUARE_W + 2)'(power >> 1) + (SQUARE_W + 2)'(2);
-    return (SQUARE_W + 2)'(magnitude) <= half * half;
+    logic [  NORM_W-1:0] half;
+    logic [SQUARE_W+1:0] bound;
+    half  = NORM_W'(power >> 1) + NORM_W'(2);
+    bound = half * half;
+    return (SQUARE_W + 2)'(magnitude) <= bound;
   endfunction
 
   // verilog_format: off

@@ -242,7 +242,9 @@ module ks_sync_peak
   logic signed [XY_W-1:0] angle_z;
 
   function automatic advance_t product(half_t left, half_t right);
-    return advance_t'(left) * advance_t'(right);
+    advance_t result;
+    result = left * right;
+    return result;
   endfunction
 
   // The advance is at most 2 * 448^2, which fits the CORDIC after the shift

@@ -153,7 +153,9 @@ module ks_sync_xcorr
   logic                               valid_product_q;
 
   function automatic product_t multiply(logic signed [IN_W-1:0] value, trig_t factor);
-    return product_t'(value) * product_t'(factor);
+    product_t result;
+    result = value * factor;
+    return result;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -348,7 +350,7 @@ module ks_sync_xcorr
   endfunction
 
   function automatic half_t half_of(sum_t left, sum_t right);
-    return (half_t'(left) + half_t'(right)) * half_t'(2) + half_t'(2 * HALF_LEN);
+    return ((half_t'(left) + half_t'(right)) <<< 1) + half_t'(2 * HALF_LEN);
   endfunction
 
   half_t         [ LANES-1:0][1:0] half_re_q;
@@ -390,7 +392,7 @@ module ks_sync_xcorr
           corr_re_q[l] <= corr_t'(half_re[l][0]) + corr_t'(half_re[l][1]);
           corr_im_q[l] <= corr_t'(half_im[l][0]) + corr_t'(half_im[l][1]);
         end
-        limit_q       <= limit_t'(xcorr_thresh) * limit_t'(window_group_q);
+        limit_q       <= xcorr_thresh * window_group_q;
         window_half_q <= window_group_q;
         stamp_half_q  <= stamp_group_q;
       end
@@ -406,11 +408,11 @@ module ks_sync_xcorr
   // when it reaches P << far_shift. The sidelobes of the correlation, whose
   // mean is near 2 P, seldom reach either.
   function automatic power_t power_of(corr_t re, corr_t im);
-    logic signed [POWER_W:0] re_wide;
-    logic signed [POWER_W:0] im_wide;
-    re_wide = (POWER_W + 1)'(re);
-    im_wide = (POWER_W + 1)'(im);
-    return power_t'(re_wide * re_wide + im_wide * im_wide);
+    logic signed [2*CORR_W-1:0] re_square;
+    logic signed [2*CORR_W-1:0] im_square;
+    re_square = re * re;
+    im_square = im * im;
+    return power_t'(re_square + im_square);
   endfunction
 
   power_t        [ LANES-1:0]      square_q;
