@@ -60,6 +60,7 @@ module tb_sample_side;
     .static_set (static_set),
     .sync_set   (sync_set),
     .sync_ref   (sync_ref),
+    .chan_len   (CHAN_LEN_W'(1)),
     .in_valid   (fe_valid),
     .in_beat    (fe_beat),
     .energy_wake(energy_wake),

@@ -163,6 +163,7 @@ package tb_ofdm_pkg;
     int  prefix;
     bit  two_fp;
     int  length;
+    int  span;
     bit  real_packet;
   } placed_t;
 
@@ -244,6 +245,7 @@ package tb_ofdm_pkg;
       p.prefix      = packet.prefix;
       p.two_fp      = packet.two_fp;
       p.length      = packet.re.size();
+      p.span        = span + 1;
       p.real_packet = real_packet;
       placed.push_back(p);
     endfunction

@@ -23,6 +23,7 @@ module tb_sync;
   sync_set_t                       sync_set;
   static_set_t                     static_set;
   sync_ref_t                       sync_ref;
+  logic        [   CHAN_LEN_W-1:0] chan_len;
   logic                            rx_enable;
   logic                            fe_valid;
   fe_beat_t                        fe_beat;
@@ -57,6 +58,7 @@ module tb_sync;
     .static_set (static_set),
     .sync_set   (sync_set),
     .sync_ref   (sync_ref),
+    .chan_len   (chan_len),
     .in_valid   (fe_valid),
     .in_beat    (fe_beat),
     .energy_wake(energy_wake),
@@ -110,8 +112,16 @@ module tb_sync;
   // Stimulus
   // ---------------------------------------------------------------------------
   // Beats are numbered from reset, so the front-end time stamp of stream
-  // sample i is the base of the stream plus i.
-  task automatic play(stream_model stream, bit gaps = 1'b0);
+  // sample i is the base of the stream plus i. The channel length is the
+  // longest span of the stream's packets unless one is given.
+  task automatic play(stream_model stream, bit gaps = 1'b0, int length = 0);
+    chan_len = CHAN_LEN_W'(1);
+    foreach (stream.placed[p]) begin
+      if (stream.placed[p].real_packet && stream.placed[p].span > int'(chan_len)) begin
+        chan_len = CHAN_LEN_W'(stream.placed[p].span);
+      end
+    end
+    if (length > 0) chan_len = CHAN_LEN_W'(length);
     for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
       @(negedge clk);
       in_valid = 1'b1;
@@ -160,7 +170,8 @@ module tb_sync;
   // Every real packet is found once, on time and with its CFO, and nothing
   // else is found
   task automatic check(string name, stream_model stream, longint base, int expect_false_alarms = -1,
-                       int alarms_before = 0);
+                       int alarms_before = 0, int early = TIMING_TOLERANCE,
+                       int late = TIMING_TOLERANCE);
     bit used[$];
     foreach (detections[k]) used.push_back(1'b0);
     foreach (stream.placed[p]) begin
@@ -177,8 +188,7 @@ module tb_sync;
             continue;
           end
           found++;
-          if (detections[k].start > want + TIMING_TOLERANCE
-              || detections[k].start < want - TIMING_TOLERANCE) begin
+          if (detections[k].start > want + late || detections[k].start < want - early) begin
             $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d", name, p,
                    stream.placed[p].n, stream.placed[p].snr_db, detections[k].start, want);
             errors++;
@@ -307,6 +317,38 @@ module tb_sync;
           base, -1, false_alarms);
   endtask
 
+  // A first path under a later one at N = 512, with a channel length near
+  // C - b. Both paths must fall in the projection window, which runs from b
+  // samples before the start to L samples after it.
+  task automatic weak_first_path_window(int prefix, int backoff, int length, real under_db,
+                                        int delay);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    int          delays [];
+    real         gains  [];
+    delays = '{0, delay};
+    gains  = '{$pow(10.0, -under_db / 20.0), 1.0};
+    stream = new(NOISE_RMS);
+    packet = new(512, prefix, 1'b0, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(512, prefix);
+    static_set.backoff = BACKOFF_W'(backoff);
+    stream.silence(LEAD + $urandom_range(63));
+    stream.place(packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base = sent;
+    play(stream, 1'b0, length);
+    flush();
+    check($sformatf("first path %.0f dB under one %0d later, N 512, C %0d, b %0d, L %0d",
+                    under_db, delay, prefix, backoff, length), stream, base, -1, false_alarms,
+          length - 1 - delay, backoff);
+    static_set.backoff = '0;
+  endtask
+
   // A late echo 3 to 10 dB under the first path. The CFO must be as good as
   // on a flat channel, because the training stays periodic through the echo.
   task automatic late_echo(int n, int prefix, real under_db, int delay, real snr_db);
@@ -401,6 +443,7 @@ module tb_sync;
     static_set             = '0;
     static_set.log2n       = 4'd6;
     sync_ref               = '0;
+    chan_len               = CHAN_LEN_W'(1);
     sync_set               = '0;
     sync_set.energy_thresh = 16'd600;
     sync_set.step_thresh   = 16'd1024;
@@ -454,6 +497,14 @@ module tb_sync;
     weak_first_path(128, 32, 3.0, 9);
     weak_first_path(256, 32, 3.0, 11);
     weak_first_path(512, 64, 3.0, 11);
+
+    // Weak first paths at N = 512 with the channel length near C - b
+    weak_first_path_window(64, 4, 58, 3.0, 11);
+    weak_first_path_window(64, 4, 58, 6.0, 7);
+    weak_first_path_window(64, 4, 58, 10.0, 13);
+    weak_first_path_window(128, 8, 118, 3.0, 9);
+    weak_first_path_window(128, 8, 118, 6.0, 12);
+    weak_first_path_window(128, 8, 118, 10.0, 5);
 
     // Late echoes
     late_echo(512, 128, 6.0, 80, 45.0);

@@ -10,23 +10,24 @@ module ks_sync
   parameter cfg_t CFG = CFG_NOBUF
   // verilator lint_on UNUSEDPARAM
 ) (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        rx_enable,
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  logic                         rx_enable,
   // verilator lint_off UNUSEDSIGNAL
-  // Only the symbol size fields of the static settings are read here, and the
-  // energy thresholds belong to the front end.
-  input  static_set_t static_set,
-  input  sync_set_t   sync_set,
+  // Only the symbol size and back-off fields of the static settings are read
+  // here, and the energy thresholds belong to the front end.
+  input  static_set_t                  static_set,
+  input  sync_set_t                    sync_set,
   // verilator lint_on UNUSEDSIGNAL
-  input  sync_ref_t   sync_ref,
-  input  logic        in_valid,
-  input  fe_beat_t    in_beat,
-  input  logic        energy_wake,
-  input  logic        power_step,
-  output logic        det_valid,
-  output sync_det_t   det,
-  output logic        false_alarm
+  input  sync_ref_t                    sync_ref,
+  input  logic        [CHAN_LEN_W-1:0] chan_len,
+  input  logic                         in_valid,
+  input  fe_beat_t                     in_beat,
+  input  logic                         energy_wake,
+  input  logic                         power_step,
+  output logic                         det_valid,
+  output sync_det_t                    det,
+  output logic                         false_alarm
 );
 
   // ---------------------------------------------------------------------------
@@ -193,11 +194,9 @@ module ks_sync
   logic                          xcorr_valid;
   stamp_t                        xcorr_stamp;
   logic        [LANES-1:0][20:0] xcorr_power;
+  logic        [LANES-1:0][20:0] xcorr_excess;
   logic        [LANES-1:0]       xcorr_above;
-  logic        [LANES-1:0]       xcorr_path;
-  logic        [LANES-1:0]       xcorr_far_path;
   logic                          xcorr_spread;
-  logic        [      2:0]       far_shift;
   logic signed [LANES-1:0][ 9:0] first_re;
   logic signed [LANES-1:0][ 9:0] first_im;
   logic signed [LANES-1:0][ 9:0] second_re;
@@ -219,12 +218,6 @@ module ks_sync
     end
   end
 
-  // At N = 64 the lags before a path see a cyclic shift of the same body, and
-  // the correlation's sidelobes stay low. Against a longer body they reach
-  // 12 dB under the peak in a third to a half of the packets, so there a path
-  // more than 6 dB under the peak needs twice the metric.
-  assign far_shift = static_set.log2n == 4'd6 ? 3'd3 : 3'd4;
-
   ks_sync_xcorr #(
     .IN_W(IN_W)
   ) u_xcorr (
@@ -238,15 +231,13 @@ module ks_sync
     .scale        (scale_q),
     .sync_ref     (sync_ref),
     .xcorr_thresh (sync_set.xcorr_thresh),
-    .far_shift    (far_shift),
     .spread_allow (long_plateau_q && below_q),
     .spread_from  (spread_from),
     .out_valid    (xcorr_valid),
     .out_stamp    (xcorr_stamp),
     .out_power    (xcorr_power),
+    .out_excess   (xcorr_excess),
     .out_above    (xcorr_above),
-    .out_path     (xcorr_path),
-    .out_far_path (xcorr_far_path),
     .out_spread   (xcorr_spread),
     .out_first_re (first_re),
     .out_first_im (first_im),
@@ -309,9 +300,8 @@ module ks_sync
     .in_valid    (xcorr_valid),
     .in_stamp    (xcorr_stamp),
     .in_power    (xcorr_power),
+    .in_excess   (xcorr_excess),
     .in_above    (xcorr_above),
-    .in_path     (xcorr_path),
-    .in_far_path (xcorr_far_path),
     .in_spread   (xcorr_spread),
     .in_first_re (first_re),
     .in_first_im (first_im),
@@ -320,6 +310,8 @@ module ks_sync
     .coarse_cfo  (coarse_cfo),
     .step        (step_q),
     .low_snr     (low_snr_q),
+    .backoff     (static_set.backoff),
+    .chan_len    (chan_len),
     .busy        (peak_busy),
     .found       (peak_found),
     .det         (peak_det)

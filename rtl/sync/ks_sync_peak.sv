@@ -5,27 +5,28 @@
 module ks_sync_peak
   import ks_pkg::*;
 (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic                            clear,
-  input  logic                            enable,
-  input  logic                            in_valid,
-  input  logic        [ TIME_W-1:0]       in_stamp,
-  input  logic        [  LANES-1:0][20:0] in_power,
-  input  logic        [  LANES-1:0]       in_above,
-  input  logic        [  LANES-1:0]       in_path,
-  input  logic        [  LANES-1:0]       in_far_path,
-  input  logic                            in_spread,
-  input  logic signed [  LANES-1:0][ 9:0] in_first_re,
-  input  logic signed [  LANES-1:0][ 9:0] in_first_im,
-  input  logic signed [  LANES-1:0][ 9:0] in_second_re,
-  input  logic signed [  LANES-1:0][ 9:0] in_second_im,
-  input  logic signed [PHASE_W-1:0]       coarse_cfo,
-  input  logic        [       15:0]       step,
-  input  logic                            low_snr,
-  output logic                            busy,
-  output logic                            found,
-  output sync_det_t                       det
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               clear,
+  input  logic                               enable,
+  input  logic                               in_valid,
+  input  logic        [    TIME_W-1:0]       in_stamp,
+  input  logic        [     LANES-1:0][20:0] in_power,
+  input  logic        [     LANES-1:0][20:0] in_excess,
+  input  logic        [     LANES-1:0]       in_above,
+  input  logic                               in_spread,
+  input  logic signed [     LANES-1:0][ 9:0] in_first_re,
+  input  logic signed [     LANES-1:0][ 9:0] in_first_im,
+  input  logic signed [     LANES-1:0][ 9:0] in_second_re,
+  input  logic signed [     LANES-1:0][ 9:0] in_second_im,
+  input  logic signed [   PHASE_W-1:0]       coarse_cfo,
+  input  logic        [          15:0]       step,
+  input  logic                               low_snr,
+  input  logic        [ BACKOFF_W-1:0]       backoff,
+  input  logic        [CHAN_LEN_W-1:0]       chan_len,
+  output logic                               busy,
+  output logic                               found,
+  output sync_det_t                          det
 );
 
   // ---------------------------------------------------------------------------
@@ -46,9 +47,17 @@ module ks_sync_peak
   localparam int METRIC_SHIFT = 5;
   localparam int LIMIT = 1 << 13;
   localparam int WEIGHT_SHIFT = 3;
-  localparam int CLOSE_SHIFT = 2;
-  localparam int FAR_SHIFT = 4;
   localparam int LOOK_BACK = 15;
+  localparam int CANDIDATES = LOOK_BACK + 1;
+  localparam int EXTRA_BEATS = 7;
+  localparam int SEEN = (BEATS + EXTRA_BEATS) * LANES;
+  localparam int ENERGY_SHIFT = 6;
+  localparam int NEAR_SHIFT = 5;
+  localparam int ENERGY_W = POWER_W - ENERGY_SHIFT;
+  localparam int CUMULATIVE_W = ENERGY_W + $clog2(SEEN);
+  localparam int PADDED = CANDIDATES + 1 + SEEN;
+  localparam int OFFSET_W = $clog2(PADDED);
+  localparam int EXTRA_W = $clog2(EXTRA_BEATS + 1);
 
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [HALF_W-1:0] half_t;
@@ -57,6 +66,9 @@ module ks_sync_peak
   typedef logic signed [XY_W-1:0] coord_t;
   typedef logic signed [ADVANCE_W-1:0] advance_t;
   typedef logic signed [PHASE_W-1:0] word_t;
+  typedef logic [CUMULATIVE_W-1:0] cumulative_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [$clog2(CANDIDATES)-1:0] pick_t;
 
   typedef struct packed {
     power_t     power;
@@ -71,7 +83,7 @@ module ks_sync_peak
     IDLE,
     TRACK,
     REFINE,
-    ANGLE
+    SETTLE
   } state_e;
 
   // ---------------------------------------------------------------------------
@@ -137,30 +149,37 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Window of 32 lags
+  // Window of 32 lags and its extension
   // ---------------------------------------------------------------------------
-  // The window holds four beats before the crossing beat, the crossing beat and
-  // three more, oldest lag at index 0, so the 15 lags before a peak in the
-  // crossing beat are in it. Ties keep the earliest lag.
-  state_e                  state_q;
-  power_t     [  LAGS-1:0] history_q;
-  logic       [  LAGS-1:0] path_q;
-  logic       [  LAGS-1:0] far_path_q;
-  slot_t                   slot_q;
-  power_t                  peak_power_q;
-  index_t                  peak_index_q;
-  half_t                   first_re_q;
-  half_t                   first_im_q;
-  half_t                   second_re_q;
-  half_t                   second_im_q;
-  logic       [TIME_W-1:0] base_lag_q;
-  logic                    single;
-  logic                    spread;
-  logic                    crossing;
-  logic                    look_back;
-  logic                    take_peak;
-  candidate_t              taken;
-  slot_t                   taken_slot;
+  // The peak window holds four beats before the crossing beat, the crossing
+  // beat and three more, oldest lag at index 0, so the 15 lags before a peak
+  // in the crossing beat are in it. Ties keep the earliest lag. The energy
+  // history goes on for seven beats past the window while the fine CORDIC
+  // runs, so that the window energies of Section 6 see the channel's tail
+  // without adding latency.
+  state_e                    state_q;
+  cumulative_t               running_q;
+  cumulative_t [   SEEN-1:0] cumulative_q;
+  logic        [EXTRA_W-1:0] extra_q;
+  slot_t                     slot_q;
+  power_t                    peak_power_q;
+  index_t                    peak_index_q;
+  half_t                     first_re_q;
+  half_t                     first_im_q;
+  half_t                     second_re_q;
+  half_t                     second_im_q;
+  logic        [ TIME_W-1:0] base_lag_q;
+  logic                      single;
+  logic                      spread;
+  logic                      crossing;
+  logic                      look_back;
+  logic                      take_peak;
+  logic                      extending;
+  logic                      history_shift;
+  candidate_t                taken;
+  slot_t                     taken_slot;
+  cumulative_t [  LANES-1:0] beat_cumulative;
+  cumulative_t               beat_total;
 
   assign single = enable && (|in_above);
   assign spread = enable && in_spread;
@@ -170,12 +189,25 @@ module ks_sync_peak
   assign taken = look_back ? previous : current;
   assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
                     : crossing ? slot_t'(PRE_BEATS) : slot_q;
+  assign extending = (state_q == REFINE || state_q == SETTLE) && extra_q != EXTRA_W'(EXTRA_BEATS);
+  assign history_shift = in_valid && (state_q == IDLE || state_q == TRACK || extending);
+
+  // Running sum of the scaled lag excess before each lag
+  always_comb begin
+    cumulative_t sum;
+    sum = running_q;
+    for (int l = 0; l < LANES; l++) begin
+      beat_cumulative[l] = sum;
+      sum += cumulative_t'(in_excess[l] >> ENERGY_SHIFT);
+    end
+    beat_total = sum;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q    <= '0;
-      path_q       <= '0;
-      far_path_q   <= '0;
+      running_q    <= '0;
+      cumulative_q <= '0;
+      extra_q      <= '0;
       slot_q       <= '0;
       peak_power_q <= '0;
       peak_index_q <= '0;
@@ -185,11 +217,12 @@ module ks_sync_peak
       second_im_q  <= '0;
       base_lag_q   <= '0;
     end else begin
-      if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
-        history_q  <= {in_power, history_q[LAGS-1:LANES]};
-        path_q     <= {in_path, path_q[LAGS-1:LANES]};
-        far_path_q <= {in_far_path, far_path_q[LAGS-1:LANES]};
+      if (history_shift) begin
+        running_q    <= beat_total;
+        cumulative_q <= {beat_cumulative, cumulative_q[SEEN-1:LANES]};
       end
+      if (state_q == TRACK) extra_q <= '0;
+      else if (extending && in_valid) extra_q <= extra_q + 1'b1;
       if (crossing) begin
         slot_q     <= slot_t'(PRE_BEATS + 1);
         base_lag_q <= in_stamp - (PRE_BEATS * LANES + SYNC_REF_LEN - 1);
@@ -208,27 +241,124 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Earliest lag near the peak
+  // Window energies
   // ---------------------------------------------------------------------------
-  // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
-  // it is a path and one within 12 dB when it is a far path, so that a
-  // sidelobe of the correlation does not pass for a first path. The peak
-  // stands when no earlier lag counts.
-  logic   [LAGS-1:0] close;
-  logic   [LAGS-1:0] far;
-  logic   [LAGS-1:0] near;
-  index_t            earliest;
+  // Candidate i starts at lag peak - 15 + i, and its window runs from b lags
+  // before the start to L lags after it. Every candidate sees the same
+  // window length, with b cut to the lags before the oldest candidate and L
+  // cut to the lags seen after the peak. The energy of a window is the
+  // difference of two running sums. The sums are padded in front with the
+  // sum before lag 0, so candidate i reads padded entry peak + 1 + i - b at
+  // its window start and peak + 1 + i + L at its end.
+  cumulative_t [      PADDED-1:0] padded;
+  offset_t                        front_offset_q;
+  offset_t                        tail_offset_q;
+  logic        [  CANDIDATES-1:0] candidate_valid_q;
+  cumulative_t [  CANDIDATES-1:0] front_q;
+  cumulative_t [  CANDIDATES-1:0] tail_q;
+  logic                           select_valid_q;
+  cumulative_t [  CANDIDATES-1:0] energy_q;
+  logic                           energy_valid_q;
+  cumulative_t [CANDIDATES/2-1:0] pair_energy_q;
+  logic                           pair_valid_q;
+  cumulative_t                    floor_energy_q;
+  logic                           best_valid_q;
+  logic                           start_valid_q;
+  logic        [      TIME_W-1:0] window_start_q;
+  logic        [    OFFSET_W-1:0] oldest;
+  logic        [    OFFSET_W-1:0] back;
+  logic        [    OFFSET_W-1:0] seen_after;
+  logic        [    OFFSET_W-1:0] length;
+  logic                           energy_start;
+
+  assign padded = {running_q, cumulative_q, {CANDIDATES{cumulative_q[0]}}};
 
   always_comb begin
-    for (int i = 0; i < LAGS; i++) begin
-      close[i] = {history_q[i], CLOSE_SHIFT'(0)} >= {CLOSE_SHIFT'(0), peak_power_q};
-      far[i] = {history_q[i], FAR_SHIFT'(0)} >= {FAR_SHIFT'(0), peak_power_q};
-      near[i]  = ((close[i] && path_q[i]) || (far[i] && far_path_q[i]))
-               && index_t'(i) <= peak_index_q && i + LOOK_BACK >= int'(peak_index_q);
-    end
-    earliest = peak_index_q;
-    for (int i = LAGS - 1; i >= 0; i--) begin
-      if (near[i]) earliest = index_t'(i);
+    oldest = peak_index_q >= index_t'(LOOK_BACK) ? OFFSET_W'(peak_index_q - LOOK_BACK) : '0;
+    back = OFFSET_W'(backoff) > oldest ? oldest : OFFSET_W'(backoff);
+    seen_after = OFFSET_W'(SEEN) - OFFSET_W'(peak_index_q);
+    length     = chan_len == '0 ? OFFSET_W'(1)
+               : OFFSET_W'(chan_len) > seen_after ? seen_after : OFFSET_W'(chan_len);
+  end
+
+  assign energy_start = state_q == SETTLE && !extending && !select_valid_q && !energy_valid_q
+                      && !pair_valid_q && !best_valid_q && !start_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_offset_q    <= '0;
+      tail_offset_q     <= '0;
+      candidate_valid_q <= '0;
+      front_q           <= '0;
+      tail_q            <= '0;
+      select_valid_q    <= 1'b0;
+      energy_q          <= '0;
+      energy_valid_q    <= 1'b0;
+      pair_energy_q     <= '0;
+      pair_valid_q      <= 1'b0;
+      floor_energy_q    <= '0;
+      best_valid_q      <= 1'b0;
+      start_valid_q     <= 1'b0;
+      window_start_q    <= '0;
+    end else if (clear || state_q == IDLE) begin
+      select_valid_q <= 1'b0;
+      energy_valid_q <= 1'b0;
+      pair_valid_q   <= 1'b0;
+      best_valid_q   <= 1'b0;
+      start_valid_q  <= 1'b0;
+    end else begin
+      // Offsets, taken while the peak is final
+      if (state_q == REFINE) begin
+        front_offset_q <= OFFSET_W'(peak_index_q) + OFFSET_W'(1) - back;
+        tail_offset_q  <= OFFSET_W'(peak_index_q) + OFFSET_W'(1) + length;
+        for (int i = 0; i < CANDIDATES; i++) begin
+          candidate_valid_q[i] <= int'(peak_index_q) + i >= LOOK_BACK;
+        end
+      end
+
+      // Window ends
+      select_valid_q <= energy_start;
+      if (energy_start) begin
+        front_q <= padded[front_offset_q+:CANDIDATES];
+        tail_q  <= padded[tail_offset_q+:CANDIDATES];
+      end
+
+      // Window energies
+      energy_valid_q <= select_valid_q;
+      if (select_valid_q) begin
+        for (int i = 0; i < CANDIDATES; i++) begin
+          energy_q[i] <= candidate_valid_q[i] ? tail_q[i] - front_q[i] : '0;
+        end
+      end
+
+      // Largest energy, by pairs and then over the eight
+      pair_valid_q <= energy_valid_q;
+      if (energy_valid_q) begin
+        for (int i = 0; i < CANDIDATES / 2; i++) begin
+          pair_energy_q[i] <= energy_q[2*i+1] > energy_q[2*i] ? energy_q[2*i+1] : energy_q[2*i];
+        end
+      end
+
+      best_valid_q <= pair_valid_q;
+      if (pair_valid_q) begin
+        cumulative_t largest;
+        largest = pair_energy_q[0];
+        for (int i = 1; i < CANDIDATES / 2; i++) begin
+          if (pair_energy_q[i] > largest) largest = pair_energy_q[i];
+        end
+        floor_energy_q <= largest - (largest >> NEAR_SHIFT);
+      end
+
+      // Latest candidate near the largest energy
+      if (best_valid_q) begin
+        pick_t pick;
+        pick = pick_t'(CANDIDATES - 1);
+        for (int i = 0; i < CANDIDATES; i++) begin
+          if (candidate_valid_q[i] && energy_q[i] >= floor_energy_q) pick = pick_t'(i);
+        end
+        window_start_q <= base_lag_q + TIME_W'(peak_index_q) - TIME_W'(LOOK_BACK) + TIME_W'(pick);
+        start_valid_q  <= 1'b1;
+      end
     end
   end
 
@@ -286,13 +416,14 @@ module ks_sync_peak
   // it moves the coarse word by an eighth of their difference, near the
   // inverse-variance weight there, and above that it is not used. An advance
   // beyond an eighth of a turn is taken as an outlier.
-  logic      [TIME_W-1:0] start_q;
-  logic      [      15:0] metric_q;
-  logic                   found_q;
-  sync_det_t              det_q;
-  word_t                  applied;
-  word_t                  difference;
-  logic                   trusted;
+  logic      [15:0] metric_q;
+  logic             found_q;
+  logic             angle_done_q;
+  word_t            cfo_q;
+  sync_det_t        det_q;
+  word_t            applied;
+  word_t            difference;
+  logic             trusted;
 
   assign applied    = word_t'({step, 16'h0000});
   assign difference = applied - coarse_cfo + (word_t'(angle_z) <<< HALF_SHIFT);
@@ -304,15 +435,17 @@ module ks_sync_peak
       advance_re_q    <= '0;
       advance_im_q    <= '0;
       advance_valid_q <= 1'b0;
-      start_q         <= '0;
       metric_q        <= '0;
       found_q         <= 1'b0;
+      angle_done_q    <= 1'b0;
+      cfo_q           <= '0;
       det_q           <= '0;
     end else begin
       advance_valid_q <= 1'b0;
       found_q         <= 1'b0;
       if (clear) begin
-        state_q <= IDLE;
+        state_q      <= IDLE;
+        angle_done_q <= 1'b0;
       end else begin
         case (state_q)
           IDLE: if (crossing) state_q <= TRACK;
@@ -327,19 +460,25 @@ module ks_sync_peak
               product(second_im_q, first_re_q) - product(second_re_q, first_im_q)
             );
             advance_valid_q <= 1'b1;
-            start_q <= base_lag_q + TIME_W'(earliest);
             metric_q        <= (peak_power_q >> METRIC_SHIFT) > power_t'(16'hffff) ? 16'hffff
                              : 16'(peak_power_q >> METRIC_SHIFT);
-            state_q <= ANGLE;
+            angle_done_q <= 1'b0;
+            state_q <= SETTLE;
           end
 
-          ANGLE: begin
+          SETTLE: begin
             if (angle_valid) begin
-              det_q.start <= start_q;
-              det_q.cfo    <= low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT)
+              angle_done_q <= 1'b1;
+              cfo_q <= low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT) : coarse_cfo;
+            end
+            if (start_valid_q && (angle_done_q || angle_valid)) begin
+              det_q.start <= window_start_q;
+              det_q.cfo    <= angle_done_q ? cfo_q
+                            : low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT)
                             : coarse_cfo;
               det_q.metric <= metric_q;
               found_q <= 1'b1;
+              angle_done_q <= 1'b0;
               state_q <= IDLE;
             end
           end
@@ -374,11 +513,20 @@ module ks_sync_peak
   a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
     crossing && single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
+  a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
+    select_valid_q |-> int'(front_offset_q) + CANDIDATES <= PADDED
+                       && int'(tail_offset_q) + CANDIDATES <= PADDED
+                       && front_offset_q < tail_offset_q);
+
+  a_one_candidate : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == SETTLE |-> candidate_valid_q[CANDIDATES-1]);
+
   a_start_near_peak : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |-> earliest <= peak_index_q && int'(earliest) + LOOK_BACK >= int'(peak_index_q));
+    found |-> det.start - base_lag_q <= TIME_W'(peak_index_q)
+              && det.start - base_lag_q + TIME_W'(LOOK_BACK) >= TIME_W'(peak_index_q));
 
   a_angle_once : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |=> state_q == ANGLE || $past(clear));
+    state_q == REFINE |=> state_q == SETTLE || $past(clear));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

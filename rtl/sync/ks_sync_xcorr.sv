@@ -17,15 +17,13 @@ module ks_sync_xcorr
   input  logic        [       4:0]           scale,
   input  sync_ref_t                          sync_ref,
   input  logic        [      15:0]           xcorr_thresh,
-  input  logic        [       2:0]           far_shift,
   input  logic                               spread_allow,
   input  logic        [TIME_W-1:0]           spread_from,
   output logic                               out_valid,
   output logic        [TIME_W-1:0]           out_stamp,
   output logic        [ LANES-1:0][    20:0] out_power,
+  output logic        [ LANES-1:0][    20:0] out_excess,
   output logic        [ LANES-1:0]           out_above,
-  output logic        [ LANES-1:0]           out_path,
-  output logic        [ LANES-1:0]           out_far_path,
   output logic                               out_spread,
   output logic signed [ LANES-1:0][     9:0] out_first_re,
   output logic signed [ LANES-1:0][     9:0] out_first_im,
@@ -56,8 +54,8 @@ module ks_sync_xcorr
   localparam int WINDOW_POWER_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
-  localparam int PATH_SHIFT = 3;
   localparam int FLOOR_SHIFT = 2;
+  localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 8;
   localparam int SPREAD_BEATS = 4;
   localparam int SPREAD_SPAN = 128;
@@ -404,9 +402,6 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // The metric |X|^2 / (128 P) is one for a perfect match, P the window power
   // of the levels, so the Q0.16 threshold compares |X|^2 * 2^9 with thr * P.
-  // A lag is a path when |X|^2 reaches 8 P, a metric of 1/16, and a far path
-  // when it reaches P << far_shift. The sidelobes of the correlation, whose
-  // mean is near 2 P, seldom reach either.
   function automatic power_t power_of(corr_t re, corr_t im);
     logic signed [2*CORR_W-1:0] re_square;
     logic signed [2*CORR_W-1:0] im_square;
@@ -446,9 +441,9 @@ module ks_sync_xcorr
   end
 
   power_t      [ LANES-1:0]      power_q;
+  power_t      [ LANES-1:0]      excess_q;
+  power_t      [ LANES-1:0]      excess;
   logic        [ LANES-1:0]      above_q;
-  logic        [ LANES-1:0]      path_q;
-  logic        [ LANES-1:0]      far_path_q;
   half_t       [ LANES-1:0][1:0] power_re_q;
   half_t       [ LANES-1:0][1:0] power_im_q;
   spread_t                       beat_spread_q;
@@ -462,12 +457,17 @@ module ks_sync_xcorr
   assign since_open = $signed(stamp_square_q - spread_from);
 
   // Only lags of at least 4 P enter the spread sum, which keeps most
-  // sidelobes (mean near 2 P) out of it.
+  // sidelobes (mean near 2 P) out of it. The timing sums the excess of each
+  // lag over 8 P, which few sidelobes reach.
   always_comb begin
     beat_spread = '0;
     for (int l = 0; l < LANES; l++) begin
+      excess[l] = '0;
       if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << FLOOR_SHIFT) begin
         beat_spread += spread_t'(square_q[l]);
+      end
+      if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << EXCESS_SHIFT) begin
+        excess[l] = power_t'(limit_t'(square_q[l]) - (limit_t'(window_square_q) << EXCESS_SHIFT));
       end
     end
   end
@@ -475,9 +475,8 @@ module ks_sync_xcorr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       power_q       <= '0;
+      excess_q      <= '0;
       above_q       <= '0;
-      path_q        <= '0;
-      far_path_q    <= '0;
       power_re_q    <= '0;
       power_im_q    <= '0;
       beat_spread_q <= '0;
@@ -489,11 +488,10 @@ module ks_sync_xcorr
       valid_power_q <= valid_square_q;
       if (valid_square_q) begin
         for (int l = 0; l < LANES; l++) begin
-          above_q[l]    <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
-          path_q[l]     <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << PATH_SHIFT;
-          far_path_q[l] <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << far_shift;
+          above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
         end
         power_q       <= square_q;
+        excess_q      <= excess;
         power_re_q    <= half_re_square_q;
         power_im_q    <= half_im_square_q;
         beat_spread_q <= beat_spread;
@@ -515,9 +513,8 @@ module ks_sync_xcorr
   spread_t                         spread_sum_q;
   spread_t                         spread_sum;
   power_t  [       LANES-1:0]      out_power_q;
+  power_t  [       LANES-1:0]      out_excess_q;
   logic    [       LANES-1:0]      out_above_q;
-  logic    [       LANES-1:0]      out_path_q;
-  logic    [       LANES-1:0]      out_far_path_q;
   logic                            out_spread_q;
   half_t   [       LANES-1:0][1:0] out_re_q;
   half_t   [       LANES-1:0][1:0] out_im_q;
@@ -531,9 +528,8 @@ module ks_sync_xcorr
       spread_history_q <= '0;
       spread_sum_q     <= '0;
       out_power_q      <= '0;
+      out_excess_q     <= '0;
       out_above_q      <= '0;
-      out_path_q       <= '0;
-      out_far_path_q   <= '0;
       out_spread_q     <= 1'b0;
       out_re_q         <= '0;
       out_im_q         <= '0;
@@ -552,9 +548,8 @@ module ks_sync_xcorr
         out_spread_q <= spread_open_q && spread_limit_t'({spread_sum, SPREAD_SHIFT'(0)})
                         > spread_limit_t'(limit_power_q);
         out_power_q <= power_q;
+        out_excess_q <= excess_q;
         out_above_q <= above_q;
-        out_path_q <= path_q;
-        out_far_path_q <= far_path_q;
         out_re_q <= power_re_q;
         out_im_q <= power_im_q;
         stamp_out_q <= stamp_power_q;
@@ -562,13 +557,12 @@ module ks_sync_xcorr
     end
   end
 
-  assign out_valid    = valid_out_q;
-  assign out_stamp    = stamp_out_q;
-  assign out_power    = out_power_q;
-  assign out_above    = out_above_q;
-  assign out_path     = out_path_q;
-  assign out_far_path = out_far_path_q;
-  assign out_spread   = out_spread_q;
+  assign out_valid  = valid_out_q;
+  assign out_stamp  = stamp_out_q;
+  assign out_power  = out_power_q;
+  assign out_excess = out_excess_q;
+  assign out_above  = out_above_q;
+  assign out_spread = out_spread_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin

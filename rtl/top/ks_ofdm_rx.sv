@@ -231,6 +231,7 @@ module ks_ofdm_rx
     .static_set  (static_set),
     .sync_set    (sync_set),
     .sync_ref    (sync_ref),
+    .chan_len    (pkt_set.chan_len),
     .in_valid    (fe_valid),
     .in_beat     (fe_beat),
     .energy_wake (energy_wake),
