@@ -212,6 +212,17 @@ module tb_derot_framer;
     end
   end
 
+  // Replays of the delay line, one per start inside a window
+  localparam int REPLAYS = 4;
+
+  int     replays;
+  longint last_replay;
+
+  always @(posedge clk) begin
+    if (rst_n && longint'(u_dut.replay) > last_replay) replays++;
+    last_replay = rst_n ? longint'(u_dut.replay) : 0;
+  end
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -494,7 +505,9 @@ module tb_derot_framer;
     core_enable = 1'b1;
 
     // A start while framing, with the new first window inside the window that
-    // is being sent, so it is dropped and its second full pilot opens the packet
+    // is being sent. The old window is sent in full, its samples after the new
+    // start are not checked, and the new packet opens with its first full pilot
+    // from the replayed stream.
     set_symbol(128, 32, 5);
     load_packet(stamp + 600, 128, 32, 1'b0, 2.4e6, body);
     cfo = cfo_word(2.4e6);
@@ -507,7 +520,44 @@ module tb_derot_framer;
     commands.push_back(simple_command(taken_at(window_start(body_b, 5, 2) + 40), CMD_NSYM, 1));
     expect_packet(0, body, 5, cfo, 1'b0, 3);
     expected[$].content = 1'b0;
-    expect_packet(1, body_b, 5, cfo_word(-1.3e6), 1'b1, 3, 0);
+    expect_packet(1, body_b, 5, cfo_word(-1.3e6), 1'b1, 3);
+    wait_idle();
+
+    // The same at N = 512, with the new first window 16 samples into an old
+    // window, so that almost the whole window is replayed
+    set_symbol(512, 64, 2);
+    load_packet(stamp + 600, 512, 64, 1'b0, -0.9e6, body);
+    cfo = cfo_word(-0.9e6);
+    commands.push_back(start_command(body - 2 - 100, 0, body, cfo, 1'b0));
+    first  = window_start(body, 2, 2);
+    body_b = first + 16 + 2;
+    load_packet(body_b - 2 - 64 - 512 - 1024 + 64, 512, 64, 1'b0, 1.6e6, body_b);
+    body_b = first + 16 + 2;
+    commands.push_back(start_command(taken_at(first + 4), 1, body_b, cfo_word(1.6e6), 1'b0));
+    commands.push_back(simple_command(taken_at(window_start(body_b, 2, 1) + 40), CMD_NSYM, 2));
+    expect_packet(0, body, 2, cfo, 1'b0, 2);
+    expected[$].content = 1'b0;
+    expect_packet(1, body_b, 2, cfo_word(1.6e6), 1'b0, 3);
+    wait_idle();
+
+    // Two starts in a row at N = 64, each inside a window of the packet before.
+    // The first replays 13 beats, so the second is taken 52 samples later in
+    // input stamps, and the count follows both replays of 22 beats.
+    set_symbol(64, 8, 0);
+    load_packet(stamp + 600, 64, 8, 1'b0, 0.5e6, body);
+    cfo = cfo_word(0.5e6);
+    commands.push_back(start_command(body - 100, 0, body, cfo, 1'b0));
+    first  = window_start(body, 0, 3);
+    body_b = first + 20;
+    commands.push_back(start_command(taken_at(first + 4), 1, body_b, cfo_word(-0.5e6), 1'b0));
+    latest = window_start(body_b, 0, 2) + 36;
+    commands.push_back(start_command(taken_at(latest - 16) + 52, 0, latest, cfo_word(1.0e6), 1'b0));
+    commands.push_back(simple_command(taken_at(window_start(latest, 0, 1) + 10) + 88, CMD_NSYM, 1));
+    expect_packet(0, body, 0, cfo, 1'b0, 3);
+    expected[$].content = 1'b0;
+    expect_packet(1, body_b, 0, cfo_word(-0.5e6), 1'b0, 2);
+    expected[$].content = 1'b0;
+    expect_packet(0, latest, 0, cfo_word(1.0e6), 1'b0, 2);
     wait_idle();
 
     // A start while framing that lands in a prefix
@@ -596,6 +646,8 @@ module tb_derot_framer;
     nsym_valid   = 1'b0;
     nsym         = '0;
     static_set   = '0;
+    replays      = 0;
+    last_replay  = 0;
     set_symbol(64, 16, 0);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -603,6 +655,11 @@ module tb_derot_framer;
     run(80);
 
     run_cases();
+
+    if (replays != REPLAYS) begin
+      $error("framer: %0d replays of the delay line, want %0d", replays, REPLAYS);
+      errors++;
+    end
 
     $display("framer: %0d windows, %0d beats, worst error %.2f LSB, %0d clipped samples",
              windows_seen, beats_seen, worst_error, saturated);

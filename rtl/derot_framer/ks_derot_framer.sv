@@ -28,8 +28,10 @@ module ks_derot_framer
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int DEPTH = CFG.delay_line / LANES;
+  localparam int BASE_DEPTH = CFG.delay_line / LANES;
+  localparam int DEPTH = 1 << $clog2(BASE_DEPTH + CFG.nmax / LANES);
   localparam int ADDR_W = $clog2(DEPTH);
+  localparam int REPLAY_MAX = DEPTH - BASE_DEPTH;
   localparam int WORD_W = LANES * $bits(sample_t);
 
   // The detection comes by the beat that passes det.start + 192 and the
@@ -83,11 +85,15 @@ module ks_derot_framer
   // Delay line
   // ---------------------------------------------------------------------------
   // Each beat is read back LEAD_BEATS + ceil(b / 4) beats after it was
-  // written, at most DEPTH - 1. The back-off changes only while idle, so the
-  // delay is registered. A read never meets the write of its cycle, because
-  // the delay is at least one beat.
+  // written, at most BASE_DEPTH - 1, plus the replay of the framer. The
+  // back-off changes only while idle, so the delay is registered. A read
+  // never meets the write of its cycle, because the delay is at least one
+  // beat. The line is a whole window longer than the delay, so that a start
+  // during a window of the previous packet can run its first window again.
   addr_t              write_addr_q;
   addr_t              delay_q;
+  addr_t              total_q;
+  addr_t              replay;
   logic               filled_q;
   logic  [WORD_W-1:0] read_word;
   logic               delayed_valid_q;
@@ -100,18 +106,20 @@ module ks_derot_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q    <= '0;
-      delay_q         <= addr_t'(DEPTH - 1);
+      delay_q         <= addr_t'(BASE_DEPTH - 1);
+      total_q         <= addr_t'(BASE_DEPTH - 1);
       filled_q        <= 1'b0;
       delayed_valid_q <= 1'b0;
       delayed_stamp_q <= '0;
     end else begin
-      delay_q         <= delay_needed >= (ADDR_W + 1)'(DEPTH - 1) ? addr_t'(DEPTH - 1)
-                                                                  : addr_t'(delay_needed);
+      delay_q         <= delay_needed >= (ADDR_W + 1)'(BASE_DEPTH - 1) ? addr_t'(BASE_DEPTH - 1)
+                                                                       : addr_t'(delay_needed);
+      total_q <= delay_q + replay;
       delayed_valid_q <= in_valid && filled_q;
       if (in_valid) begin
         write_addr_q    <= write_addr_q + 1'b1;
-        delayed_stamp_q <= in_beat.time_stamp - TIME_W'({delay_q, 2'b00});
-        if (write_addr_q == addr_t'(DEPTH - 1)) filled_q <= 1'b1;
+        delayed_stamp_q <= in_beat.time_stamp - TIME_W'({total_q, 2'b00});
+        if (write_addr_q == addr_t'(BASE_DEPTH - 1)) filled_q <= 1'b1;
       end
     end
   end
@@ -125,7 +133,7 @@ module ks_derot_framer
     .waddr(write_addr_q),
     .wdata(in_beat.lane),
     .re   (in_valid),
-    .raddr(write_addr_q - delay_q),
+    .raddr(write_addr_q - total_q),
     .rdata(read_word)
   );
 
@@ -141,7 +149,10 @@ module ks_derot_framer
   sym_desc_t               emit_desc;
   logic                    rotate_busy;
 
-  ks_derot_framer_ctrl u_ctrl (
+  ks_derot_framer_ctrl #(
+    .REPLAY_MAX(REPLAY_MAX),
+    .REPLAY_W  (ADDR_W)
+  ) u_ctrl (
     .clk          (clk_core),
     .rst_n        (rst_n),
     .static_set   (static_set),
@@ -157,6 +168,7 @@ module ks_derot_framer
     .nsym         (nsym_q),
     .rotate_busy  (rotate_busy),
     .framing      (framing),
+    .replay       (replay),
     .emit_valid   (emit_valid),
     .emit_lanes   (emit_lanes),
     .emit_phase   (emit_phase),
@@ -185,11 +197,11 @@ module ks_derot_framer
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  if (DEPTH != (1 << ADDR_W) || DEPTH < 16) begin : g_depth_check
-    $error("ks_derot_framer: the delay line must be a power of two of 16 beats or more");
+  if (BASE_DEPTH != (1 << $clog2(BASE_DEPTH)) || BASE_DEPTH < 16) begin : g_depth_check
+    $error("ks_derot_framer: the delay must be a power of two of 16 beats or more");
   end
 
-  if (LEAD_BEATS >= DEPTH) begin : g_lead_check
+  if (LEAD_BEATS >= BASE_DEPTH) begin : g_lead_check
     $error("ks_derot_framer: the delay line is shorter than the detection deadline");
   end
 
@@ -199,7 +211,10 @@ module ks_derot_framer
     delayed_valid_q |-> !$isunknown(read_word));
 
   a_delay_range : assert property (@(posedge clk) disable iff (!rst_n)
-    delay_q >= addr_t'(LEAD_BEATS) && delay_q != '0);
+    delay_q >= addr_t'(LEAD_BEATS) && delay_q < addr_t'(BASE_DEPTH));
+
+  a_total_range : assert property (@(posedge clk) disable iff (!rst_n)
+    total_q >= addr_t'(LEAD_BEATS));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

@@ -4,33 +4,37 @@
 // =============================================================================
 module ks_derot_framer_ctrl
   import ks_pkg::*;
-(
-  input  logic                      clk,
-  input  logic                      rst_n,
+#(
+  parameter int REPLAY_MAX = 192,
+  parameter int REPLAY_W   = 8
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
   // verilator lint_off UNUSEDSIGNAL
   // The symbol size and back-off are the static fields read here, and the
   // detection metric is not used for framing.
-  input  static_set_t               static_set,
-  input  logic                      delayed_valid,
-  input  sample_t     [  LANES-1:0] delayed_lanes,
-  input  logic        [ TIME_W-1:0] delayed_stamp,
-  input  logic                      start_request,
-  input  logic        [  CTX_W-1:0] start_ctx,
-  input  sync_det_t                 start_det,
+  input  static_set_t                static_set,
+  input  logic                       delayed_valid,
+  input  sample_t     [   LANES-1:0] delayed_lanes,
+  input  logic        [  TIME_W-1:0] delayed_stamp,
+  input  logic                       start_request,
+  input  logic        [   CTX_W-1:0] start_ctx,
+  input  sync_det_t                  start_det,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                      start_two_fp,
-  input  logic                      stop_request,
-  input  logic                      nsym_request,
-  input  logic        [ NSYM_W-1:0] nsym,
-  input  logic                      rotate_busy,
-  output logic                      framing,
-  output logic                      emit_valid,
-  output sample_t     [  LANES-1:0] emit_lanes,
-  output logic        [PHASE_W-1:0] emit_phase,
-  output logic        [PHASE_W-1:0] emit_step,
-  output logic                      emit_sop,
-  output logic                      emit_eop,
-  output sym_desc_t                 emit_desc
+  input  logic                       start_two_fp,
+  input  logic                       stop_request,
+  input  logic                       nsym_request,
+  input  logic        [  NSYM_W-1:0] nsym,
+  input  logic                       rotate_busy,
+  output logic                       framing,
+  output logic        [REPLAY_W-1:0] replay,
+  output logic                       emit_valid,
+  output sample_t     [   LANES-1:0] emit_lanes,
+  output logic        [ PHASE_W-1:0] emit_phase,
+  output logic        [ PHASE_W-1:0] emit_step,
+  output logic                       emit_sop,
+  output logic                       emit_eop,
+  output sym_desc_t                  emit_desc
 );
 
   // ---------------------------------------------------------------------------
@@ -44,6 +48,7 @@ module ks_derot_framer_ctrl
   typedef logic signed [TIME_W-1:0] elapsed_t;
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [REPLAY_W-1:0] replay_t;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -124,7 +129,11 @@ module ks_derot_framer_ctrl
   // ---------------------------------------------------------------------------
   // A new start waits for its first window while the window of the previous
   // packet that has started is still sent. The NCO and the lane offset move to
-  // the new packet at its first window start.
+  // the new packet at its first window start. When that start comes while a
+  // window is still being sent, the delay line is lengthened by the rest of
+  // that window and two beats, and the stream runs again from an earlier
+  // beat, so the first window passes a second time once the emitter is free.
+  // The longer delay is kept until framing is idle.
   state_e                   state_q;
   stamp_t                   first_q;
   offset_t                  next_offset_q;
@@ -140,6 +149,10 @@ module ks_derot_framer_ctrl
   logic                     nsym_known_q;
   logic        [NSYM_W-1:0] nsym_last_q;
   logic                     late_q;
+  logic                     replaying_q;
+  replay_t                  replay_q;
+  replay_t                  replay_more;
+  logic                     replay_start;
   stamp_t                   next_aligned_start;
   logic                     first_window;
   logic                     window_start;
@@ -150,6 +163,11 @@ module ks_derot_framer_ctrl
   logic                     emitting_q;
   beat_count_t              beat_q;
   sym_desc_t                desc_q;
+
+  // Rest of the window being sent, and whether the delay line holds it
+  assign replay_more = replay_t'(window_beats - beat_q) + replay_t'(2);
+  assign replay_start = first_window && emitting_q
+                      && int'(replay_q) + int'(replay_more) <= REPLAY_MAX;
 
   assign next_aligned_start = current_stamp_q - LANES + stamp_t'(next_offset_q);
   assign first_window = state_q == WAIT && aligned_valid_q && next_aligned_start == first_q;
@@ -177,6 +195,8 @@ module ks_derot_framer_ctrl
       nsym_known_q  <= 1'b0;
       nsym_last_q   <= '0;
       late_q        <= 1'b0;
+      replaying_q   <= 1'b0;
+      replay_q      <= '0;
     end else begin
       late_q <= 1'b0;
 
@@ -190,7 +210,11 @@ module ks_derot_framer_ctrl
 
       case (state_q)
         WAIT: begin
-          if (first_window) begin
+          if (replay_start) begin
+            replaying_q <= 1'b1;
+            replay_q    <= replay_q + replay_more;
+          end else if (first_window) begin
+            replaying_q <= 1'b0;
             state_q <= RUN;
             offset_q <= next_offset_q;
             step_q <= next_step_q;
@@ -203,7 +227,8 @@ module ks_derot_framer_ctrl
               index: next_two_fp_q ? NSYM_W'(1) : '0,
               backoff: static_set.backoff
             };
-          end else if (aligned_valid_q && elapsed_t'(next_aligned_start - first_q) > 0) begin
+          end else if (aligned_valid_q && !replaying_q
+                       && elapsed_t'(next_aligned_start - first_q) > 0) begin
             // The first window has already passed the delay line
             state_q <= IDLE;
             late_q  <= 1'b1;
@@ -237,12 +262,19 @@ module ks_derot_framer_ctrl
         default: ;
       endcase
 
+      // The delay line returns to its own length only while nothing is framed
+      if (state_q == IDLE && !emitting_q && !start_pending) begin
+        replay_q <= '0;
+      end
+
       // A stop ends the timeline at once; a start replaces it
       if (stop_pending && !start_pending) begin
-        state_q <= IDLE;
+        state_q     <= IDLE;
+        replaying_q <= 1'b0;
       end
       if (start_pending) begin
         state_q       <= WAIT;
+        replaying_q   <= 1'b0;
         first_q       <= start_det.start - stamp_t'(static_set.backoff);
         next_offset_q <= offset_t'(start_det.start - stamp_t'(static_set.backoff));
         next_step_q   <= phase_t'(start_det.cfo);
@@ -326,6 +358,7 @@ module ks_derot_framer_ctrl
   end
 
   assign framing = framing_q;
+  assign replay  = replay_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -335,6 +368,9 @@ module ks_derot_framer_ctrl
   // The disable conditions read the asynchronous reset as a sampled signal.
   a_first_window_in_time : assert property (@(posedge clk) disable iff (!rst_n)
     !late_q);
+
+  a_replay_range : assert property (@(posedge clk) disable iff (!rst_n)
+    int'(replay_q) <= REPLAY_MAX);
 
   a_position_range : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == RUN |-> position_q < period_beats);
