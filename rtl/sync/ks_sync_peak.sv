@@ -55,8 +55,9 @@ module ks_sync_peak
   localparam int NEAR_SHIFT = 5;
   localparam int ENERGY_W = POWER_W - ENERGY_SHIFT;
   localparam int CUMULATIVE_W = ENERGY_W + $clog2(SEEN);
-  localparam int PADDED = CANDIDATES + 1 + SEEN;
-  localparam int OFFSET_W = $clog2(PADDED);
+  localparam int OFFSET_W = $clog2(CANDIDATES + 1 + SEEN);
+  localparam int PADDED = (1 << OFFSET_W) + CANDIDATES;
+  localparam int TOP_PAD = PADDED - CANDIDATES - SEEN;
   localparam int EXTRA_W = $clog2(EXTRA_BEATS + 1);
 
   typedef logic [POWER_W-1:0] power_t;
@@ -249,7 +250,8 @@ module ks_sync_peak
   // cut to the lags seen after the peak. The energy of a window is the
   // difference of two running sums. The sums are padded in front with the
   // sum before lag 0, so candidate i reads padded entry peak + 1 + i - b at
-  // its window start and peak + 1 + i + L at its end.
+  // its window start and peak + 1 + i + L at its end. The padding at the top
+  // repeats the last sum, so that no offset can read past the array.
   cumulative_t [      PADDED-1:0] padded;
   offset_t                        front_offset_q;
   offset_t                        tail_offset_q;
@@ -271,7 +273,7 @@ module ks_sync_peak
   logic        [    OFFSET_W-1:0] length;
   logic                           energy_start;
 
-  assign padded = {running_q, cumulative_q, {CANDIDATES{cumulative_q[0]}}};
+  assign padded = {{TOP_PAD{running_q}}, cumulative_q, {CANDIDATES{cumulative_q[0]}}};
 
   always_comb begin
     oldest = peak_index_q >= index_t'(LOOK_BACK) ? OFFSET_W'(peak_index_q - LOOK_BACK) : '0;
@@ -514,9 +516,7 @@ module ks_sync_peak
     crossing && single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
-    select_valid_q |-> int'(front_offset_q) + CANDIDATES <= PADDED
-                       && int'(tail_offset_q) + CANDIDATES <= PADDED
-                       && front_offset_q < tail_offset_q);
+    select_valid_q |-> int'(tail_offset_q) <= SEEN + 1 && front_offset_q < tail_offset_q);
 
   a_one_candidate : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == SETTLE |-> candidate_valid_q[CANDIDATES-1]);
