@@ -422,6 +422,29 @@ module tb_sync;
                    gains, 30.0);
   endtask
 
+  // Weak first paths at N = 512 with the channel length near C - b
+  task automatic first_path_cases();
+    weak_first_path_window(64, 4, 58, 3.0, 11);
+    weak_first_path_window(64, 4, 58, 6.0, 7);
+    weak_first_path_window(64, 4, 58, 10.0, 13);
+    weak_first_path_window(128, 8, 118, 3.0, 9);
+    weak_first_path_window(128, 8, 118, 6.0, 12);
+    weak_first_path_window(128, 8, 118, 10.0, 5);
+  endtask
+
+  task automatic report();
+    $display("sync: worst detection latency %0d samples after det.start", worst_latency);
+    foreach (worst_coarse[snr]) begin
+      $display("sync: %0d dB worst CFO error, coarse %.0f Hz, refined %.0f Hz", snr,
+               worst_coarse[snr], worst_fine[snr]);
+    end
+    $display("sync: RMS CFO error over %0d packets, coarse %.0f Hz, refined %.0f Hz", measured,
+             $sqrt(sum_square_coarse / measured), $sqrt(sum_square_fine / measured));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  endtask
+
   case_t cases[$];
   case_t c;
 
@@ -454,6 +477,12 @@ module tb_sync;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     rx_enable = 1'b1;
+
+    // The first-path cases run on their own
+    if ($test$plusargs("first_path")) begin
+      first_path_cases();
+      report();
+    end
 
     // Sizes, channels and SNR from 5 to 30 dB, CFO over the acquisition range
     cases = '{
@@ -498,14 +527,6 @@ module tb_sync;
     weak_first_path(256, 32, 3.0, 11);
     weak_first_path(512, 64, 3.0, 11);
 
-    // Weak first paths at N = 512 with the channel length near C - b
-    weak_first_path_window(64, 4, 58, 3.0, 11);
-    weak_first_path_window(64, 4, 58, 6.0, 7);
-    weak_first_path_window(64, 4, 58, 10.0, 13);
-    weak_first_path_window(128, 8, 118, 3.0, 9);
-    weak_first_path_window(128, 8, 118, 6.0, 12);
-    weak_first_path_window(128, 8, 118, 10.0, 5);
-
     // Late echoes
     late_echo(512, 128, 6.0, 80, 45.0);
     late_echo(512, 128, 6.0, 96, 38.0);
@@ -529,16 +550,7 @@ module tb_sync;
     training_in_full_pilot();
     warm_up_after_reset();
 
-    $display("sync: worst detection latency %0d samples after det.start", worst_latency);
-    foreach (worst_coarse[snr]) begin
-      $display("sync: %0d dB worst CFO error, coarse %.0f Hz, refined %.0f Hz", snr,
-               worst_coarse[snr], worst_fine[snr]);
-    end
-    $display("sync: RMS CFO error over %0d packets, coarse %.0f Hz, refined %.0f Hz", measured,
-             $sqrt(sum_square_coarse / measured), $sqrt(sum_square_fine / measured));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
+    report();
   end
 
   // ---------------------------------------------------------------------------

@@ -196,7 +196,10 @@ module ks_sync
   logic        [LANES-1:0][20:0] xcorr_power;
   logic        [LANES-1:0][20:0] xcorr_excess;
   logic        [LANES-1:0]       xcorr_above;
+  logic        [LANES-1:0]       xcorr_path;
+  logic        [LANES-1:0]       xcorr_far_path;
   logic                          xcorr_spread;
+  logic        [      2:0]       far_shift;
   logic signed [LANES-1:0][ 9:0] first_re;
   logic signed [LANES-1:0][ 9:0] first_im;
   logic signed [LANES-1:0][ 9:0] second_re;
@@ -218,6 +221,12 @@ module ks_sync
     end
   end
 
+  // At N = 64 the lags before a path see a cyclic shift of the same body, and
+  // the correlation's sidelobes stay low. Against a longer body they reach
+  // 12 dB under the peak in a third to a half of the packets, so there a path
+  // more than 6 dB under the peak needs twice the metric.
+  assign far_shift = static_set.log2n == 4'd6 ? 3'd3 : 3'd4;
+
   ks_sync_xcorr #(
     .IN_W(IN_W)
   ) u_xcorr (
@@ -231,6 +240,7 @@ module ks_sync
     .scale        (scale_q),
     .sync_ref     (sync_ref),
     .xcorr_thresh (sync_set.xcorr_thresh),
+    .far_shift    (far_shift),
     .spread_allow (long_plateau_q && below_q),
     .spread_from  (spread_from),
     .out_valid    (xcorr_valid),
@@ -238,6 +248,8 @@ module ks_sync
     .out_power    (xcorr_power),
     .out_excess   (xcorr_excess),
     .out_above    (xcorr_above),
+    .out_path     (xcorr_path),
+    .out_far_path (xcorr_far_path),
     .out_spread   (xcorr_spread),
     .out_first_re (first_re),
     .out_first_im (first_im),
@@ -302,6 +314,8 @@ module ks_sync
     .in_power    (xcorr_power),
     .in_excess   (xcorr_excess),
     .in_above    (xcorr_above),
+    .in_path     (xcorr_path),
+    .in_far_path (xcorr_far_path),
     .in_spread   (xcorr_spread),
     .in_first_re (first_re),
     .in_first_im (first_im),

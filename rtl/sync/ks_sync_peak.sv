@@ -14,6 +14,8 @@ module ks_sync_peak
   input  logic        [     LANES-1:0][20:0] in_power,
   input  logic        [     LANES-1:0][20:0] in_excess,
   input  logic        [     LANES-1:0]       in_above,
+  input  logic        [     LANES-1:0]       in_path,
+  input  logic        [     LANES-1:0]       in_far_path,
   input  logic                               in_spread,
   input  logic signed [     LANES-1:0][ 9:0] in_first_re,
   input  logic signed [     LANES-1:0][ 9:0] in_first_im,
@@ -47,12 +49,14 @@ module ks_sync_peak
   localparam int METRIC_SHIFT = 5;
   localparam int LIMIT = 1 << 13;
   localparam int WEIGHT_SHIFT = 3;
+  localparam int CLOSE_SHIFT = 2;
+  localparam int FAR_SHIFT = 4;
   localparam int LOOK_BACK = 15;
   localparam int CANDIDATES = LOOK_BACK + 1;
   localparam int EXTRA_BEATS = 7;
   localparam int SEEN = (BEATS + EXTRA_BEATS) * LANES;
   localparam int ENERGY_SHIFT = 6;
-  localparam int NEAR_SHIFT = 5;
+  localparam int NEAR_SHIFT = 4;
   localparam int ENERGY_W = POWER_W - ENERGY_SHIFT;
   localparam int CUMULATIVE_W = ENERGY_W + $clog2(SEEN);
   localparam int OFFSET_W = $clog2(CANDIDATES + 1 + SEEN);
@@ -69,7 +73,6 @@ module ks_sync_peak
   typedef logic signed [PHASE_W-1:0] word_t;
   typedef logic [CUMULATIVE_W-1:0] cumulative_t;
   typedef logic [OFFSET_W-1:0] offset_t;
-  typedef logic [$clog2(CANDIDATES)-1:0] pick_t;
 
   typedef struct packed {
     power_t     power;
@@ -159,6 +162,9 @@ module ks_sync_peak
   // runs, so that the window energies of Section 6 see the channel's tail
   // without adding latency.
   state_e                    state_q;
+  power_t      [   LAGS-1:0] history_q;
+  logic        [   LAGS-1:0] path_q;
+  logic        [   LAGS-1:0] far_path_q;
   cumulative_t               running_q;
   cumulative_t [   SEEN-1:0] cumulative_q;
   logic        [EXTRA_W-1:0] extra_q;
@@ -206,6 +212,9 @@ module ks_sync_peak
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      history_q    <= '0;
+      path_q       <= '0;
+      far_path_q   <= '0;
       running_q    <= '0;
       cumulative_q <= '0;
       extra_q      <= '0;
@@ -218,6 +227,11 @@ module ks_sync_peak
       second_im_q  <= '0;
       base_lag_q   <= '0;
     end else begin
+      if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
+        history_q  <= {in_power, history_q[LAGS-1:LANES]};
+        path_q     <= {in_path, path_q[LAGS-1:LANES]};
+        far_path_q <= {in_far_path, far_path_q[LAGS-1:LANES]};
+      end
       if (history_shift) begin
         running_q    <= beat_total;
         cumulative_q <= {beat_cumulative, cumulative_q[SEEN-1:LANES]};
@@ -238,6 +252,31 @@ module ks_sync_peak
         second_re_q  <= taken.second_re;
         second_im_q  <= taken.second_im;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Earliest path near the peak
+  // ---------------------------------------------------------------------------
+  // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
+  // it is a path and one within 12 dB when it is a far path, so that a
+  // sidelobe of the correlation does not pass for a first path. The peak
+  // stands when no earlier lag counts.
+  logic   [LAGS-1:0] close;
+  logic   [LAGS-1:0] far;
+  logic   [LAGS-1:0] near;
+  index_t            earliest;
+
+  always_comb begin
+    for (int i = 0; i < LAGS; i++) begin
+      close[i] = {history_q[i], CLOSE_SHIFT'(0)} >= {CLOSE_SHIFT'(0), peak_power_q};
+      far[i] = {history_q[i], FAR_SHIFT'(0)} >= {FAR_SHIFT'(0), peak_power_q};
+      near[i]  = ((close[i] && path_q[i]) || (far[i] && far_path_q[i]))
+               && index_t'(i) <= peak_index_q && i + LOOK_BACK >= int'(peak_index_q);
+    end
+    earliest = peak_index_q;
+    for (int i = LAGS - 1; i >= 0; i--) begin
+      if (near[i]) earliest = index_t'(i);
     end
   end
 
@@ -351,14 +390,17 @@ module ks_sync_peak
         floor_energy_q <= largest - (largest >> NEAR_SHIFT);
       end
 
-      // Latest candidate near the largest energy
+      // Latest candidate near the largest energy, or an earlier path
       if (best_valid_q) begin
-        pick_t pick;
-        pick = pick_t'(CANDIDATES - 1);
+        index_t pick;
+        pick = peak_index_q;
         for (int i = 0; i < CANDIDATES; i++) begin
-          if (candidate_valid_q[i] && energy_q[i] >= floor_energy_q) pick = pick_t'(i);
+          if (candidate_valid_q[i] && energy_q[i] >= floor_energy_q) begin
+            pick = peak_index_q - index_t'(LOOK_BACK - i);
+          end
         end
-        window_start_q <= base_lag_q + TIME_W'(peak_index_q) - TIME_W'(LOOK_BACK) + TIME_W'(pick);
+        if (earliest < pick) pick = earliest;
+        window_start_q <= base_lag_q + TIME_W'(pick);
         start_valid_q  <= 1'b1;
       end
     end

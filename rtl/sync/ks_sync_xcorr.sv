@@ -17,6 +17,7 @@ module ks_sync_xcorr
   input  logic        [       4:0]           scale,
   input  sync_ref_t                          sync_ref,
   input  logic        [      15:0]           xcorr_thresh,
+  input  logic        [       2:0]           far_shift,
   input  logic                               spread_allow,
   input  logic        [TIME_W-1:0]           spread_from,
   output logic                               out_valid,
@@ -24,6 +25,8 @@ module ks_sync_xcorr
   output logic        [ LANES-1:0][    20:0] out_power,
   output logic        [ LANES-1:0][    20:0] out_excess,
   output logic        [ LANES-1:0]           out_above,
+  output logic        [ LANES-1:0]           out_path,
+  output logic        [ LANES-1:0]           out_far_path,
   output logic                               out_spread,
   output logic signed [ LANES-1:0][     9:0] out_first_re,
   output logic signed [ LANES-1:0][     9:0] out_first_im,
@@ -54,6 +57,7 @@ module ks_sync_xcorr
   localparam int WINDOW_POWER_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
+  localparam int PATH_SHIFT = 3;
   localparam int FLOOR_SHIFT = 2;
   localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 8;
@@ -402,6 +406,9 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // The metric |X|^2 / (128 P) is one for a perfect match, P the window power
   // of the levels, so the Q0.16 threshold compares |X|^2 * 2^9 with thr * P.
+  // A lag is a path when |X|^2 reaches 8 P, a metric of 1/16, and a far path
+  // when it reaches P << far_shift. The sidelobes of the correlation, whose
+  // mean is near 2 P, seldom reach either.
   function automatic power_t power_of(corr_t re, corr_t im);
     logic signed [2*CORR_W-1:0] re_square;
     logic signed [2*CORR_W-1:0] im_square;
@@ -444,6 +451,8 @@ module ks_sync_xcorr
   power_t      [ LANES-1:0]      excess_q;
   power_t      [ LANES-1:0]      excess;
   logic        [ LANES-1:0]      above_q;
+  logic        [ LANES-1:0]      path_q;
+  logic        [ LANES-1:0]      far_path_q;
   half_t       [ LANES-1:0][1:0] power_re_q;
   half_t       [ LANES-1:0][1:0] power_im_q;
   spread_t                       beat_spread_q;
@@ -477,6 +486,8 @@ module ks_sync_xcorr
       power_q       <= '0;
       excess_q      <= '0;
       above_q       <= '0;
+      path_q        <= '0;
+      far_path_q    <= '0;
       power_re_q    <= '0;
       power_im_q    <= '0;
       beat_spread_q <= '0;
@@ -488,7 +499,9 @@ module ks_sync_xcorr
       valid_power_q <= valid_square_q;
       if (valid_square_q) begin
         for (int l = 0; l < LANES; l++) begin
-          above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+          above_q[l]    <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+          path_q[l]     <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << PATH_SHIFT;
+          far_path_q[l] <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << far_shift;
         end
         power_q       <= square_q;
         excess_q      <= excess;
@@ -515,6 +528,8 @@ module ks_sync_xcorr
   power_t  [       LANES-1:0]      out_power_q;
   power_t  [       LANES-1:0]      out_excess_q;
   logic    [       LANES-1:0]      out_above_q;
+  logic    [       LANES-1:0]      out_path_q;
+  logic    [       LANES-1:0]      out_far_path_q;
   logic                            out_spread_q;
   half_t   [       LANES-1:0][1:0] out_re_q;
   half_t   [       LANES-1:0][1:0] out_im_q;
@@ -530,6 +545,8 @@ module ks_sync_xcorr
       out_power_q      <= '0;
       out_excess_q     <= '0;
       out_above_q      <= '0;
+      out_path_q       <= '0;
+      out_far_path_q   <= '0;
       out_spread_q     <= 1'b0;
       out_re_q         <= '0;
       out_im_q         <= '0;
@@ -550,6 +567,8 @@ module ks_sync_xcorr
         out_power_q <= power_q;
         out_excess_q <= excess_q;
         out_above_q <= above_q;
+        out_path_q <= path_q;
+        out_far_path_q <= far_path_q;
         out_re_q <= power_re_q;
         out_im_q <= power_im_q;
         stamp_out_q <= stamp_power_q;
@@ -557,12 +576,14 @@ module ks_sync_xcorr
     end
   end
 
-  assign out_valid  = valid_out_q;
-  assign out_stamp  = stamp_out_q;
-  assign out_power  = out_power_q;
-  assign out_excess = out_excess_q;
-  assign out_above  = out_above_q;
-  assign out_spread = out_spread_q;
+  assign out_valid    = valid_out_q;
+  assign out_stamp    = stamp_out_q;
+  assign out_power    = out_power_q;
+  assign out_excess   = out_excess_q;
+  assign out_above    = out_above_q;
+  assign out_path     = out_path_q;
+  assign out_far_path = out_far_path_q;
+  assign out_spread   = out_spread_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
