@@ -325,6 +325,7 @@ module tb_sync;
     stream_model stream;
     packet_model packet;
     longint      base;
+    string       name;
     int          delays [];
     real         gains  [];
     delays = '{0, delay};
@@ -343,9 +344,9 @@ module tb_sync;
     base = sent;
     play(stream, 1'b0, length);
     flush();
-    check($sformatf("first path %.0f dB under one %0d later, N 512, C %0d, b %0d, L %0d",
-                    under_db, delay, prefix, backoff, length), stream, base, -1, false_alarms,
-          length - 1 - delay, backoff);
+    name = $sformatf("first path %.0f dB under one %0d later, N 512", under_db, delay);
+    name = $sformatf("%s, C %0d, b %0d, L %0d", name, prefix, backoff, length);
+    check(name, stream, base, -1, false_alarms, length - 1 - delay, backoff);
     static_set.backoff = '0;
   endtask
 
