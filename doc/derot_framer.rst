@@ -28,7 +28,7 @@ The unit holds the parts below.
      - Function
    * - ``ks_derot_framer``
      - ``clk``
-     - Request capture, delay line in ``ks_ram_2p``
+     - Request capture, delay line in ``ks_ram_2p``, replay delay
    * - ``ks_derot_framer_ctrl``
      - ``clk_core``
      - Packet timeline, windows, lane realignment, NCO, descriptors
@@ -87,14 +87,16 @@ The ports are those of the instance in ``ks_ofdm_rx``.
 3. Start timing
 ===============
 
-The delay line holds 64 beats. Each beat is read back ``K`` beats after its
-own write, with::
+The delay line holds 256 beats, the 64 beats of the start delay and room for
+one replay of the longest window (Section 4.1). Each beat is read back
+``K + R`` beats after its own write, with::
 
     K = min(63, 51 + ceil(b / 4))
 
-where ``b`` is the static back-off. ``K`` is at least one, so the read never
-meets the write of its cycle, and it is registered because ``b`` changes
-only while idle. A request is taken one cycle after its pulse. The first
+where ``b`` is the static back-off and ``R`` the replay delay, which is zero
+unless a start has come during a window. ``K`` is at least one, so the read
+never meets the write of its cycle, and the sum is registered because ``b``
+changes only while idle. A request is taken one cycle after its pulse. The first
 window starts at ``W0 = det.start - b``, and it must not have passed the
 realignment stage when the start is taken. ``frame_start`` must therefore
 pulse no later than the cycle in which the front end presents the beat with
@@ -169,16 +171,32 @@ full, so the FFT only receives whole symbols.
 the ``eop`` of the last window leaves the unit, so the sequencer can count
 windows up to the fall.
 
+4.1 Start during a window
+-------------------------
+
 When a new start arrives during a window of the previous packet, that window
-is still sent in full with its own descriptor. A window of the new packet
-that starts before it is finished is not sent, though its descriptor is used
-up, so a lost first full-pilot symbol leaves the packet to open with its
-second full-pilot symbol or its header. The samples of the old window after
-the new first window start are not derotated with the old NCO and are not
+is still sent in full with its own descriptor. If the new packet's first
+window starts before the old window is finished, the framer lengthens the
+delay line by the old window's remaining beats plus two (``R`` of
+Section 3) in the cycle in which the first window start reaches the
+realignment stage. The read address then steps back, the stream runs again
+from an earlier beat with its own time stamps, and the first window of the
+new packet opens when it passes the second time, after the old window has
+ended. The new packet therefore always opens with its first full-pilot
+symbol, whatever the SNR, and all its windows leave ``R`` beats later than
+they would otherwise.
+
+The samples of the old window after the new first window start are not
 meaningful. The sequencer only sends a start while framing when the header
-of the old packet is still pending, and then discards the old window. The
-front-end power step normally ends such a packet earlier, when the training
-of the next packet arrives over the noise.
+of the old packet is still pending, and then discards the old window.
+
+``R`` adds up over several such starts and returns to zero only when the
+framer is idle (no timeline, no window being sent and no start pending), at
+which point the stream skips forward to the normal delay. ``R`` is at most
+192 beats. At ``N`` = 512 a replay takes up to 130 beats, so a second start
+inside a window before the framer is idle cannot be replayed. Its first
+window is then not sent, though its descriptor is used up, and the packet
+opens with its second full-pilot symbol or its header.
 
 5. NCO and derotation
 =====================
@@ -202,7 +220,13 @@ test.
 From the front-end beat that holds the last sample of a window to the
 ``eop`` of that window takes at most ``K + 22`` cycles, mostly the ``K``
 beats of the delay line and the 18 cycles of the rotator. That is 73 cycles
-at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``.
+at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``. After a replay every
+window of the packet takes ``R`` cycles more.
+
+Synthesis alone at the slow corner (``make synth-derot_framer``) gives
+38,086 cells, of which 5,500 are registers, and an area of 0.98 mm2 with the
+delay line macros. It meets 96 MHz with 0.06 ns of slack by the layout
+estimate.
 
 7. Verification
 ===============
@@ -237,7 +261,10 @@ of ``ks_derot_framer`` starting from a random value before reset.
      - Three packets at ``N`` 64 and ``C`` 8, each start pulsed with
        ``clk_core`` gated
    * - Start while framing
-     - New first window inside the window being sent, and in a prefix
+     - New first window inside the window being sent at ``N`` 128 and 512
+       and twice in a row at ``N`` 64, each opened with its first full
+       pilot after a replay (four replays counted), and a new first window
+       in a prefix
    * - No count
      - Framing ends after data symbol 255
    * - Saturation

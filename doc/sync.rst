@@ -33,7 +33,7 @@ The unit holds five parts, each in its own module.
      - Coarse derotation, three-bit levels, four-lane cross-correlation,
        spread sum
    * - ``ks_sync_peak``
-     - Peak window, first-path timing, fine CFO, vectoring CORDIC
+     - Peak window, window energies and timing, fine CFO, vectoring CORDIC
 
 The input register saturates each component to 12 bits and holds its value
 while the synchronizer sleeps, so nothing behind it toggles. Both correlators
@@ -60,7 +60,11 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - Low stops the search at once, with no detection and no false alarm
    * - ``static_set``
      - in
-     - ``log2n`` and ``cp_quarter`` give ``N`` and ``C``
+     - ``log2n`` and ``cp_quarter`` give ``N`` and ``C``, ``backoff`` gives
+       ``b``
+   * - ``chan_len``
+     - in
+     - Channel length ``L`` of the packet settings
    * - ``sync_set``
      - in
      - ``energy_gate``, ``auto_thresh``, ``xcorr_thresh``, ``search_window``
@@ -173,15 +177,16 @@ after the fall, 24 samples after the single-lag gate. Opened earlier, it adds
 up the correlation of the prefix with the reference, which reaches the
 threshold ahead of the body on long channels.
 
-Each lag also carries two path flags for the timing of Section 6. A lag is a
-path when ``|X|^2 >= 8 P_q`` (a metric of 1/16) and a far path when
-``|X|^2 >= 8 P_q`` at ``N`` = 64 or ``|X|^2 >= 16 P_q`` from ``N`` = 128 on.
-The sidelobes of the correlation have a mean near ``2 P_q``. At ``N`` = 64
-the lags before a path see a cyclic shift of the same body, and the largest
-of 15 sidelobes passes ``8 P_q`` in about 0.1 % of the packets. Against a
-longer body the sidelobes are those of unrelated samples, and the largest of
-15 passes ``8 P_q`` in 5 % (``N`` = 128) to 17 % (``N`` = 512) of the packets
-and ``16 P_q`` in at most 0.2 %.
+Each lag also carries two path flags and an excess for the timing of
+Section 6. A lag is a path when ``|X|^2 >= 8 P_q`` (a metric of 1/16) and a
+far path when ``|X|^2 >= 8 P_q`` at ``N`` = 64 or ``|X|^2 >= 16 P_q`` from
+``N`` = 128 on. Its excess is ``E = max(|X|^2 - 8 P_q, 0)``. The sidelobes of
+the correlation have a mean near ``2 P_q``. At ``N`` = 64 the lags before a
+path see a cyclic shift of the same body, and the largest of 15 sidelobes
+passes ``8 P_q`` in about 0.1 % of the packets. Against a longer body the
+sidelobes are those of unrelated samples, and the largest of 15 passes
+``8 P_q`` in 5 % (``N`` = 128) to 17 % (``N`` = 512) of the packets and
+``16 P_q`` in at most 0.2 %.
 
 6. Timing
 =========
@@ -192,10 +197,15 @@ crossing beat are in the window. The peak is the largest ``|X|^2`` from the
 crossing beat on, the earliest one on a tie. A spread crossing can come after
 the strongest path has passed, so for a spread crossing without a single-lag
 crossing in the same beat the peak is sought from three beats before the
-crossing beat on. ``det.start`` is the earliest lag of the window, among the
-16 lags up to the peak, that counts as below, or the peak when none does.
+crossing beat on.
 
-.. list-table:: Lags that count for the start
+``det.start`` is the earlier of two candidates among the 16 lags up to the
+peak, the first path and the energy start.
+
+The first path is the earliest lag that counts as below, or the peak when
+none does.
+
+.. list-table:: Lags that count as a first path
    :header-rows: 1
    :widths: 40 60
 
@@ -206,14 +216,31 @@ crossing beat on. ``det.start`` is the earliest lag of the window, among the
    * - At least a sixteenth (within 12 dB)
      - Far path
 
-This is the rule of ``interface.rst`` Section 5 with the flags added. Without
-them a sidelobe within 12 dB of the peak sets the start early in a third to
-a half of the packets from ``N`` = 128 on, which moves the channel's tail out
-of the projection window. With them a first path is found when it is a path
-or far path of its own, which holds at 30 dB for a first path up to about
-7 dB under a later one at ``N`` = 64 and about 3 dB under from ``N`` = 128 on.
-A weaker first path leaves the start on the later path, late by up to 15
-samples, which the back-off covers when it is set for the channel.
+The energy start is chosen by the energy that the projection window of the
+estimator would capture. For a start ``s`` that window runs from ``s - b``
+to ``s + L - 1``, and its energy is the sum of the excess ``E`` over those
+lags. The energy start is the latest lag whose window holds at least 15/16
+of the largest energy of the 16. It moves the start onto a first path that
+the flags miss when leaving that path out would lose more than 1/16 of the
+energy in the window, and it passes over a start that would lose the
+channel's tail.
+
+The energy is summed over the lags that have been seen. The energy history
+continues for seven beats after the peak window, while the fine CORDIC runs,
+so 60 lags are seen from four beats before the crossing beat on. ``b`` is cut
+to the lags seen before the earliest candidate and ``L`` to the lags seen
+after the peak, so that every candidate is measured over a window of the
+same length. The window energies are differences of two running sums of
+``E / 64``, and the best candidate is found in three pipelined steps.
+
+The first path is kept because the energy start alone set the start 7 to 15
+samples early on channels with an echo 48 to 100 samples late, with the
+committed seeds of ``make test-sync`` and ``make test-sync_random_state``.
+Those channels put correlation energy above ``8 P_q`` on several lags before
+the first path, which the flags and their limits against the peak reject.
+The energy start alone also lost a first path 6 dB under a later one at
+``N`` = 64 in two of seven seeds. With 1/32 in place of 1/16 the earlier of
+the two still started 7 samples early on one echo channel.
 
 ``det.metric`` is ``|X|^2 / 32`` of the peak, saturated to 16 bits.
 
@@ -279,7 +306,14 @@ in the first lane of the crossing beat, and at most ``det.start + 187`` after a
 spread crossing, whose start can be the oldest lag of the window. Both are
 inside the 192 samples that the framer allows. Of the 26 cycles, the
 cross-correlation takes 8, the rest of the peak window 3, the refinement 2,
-the fine CORDIC 12 and the output register one.
+the fine CORDIC 12 and the output register one. The seven beats of energy
+history and the three steps of the start are taken while the CORDIC runs.
+With gaps in the input the energy history waits for its beats, which costs
+no samples against the deadline.
+
+Synthesis alone at the slow corner (``make synth-sync``) gives 125,765
+cells, of which 12,263 are registers, and an area of 1.66 mm2. It meets
+96 MHz with 0.35 ns of slack by the layout estimate.
 
 10. Settings
 ============
@@ -323,6 +357,14 @@ within five standard deviations of the lag-16 estimate, and with
 ``make test-sync_random_state`` runs the same testbench with every register
 of ``ks_sync`` starting from a random value before reset.
 
+``make test-sync_first_path`` runs the same testbench on weak first paths
+only, at ``N`` = 512 with ``L`` near ``C - b``. There a start counts when
+both paths fall in the projection window, from ``b`` samples before the
+start to ``L - 1`` samples after it, so it may lie up to ``b`` samples late
+or up to ``L - 1 - d`` samples early, with ``d`` the delay of the later
+path. The testbench sets ``L`` of the other cases to the span of their
+channel.
+
 .. list-table:: Test cases
    :header-rows: 1
    :widths: 34 66
@@ -362,21 +404,50 @@ of ``ks_sync`` starting from a random value before reset.
    * - False trigger before two equal paths
      - A truncated training 14 dB over the noise, then a packet 16 dB
        stronger on two equal paths 20 samples apart
+   * - Weak first path in a long window (``make test-sync_first_path``)
+     - A first path 3, 6 and 10 dB under a later one 5 to 13 samples after
+       it, at ``C`` = 64 with ``b`` = 4 and ``L`` = 58, and at ``C`` = 128
+       with ``b`` = 8 and ``L`` = 118, 30 dB
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 183 samples, the coarse error is
-below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. Every other
-case passes with seeds 5, 7, 8, 9 and 10 as well, and the channels with no
-dominant path pass with seeds 7 and 8. With seeds 5, 9 and 10 two equal paths
-20 to 75 samples apart can set the start on a sidelobe 15 samples early or on
-the later path, as they do without the spread sum, and with seed 5 the
-exponential profile at ``N`` = 256 starts 13 samples early.
+below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. Every case of
+``make test-sync`` passes with seeds 7 and 8 as well. With seeds 5, 9 and 10
+two equal paths 20 to 75 samples apart can set the start on a sidelobe or on
+the later path, and with seeds 5 and 9 the exponential profile at ``N`` =
+256 starts 13 and 8 samples early.
+
+The weak first paths were run with the committed seed and with seeds 5, 7,
+8, 9 and 10. The results are given in the following table.
+
+.. list-table:: Weak first paths at N = 512 (``make test-sync_first_path``)
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - Passing seeds
+     - Failures
+   * - 3 dB under, ``C`` = 64 and 128
+     - 6 of 6
+     - None
+   * - 6 dB under one 7 later, ``C`` = 64
+     - 4 of 6
+     - Start on the later path
+   * - 6 dB under one 12 later, ``C`` = 128
+     - 4 of 6
+     - Start on the later path, 4 samples past the back-off
+   * - 10 dB under one 13 later, ``C`` = 64
+     - 1 of 6
+     - Start on the later path
+   * - 10 dB under one 5 later, ``C`` = 128
+     - 6 of 6
+     - None, the later path lies within the back-off
 
 The timing rule has limits that follow from the sidelobes of a 64-sample
 correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
 under from ``N`` = 128 on, is often not a path of its own, because the
-sidelobes of the later path can take half its energy, and the start then
-stays on the later path. When the peak is weak, as in a long channel with no
+sidelobes of the later path can take half its energy. Its excess is then
+also too small for the energy start, and the start stays on the later path. When the peak is weak, as in a long channel with no
 dominant path, a sidelobe that is a path can still pass the 6 dB test and
 set the start a few samples early. In such a channel a first path that has
 faded under the sidelobes is not found either, and the start then comes a few
