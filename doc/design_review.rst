@@ -147,8 +147,11 @@ A second reading of the plan gave the cases below.
      - Serious
      - Timing moves back from the peak to the earliest of the 16 lags
        before it that is within 12 dB of the peak and clear of the
-       reference's sidelobes.
-     - ``sync`` (first path 3 to 7 dB under a later one), ``top-random``
+       reference's sidelobes, or further to the latest start whose window
+       of ``L + b`` taps holds 15/16 of the largest window energy.
+     - ``sync`` (first path 3 to 7 dB under a later one),
+       ``sync_first_path`` (3, 6 and 10 dB under at ``N`` = 512 with ``L``
+       near ``C - b``, known issue), ``top-random``
    * - S3
      - A one-symbol acknowledgement in the no-buffer build took about 733
        cycles against 640.
