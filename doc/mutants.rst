@@ -200,35 +200,35 @@ as the name after ``make test-``.
      - killed
    * - M04
      - ``sync``
-     - ``ks_sync.sv:97``
+     - ``ks_sync.sv:102``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
      - ``sync``
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:360``
+     - ``ks_sync.sv:394``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:383``
+     - ``ks_sync.sv:417``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
      - killed
    * - M07
      - ``derot_framer``
-     - ``ks_derot_framer.sv:61``
+     - ``ks_derot_framer.sv:63``
      - ``stop_request_q  <= 1'b0;``
      - ``stop_request_q  <= 1'b1;``
      - ``derot_framer``
      - equivalent
    * - M09
      - ``derot_framer``
-     - ``ks_derot_framer_ctrl.sv:177``
+     - ``ks_derot_framer_ctrl.sv:195``
      - ``nsym_known_q  <= 1'b0;``
      - ``nsym_known_q  <= 1'b1;``
      - ``derot_framer``
@@ -382,7 +382,7 @@ as the name after ``make test-``.
      - killed
    * - M31
      - ``derot_framer``
-     - ``ks_derot_framer_ctrl.sv:81``
+     - ``ks_derot_framer_ctrl.sv:86``
      - ``nsym_taken_q  <= 1'b0;``
      - ``nsym_taken_q  <= 1'b1;``
      - ``derot_framer``
