@@ -323,6 +323,20 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-latency-buf``
      - buffered
      - As above against 784 cycles.
+   * - ``test-top-latency-sweep-nobuf``
+     - no-buffer
+     - 21 settings at ``N`` = 512, ``C`` = 64, guard 16, two packets each
+       at the minimum gap, 45 dB SNR, echo channels, no backpressure.
+       ``P`` of 4 and 32, ``b`` of 0, 8 and 32, ``Q`` of 0, 2 and 4,
+       ``L`` from 1 to ``C - b`` with ``L + b = C`` in most, BPSK and
+       256-QAM, one and two full-pilot symbols, one and 20 data symbols.
+       The slowest corner (``Q`` = 4, ``L + b = C``, two full-pilot
+       symbols, one data symbol, 32 pilots, 256-QAM) is run with ``b`` of 0
+       and 8. Every data symbol against 640 cycles, and one line per
+       setting with its worst and last figures.
+   * - ``test-top-latency-sweep-buf``
+     - buffered
+     - As above against 784 cycles.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum

@@ -7,10 +7,13 @@ package ks_tb_pkg;
   import ks_pkg::*;
   import ks_tb_model_pkg::*;
 
+  typedef class ks_tb_corner_tests;
+
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
   `include "ks_tb_scoreboard.svh"
   `include "ks_tb_env.svh"
   `include "ks_tb_tests.svh"
+  `include "ks_tb_tests_corner.svh"
 
 endpackage

@@ -30,7 +30,12 @@ class ks_tb_tests;
       "backoff":       backoff();
       "accuracy":      accuracy(200);
       "accuracy_short": accuracy(5);
-      default:         $fatal(1, "unknown test %s", name);
+      default: begin
+        ks_tb_corner_tests corner = new(env);
+        bit known;
+        corner.run_corner(name, known);
+        if (!known) $fatal(1, "unknown test %s", name);
+      end
     endcase
     env.show_counters();
     env.report(name);

@@ -30,6 +30,11 @@ TOP_RUNS := \
   top-backoff:top_nobuf:backoff:40 \
   top-accuracy-short:top_nobuf:accuracy_short:41
 
+# Latency sweep and corner tests
+TOP_RUNS += \
+  top-latency-sweep-nobuf:top_nobuf:latency_sweep:43 \
+  top-latency-sweep-buf:top_buf:latency_sweep:44
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
 top_arg   = $(if $(filter-out -,$(call top_field,$(1),3)),+test=$(call top_field,$(1),3))
