@@ -337,6 +337,32 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-latency-sweep-buf``
      - buffered
      - As above against 784 cycles.
+   * - ``test-top-false-trigger-low-snr``
+     - no-buffer
+     - A decoy (a training and one full-pilot symbol, nothing after it)
+       followed 1050 samples later by a four-symbol QPSK packet at the same
+       level, ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, ``Q`` = 0, flat
+       channel, at 3 dB and at 10 dB SNR. A training burst alone is never
+       confirmed, so the decoy carries a full-pilot symbol to open framing.
+       The packet is confirmed while the decoy's header is pending and the
+       decoy's windows cover its first full-pilot window. A header-error
+       record for each decoy and an ok record for each packet.
+       ``+silence=N`` changes the silence.
+   * - ``test-top-first-path``
+     - no-buffer
+     - ``N`` = 512, ``b`` = 8, ``L = C - b`` with ``C`` of 64 and 128, 16
+       pilots. Two paths 12 samples apart, the first 3, 6 and 10 dB under
+       the later one, two packets each (16- and 64-QAM, ``Q`` of 0, 2 and
+       4), 45 dB SNR, no phase noise. Every packet ok, every hard decision
+       checked.
+   * - ``test-top-evm``
+     - no-buffer
+     - Three QPSK packets (``Q`` of 0, 2 and 4) at each of 5, 10 and 30 dB
+       SNR on flat channels, at ``N`` = 64 (``C`` = 16, 8 pilots) and
+       ``N`` = 512 (``C`` = 64, 16 pilots). Every record's ``evm`` and
+       ``snr`` are compared with the reference, and a packet that is not
+       compared fails. The difference of each packet and its mean per SNR
+       are printed.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum

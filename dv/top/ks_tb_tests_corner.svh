@@ -20,6 +20,15 @@ localparam int SWEEP_GUARD  = 16;
 localparam int SWEEP_LONG   = 20;
 localparam int SWEEP_REPEAT = 2;
 
+// Silence after the decoy of the false-lock test. On the design as it
+// stands, 900 to 1200 samples confirm the packet once the estimator is idle
+// and while the decoy's header is pending. With less the packet is dropped
+// for a busy estimator, with more it is received. +silence=N overrides it.
+localparam int FALSE_LOCK_SILENCE = 1050;
+
+// Later path of the first-path test, inside the 16 lags of the timing rule
+localparam int FIRST_PATH_DELAY = 12;
+
 class ks_tb_corner_tests extends ks_tb_tests;
 
   function new(ks_tb_env env);
@@ -30,8 +39,11 @@ class ks_tb_corner_tests extends ks_tb_tests;
   task automatic run_corner(string name, output bit known);
     known = 1'b1;
     case (name)
-      "latency_sweep": latency_sweep();
-      default:         known = 1'b0;
+      "latency_sweep":         latency_sweep();
+      "false_trigger_low_snr": false_trigger_low_snr();
+      "first_path":            first_path();
+      "evm":                   evm_snr();
+      default:                 known = 1'b0;
     endcase
   endtask
 
@@ -146,5 +158,192 @@ class ks_tb_corner_tests extends ks_tb_tests;
              target);
     expect_no_loss(lost, total);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Confirmed false lock just before a weak QPSK packet
+  // ---------------------------------------------------------------------------
+  // A training burst alone is never confirmed, so it never opens framing.
+  // The decoy is therefore a training and one full-pilot symbol with nothing
+  // after it, at the packet's level. It is confirmed and framed with the
+  // packet's settings, and its header window holds noise, so it ends with a
+  // header error. The decoy's windows run on over the packet's first
+  // full-pilot window.
+  task automatic false_trigger_low_snr();
+    real levels[2] = '{3.0, 10.0};
+    int silence = FALSE_LOCK_SILENCE;
+    int total = 0;
+
+    void'($value$plusargs("silence=%d", silence));
+    env.configure(env.new_cfg(512, 64, 8, 16, 16));
+    foreach (levels[c]) begin
+      ks_tb_channel channel = new(env.rng, env.noise_rms);
+      ks_tb_pkt_cfg pkt = env.new_pkt();
+      ks_tb_packet decoy;
+      ks_tb_packet packet;
+      int kept;
+      int offset;
+
+      pkt.modulation = MOD_QPSK;
+      pkt.nsym       = 4;
+      pkt.flags      = c + 1;
+      pkt.snr_db     = levels[c];
+      pkt.cfo_hz     = env.rng.range(-100.0e3, 100.0e3);
+      decoy  = env.tx.build(pkt);
+      packet = env.tx.build(pkt);
+      kept   = SHORT_LENGTH + pkt.fp_count() * env.cfg.period();
+      decoy.samples = new[kept](decoy.samples);
+
+      channel.append_silence(1024);
+      channel.append_packet(decoy);
+      channel.append_silence(silence);
+      channel.append_packet(packet);
+      channel.append_silence(MIN_GAP + 4096);
+      channel.finish();
+      env.packets = env.tx.count;
+
+      env.programmer.write_packet(pkt);
+      offset = env.source.load(channel);
+      decoy.air_start    += offset;
+      decoy.air_fp_body  += offset;
+      packet.air_start   += offset;
+      packet.air_fp_body += offset;
+      env.scoreboard.add(decoy, EXPECT_HEADER_ERROR);
+      env.scoreboard.add(packet, EXPECT_OK);
+      $display("[%0d] sending a decoy at air %0d and %s at air %0d, %0d samples of silence between",
+               env.vif.cycle, decoy.air_start, packet.describe(), packet.air_start, silence);
+      while (!env.source.stream_done()) @(posedge env.vif.clk);
+      env.drain();
+      total += 2;
+    end
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+    env.expect_counter(COUNT_HEADER_ERRORS, total / 2, total / 2, "CNT_HEADER_ERRORS");
+    env.expect_counter(COUNT_DROPS, 0, 0, "CNT_DROPS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First path 3, 6 and 10 dB under a later path, N = 512, L + b = C
+  // ---------------------------------------------------------------------------
+  // The later path is FIRST_PATH_DELAY taps after the first, inside the 16
+  // lags that the timing rule searches and more than b taps in, so a window
+  // that starts on the later path leaves the first path outside.
+  task automatic first_path();
+    real under[3] = '{3.0, 6.0, 10.0};
+    int prefixes[2] = '{64, 128};
+    int modulations[2] = '{MOD_QAM16, MOD_QAM64};
+    int total = 0;
+
+    foreach (prefixes[c]) begin
+      int backoff = 8;
+      int length = prefixes[c] - backoff;
+      ks_tb_pkt_cfg list[$];
+      expect_e outcomes[$];
+      ks_tb_packet sent[$];
+
+      env.configure(env.new_cfg(512, prefixes[c], backoff, 16, 16));
+      foreach (under[u]) begin
+        for (int p = 0; p < 2; p++) begin
+          ks_tb_pkt_cfg pkt = echo_packet(modulations[p], 2 * (u % 3), length, 3, SCENARIO_NONE);
+          pkt.span    = FIRST_PATH_DELAY + 1;
+          pkt.echo_db = under[u];
+          list.push_back(pkt);
+          outcomes.push_back(EXPECT_OK);
+        end
+      end
+      env.send(list, outcomes, 512, 4096, sent);
+      env.drain();
+      total += list.size();
+    end
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pilot EVM and SNR of the record at 5, 10 and 30 dB
+  // ---------------------------------------------------------------------------
+  // Flat channels keep every pilot weight near one, so the scoreboard always
+  // compares the record with the reference. A packet that is not compared
+  // fails here.
+  task automatic evm_snr();
+    real levels[3] = '{5.0, 10.0, 30.0};
+    int sizes[2] = '{64, 512};
+    int prefixes[2] = '{16, 64};
+    int pilots[2] = '{8, 16};
+    int guards[2] = '{4, 16};
+
+    foreach (sizes[c]) begin
+      ks_tb_pkt_cfg list[$];
+      expect_e outcomes[$];
+      ks_tb_packet sent[$];
+
+      env.configure(env.new_cfg(sizes[c], prefixes[c], 2, pilots[c], guards[c]));
+      foreach (levels[l]) begin
+        for (int p = 0; p < 3; p++) begin
+          ks_tb_pkt_cfg pkt = env.new_pkt();
+          pkt.modulation = MOD_QPSK;
+          pkt.q          = 2 * p;
+          pkt.nsym       = 6;
+          pkt.flags      = p;
+          pkt.snr_db     = levels[l];
+          pkt.cfo_hz     = env.rng.range(-100.0e3, 100.0e3);
+          list.push_back(pkt);
+          outcomes.push_back(EXPECT_OK);
+        end
+      end
+      env.send(list, outcomes, 512, 4096, sent);
+      env.drain();
+
+      foreach (levels[l]) begin
+        real worst = 0.0;
+        real mean = 0.0;
+        int compared = 0;
+        for (int p = 0; p < 3; p++) begin
+          ks_tb_packet packet = sent[3 * l + p];
+          real difference;
+          if (!quality_pair(packet, difference)) continue;
+          mean += difference;
+          if (abs_real(difference) > abs_real(worst)) worst = difference;
+          compared++;
+        end
+        $display("evm N=%0d at %0.0f dB: record minus reference %0.2f dB on average over %0d packets, worst %0.2f dB",
+                 sizes[c], levels[l], compared > 0 ? mean / compared : 0.0, compared, worst);
+      end
+    end
+  endtask
+
+  // Record EVM against the reference for one packet, in dB. Fails the
+  // test and returns zero when the packet has no ok record or a faded pilot
+  // keeps the scoreboard from comparing.
+  function bit quality_pair(ks_tb_packet packet, output real difference);
+    ks_tb_expected entry = null;
+    ks_tb_reception reference;
+    ks_tb_static_cfg cfg = packet.cfg;
+    real evm_ref;
+    real evm_dut;
+    real weakest = 1.0e30;
+
+    difference = 0.0;
+    foreach (env.scoreboard.expected[i]) begin
+      if (env.scoreboard.expected[i].packet == packet) entry = env.scoreboard.expected[i];
+    end
+    if (entry == null || !entry.have_record || entry.item.record.outcome != OUT_OK) begin
+      env.scoreboard.fail($sformatf("%s: no ok record, EVM not compared", packet.describe()));
+      return 1'b0;
+    end
+    reference = env.scoreboard.receive(entry, 1'b1);
+    foreach (cfg.pilot_pos[p]) begin
+      if (reference.csi[cfg.pilot_pos[p]] < weakest) weakest = reference.csi[cfg.pilot_pos[p]];
+    end
+    evm_ref = reference.evm();
+    evm_dut = entry.item.record.evm / 65536.0;
+    if (weakest < QUALITY_WEAK || evm_ref <= QUALITY_FLOOR || evm_dut <= 0.0) begin
+      env.scoreboard.fail($sformatf("%s: EVM not compared (pilot weight %0.3g, reference %0.3g, record %0.3g)",
+                                    packet.describe(), weakest, evm_ref, evm_dut));
+      return 1'b0;
+    end
+    difference = db10(evm_dut / evm_ref);
+    $display("  evm %s: record %0.4g (SNR %0.2f dB), reference %0.4g (%0.2f dB), %0.2f dB apart",
+             packet.describe(), evm_dut, $signed(entry.item.record.snr) / 256.0, evm_ref,
+             -db10(evm_ref), difference);
+    return 1'b1;
+  endfunction
 
 endclass

@@ -33,7 +33,10 @@ TOP_RUNS := \
 # Latency sweep and corner tests
 TOP_RUNS += \
   top-latency-sweep-nobuf:top_nobuf:latency_sweep:43 \
-  top-latency-sweep-buf:top_buf:latency_sweep:44
+  top-latency-sweep-buf:top_buf:latency_sweep:44 \
+  top-false-trigger-low-snr:top_nobuf:false_trigger_low_snr:45 \
+  top-first-path:top_nobuf:first_path:46 \
+  top-evm:top_nobuf:evm:47
 
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
