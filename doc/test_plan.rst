@@ -323,6 +323,46 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-latency-buf``
      - buffered
      - As above against 784 cycles.
+   * - ``test-top-latency-sweep-nobuf``
+     - no-buffer
+     - 21 settings at ``N`` = 512, ``C`` = 64, guard 16, two packets each
+       at the minimum gap, 45 dB SNR, echo channels, no backpressure.
+       ``P`` of 4 and 32, ``b`` of 0, 8 and 32, ``Q`` of 0, 2 and 4,
+       ``L`` from 1 to ``C - b`` with ``L + b = C`` in most, BPSK and
+       256-QAM, one and two full-pilot symbols, one and 20 data symbols.
+       The slowest corner (``Q`` = 4, ``L + b = C``, two full-pilot
+       symbols, one data symbol, 32 pilots, 256-QAM) is run with ``b`` of 0
+       and 8. Every data symbol against 640 cycles, and one line per
+       setting with its worst and last figures.
+   * - ``test-top-latency-sweep-buf``
+     - buffered
+     - As above against 784 cycles.
+   * - ``test-top-false-trigger-low-snr``
+     - no-buffer
+     - A decoy (a training and one full-pilot symbol, nothing after it)
+       followed 1050 samples later by a four-symbol QPSK packet at the same
+       level, ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, ``Q`` = 0, flat
+       channel, at 3 dB and at 10 dB SNR. A training burst alone is never
+       confirmed, so the decoy carries a full-pilot symbol to open framing.
+       The packet is confirmed while the decoy's header is pending and the
+       decoy's windows cover its first full-pilot window. A header-error
+       record for each decoy and an ok record for each packet.
+       ``+silence=N`` changes the silence.
+   * - ``test-top-first-path``
+     - no-buffer
+     - ``N`` = 512, ``b`` = 8, ``L = C - b`` with ``C`` of 64 and 128, 16
+       pilots. Two paths 12 samples apart, the first 3, 6 and 10 dB under
+       the later one, two packets each (16- and 64-QAM, ``Q`` of 0, 2 and
+       4), 45 dB SNR, no phase noise. Every packet ok, every hard decision
+       checked.
+   * - ``test-top-evm``
+     - no-buffer
+     - Three QPSK packets (``Q`` of 0, 2 and 4) at each of 5, 10 and 30 dB
+       SNR on flat channels, at ``N`` = 64 (``C`` = 16, 8 pilots) and
+       ``N`` = 512 (``C`` = 64, 16 pilots). Every record's ``evm`` and
+       ``snr`` are compared with the reference, and a packet that is not
+       compared fails. The difference of each packet and its mean per SNR
+       are printed.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
