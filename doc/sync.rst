@@ -64,7 +64,7 @@ The ports are those of the instance in ``ks_ofdm_rx``.
        ``b``
    * - ``chan_len``
      - in
-     - Channel length ``L`` of the packet settings
+     - Channel length ``L`` of the packet settings, read during the search
    * - ``sync_set``
      - in
      - ``energy_gate``, ``auto_thresh``, ``xcorr_thresh``, ``search_window``
@@ -83,6 +83,10 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``false_alarm``
      - out
      - One-cycle pulse per rejected trigger
+
+``chan_len`` comes from the packet settings before the sequencer captures
+them at confirmation, so a write of the channel length during a search can
+time that packet with the new value.
 
 3. Trigger
 ==========
