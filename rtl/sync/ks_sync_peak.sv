@@ -159,7 +159,7 @@ module ks_sync_peak
   // beat and three more, oldest lag at index 0, so the 15 lags before a peak
   // in the crossing beat are in it. Ties keep the earliest lag. The energy
   // history goes on for seven beats past the window while the fine CORDIC
-  // runs, so that the window energies of Section 6 see the channel's tail
+  // runs, so that the window energies see the channel's tail
   // without adding latency.
   state_e                    state_q;
   power_t      [   LAGS-1:0] history_q;
