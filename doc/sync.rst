@@ -237,9 +237,10 @@ after the peak, so that every candidate is measured over a window of the
 same length. The window energies are differences of two running sums of
 ``E / 64``, and the best candidate is found in three pipelined steps.
 
-The first path is kept because the energy start alone set the start 7 to 15
-samples early on channels with an echo 48 to 100 samples late, with the
-committed seeds of ``make test-sync`` and ``make test-sync_random_state``.
+The first path is kept because the energy start alone set the start 7
+samples early on channels with an echo 60 and 100 samples late, with the
+committed seeds of ``make test-sync`` and ``make test-sync_random_state``,
+and 15 samples early on an echo 48 samples late with seed 7.
 Those channels put correlation energy above ``8 P_q`` on several lags before
 the first path, which the flags and their limits against the peak reject.
 The energy start alone also lost a first path 6 dB under a later one at
