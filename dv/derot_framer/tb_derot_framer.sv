@@ -559,6 +559,10 @@ module tb_derot_framer;
     expected[$].content = 1'b0;
     expect_packet(0, latest, 0, cfo_word(1.0e6), 1'b0, 2);
     wait_idle();
+    if (u_dut.replay != '0) begin
+      $error("framer: replay of %0d beats left after framing ended", u_dut.replay);
+      errors++;
+    end
 
     // A start while framing that lands in a prefix
     set_symbol(64, 16, 3);
