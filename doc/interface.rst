@@ -420,6 +420,10 @@ and stands clear of the reference's sidelobes, so that a strong late path
 does not move the window past the first path. A lag within 6 dB of the peak
 needs ``|X|^2 >= 8 P``. A lag 6 to 12 dB under the peak needs
 ``|X|^2 >= 8 P`` at ``N`` = 64 and ``|X|^2 >= 16 P`` from ``N`` = 128 on.
+If it is earlier, the start is instead the latest lag whose projection
+window, from ``b`` samples before it to ``L`` samples after it, holds at
+least 15/16 of the largest such window energy, where each lag counts its
+``|X|^2`` above ``8 P``.
 
 The FFT window of each symbol starts ``b`` samples before the end of its
 prefix. The NCO phase is zero at the first sample of the first full-pilot
@@ -550,7 +554,8 @@ Each error case and its action is listed below.
    * - Output stalled, or no progress, for ``timeout`` cycles
      - As for overflow, record with timeout.
    * - New confirmation or power step while the header is pending
-     - Framing ends and acquisition restarts. If the header then shows a
+     - Framing ends and acquisition restarts, and the new packet's framing
+       opens with its first full-pilot symbol. If the header then shows a
        longer packet, abort with truncated.
    * - Both contexts busy, or the estimator busy, at a confirmation
      - Record with dropped, packet not processed.
