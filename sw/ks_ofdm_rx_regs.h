@@ -137,7 +137,7 @@
 #define KS_OFDM_RX_SYNC_SEARCH_ENERGY_GATE_SHIFT         16u
 #define KS_OFDM_RX_SYNC_SEARCH_ENERGY_GATE_MASK          0x00010000u
 
-/* FE_DC: DC offsets, in ADC LSBs, two's complement. */
+/* FE_DC: DC offsets, in ADC LSBs, two's complement. They are applied while the DC loop is disabled, and the loop starts from them when enabled. */
 #define KS_OFDM_RX_FE_DC_OFFSET                          0x0050u
 #define KS_OFDM_RX_FE_DC_RESET                           0x00000000u
 #define KS_OFDM_RX_FE_DC_DC_I_SHIFT                      0u
@@ -145,7 +145,7 @@
 #define KS_OFDM_RX_FE_DC_DC_Q_SHIFT                      16u
 #define KS_OFDM_RX_FE_DC_DC_Q_MASK                       0x0FFF0000u
 
-/* FE_IQ: IQ imbalance correction. */
+/* FE_IQ: IQ imbalance correction. It is applied while the IQ loop is disabled, and the loop starts from it when enabled. */
 #define KS_OFDM_RX_FE_IQ_OFFSET                          0x0054u
 #define KS_OFDM_RX_FE_IQ_RESET                           0x00004000u
 #define KS_OFDM_RX_FE_IQ_IQ_GAIN_SHIFT                   0u
@@ -153,11 +153,88 @@
 #define KS_OFDM_RX_FE_IQ_IQ_PHASE_SHIFT                  16u
 #define KS_OFDM_RX_FE_IQ_IQ_PHASE_MASK                   0xFFFF0000u
 
-/* FE_GAIN: Receive gain word. */
+/* FE_GAIN: Receive gain word. It is driven on rf_gain while the AGC is disabled, and it is the gain that the AGC starts from and returns to at a release. */
 #define KS_OFDM_RX_FE_GAIN_OFFSET                        0x0058u
 #define KS_OFDM_RX_FE_GAIN_RESET                         0x00000000u
 #define KS_OFDM_RX_FE_GAIN_GAIN_SHIFT                    0u
 #define KS_OFDM_RX_FE_GAIN_GAIN_MASK                     0x0000003Fu
+
+/* FE_LOOP: Enables and freezes of the front-end loops. A disabled loop applies its register value (FE_DC, FE_IQ, FE_GAIN), and its estimate follows that value. A frozen loop keeps applying its estimate and does not update it. */
+#define KS_OFDM_RX_FE_LOOP_OFFSET                        0x005Cu
+#define KS_OFDM_RX_FE_LOOP_RESET                         0x00000000u
+#define KS_OFDM_RX_FE_LOOP_DC_EN_SHIFT                   0u
+#define KS_OFDM_RX_FE_LOOP_DC_EN_MASK                    0x00000001u
+#define KS_OFDM_RX_FE_LOOP_DC_FREEZE_SHIFT               1u
+#define KS_OFDM_RX_FE_LOOP_DC_FREEZE_MASK                0x00000002u
+#define KS_OFDM_RX_FE_LOOP_DC_TRAIN_SHIFT                2u
+#define KS_OFDM_RX_FE_LOOP_DC_TRAIN_MASK                 0x00000004u
+#define KS_OFDM_RX_FE_LOOP_IQ_EN_SHIFT                   4u
+#define KS_OFDM_RX_FE_LOOP_IQ_EN_MASK                    0x00000010u
+#define KS_OFDM_RX_FE_LOOP_IQ_FREEZE_SHIFT               5u
+#define KS_OFDM_RX_FE_LOOP_IQ_FREEZE_MASK                0x00000020u
+#define KS_OFDM_RX_FE_LOOP_AGC_EN_SHIFT                  8u
+#define KS_OFDM_RX_FE_LOOP_AGC_EN_MASK                   0x00000100u
+#define KS_OFDM_RX_FE_LOOP_AGC_FREEZE_SHIFT              9u
+#define KS_OFDM_RX_FE_LOOP_AGC_FREEZE_MASK               0x00000200u
+
+/* FE_DC_LOOP: DC-offset loop setting. */
+#define KS_OFDM_RX_FE_DC_LOOP_OFFSET                     0x0060u
+#define KS_OFDM_RX_FE_DC_LOOP_RESET                      0x00000003u
+#define KS_OFDM_RX_FE_DC_LOOP_SHIFT_SHIFT                0u
+#define KS_OFDM_RX_FE_DC_LOOP_SHIFT_MASK                 0x00000007u
+
+/* FE_IQ_LOOP: Blind IQ estimate settings. */
+#define KS_OFDM_RX_FE_IQ_LOOP_OFFSET                     0x0064u
+#define KS_OFDM_RX_FE_IQ_LOOP_RESET                      0x00000006u
+#define KS_OFDM_RX_FE_IQ_LOOP_WINDOW_SHIFT               0u
+#define KS_OFDM_RX_FE_IQ_LOOP_WINDOW_MASK                0x0000000Fu
+#define KS_OFDM_RX_FE_IQ_LOOP_SHIFT_SHIFT                8u
+#define KS_OFDM_RX_FE_IQ_LOOP_SHIFT_MASK                 0x00000700u
+
+/* FE_AGC_LEVEL: AGC target. */
+#define KS_OFDM_RX_FE_AGC_LEVEL_OFFSET                   0x0068u
+#define KS_OFDM_RX_FE_AGC_LEVEL_RESET                    0x000000E4u
+#define KS_OFDM_RX_FE_AGC_LEVEL_TARGET_SHIFT             0u
+#define KS_OFDM_RX_FE_AGC_LEVEL_TARGET_MASK              0x000001FFu
+
+/* FE_AGC_STEP: AGC step limits, in dB. */
+#define KS_OFDM_RX_FE_AGC_STEP_OFFSET                    0x006Cu
+#define KS_OFDM_RX_FE_AGC_STEP_RESET                     0x000C043Fu
+#define KS_OFDM_RX_FE_AGC_STEP_COARSE_MAX_SHIFT          0u
+#define KS_OFDM_RX_FE_AGC_STEP_COARSE_MAX_MASK           0x0000003Fu
+#define KS_OFDM_RX_FE_AGC_STEP_FINE_MAX_SHIFT            8u
+#define KS_OFDM_RX_FE_AGC_STEP_FINE_MAX_MASK             0x00003F00u
+#define KS_OFDM_RX_FE_AGC_STEP_CLIP_STEP_SHIFT           16u
+#define KS_OFDM_RX_FE_AGC_STEP_CLIP_STEP_MASK            0x003F0000u
+
+/* FE_AGC_SETTLE: AGC settle timer. */
+#define KS_OFDM_RX_FE_AGC_SETTLE_OFFSET                  0x0070u
+#define KS_OFDM_RX_FE_AGC_SETTLE_RESET                   0x00000008u
+#define KS_OFDM_RX_FE_AGC_SETTLE_SETTLE_SHIFT            0u
+#define KS_OFDM_RX_FE_AGC_SETTLE_SETTLE_MASK             0x000000FFu
+
+/* FE_DC_EST: DC offsets applied, in ADC LSBs. */
+#define KS_OFDM_RX_FE_DC_EST_OFFSET                      0x0074u
+#define KS_OFDM_RX_FE_DC_EST_DC_I_SHIFT                  0u
+#define KS_OFDM_RX_FE_DC_EST_DC_I_MASK                   0x00000FFFu
+#define KS_OFDM_RX_FE_DC_EST_DC_Q_SHIFT                  16u
+#define KS_OFDM_RX_FE_DC_EST_DC_Q_MASK                   0x0FFF0000u
+
+/* FE_IQ_EST: IQ correction applied. */
+#define KS_OFDM_RX_FE_IQ_EST_OFFSET                      0x0078u
+#define KS_OFDM_RX_FE_IQ_EST_IQ_GAIN_SHIFT               0u
+#define KS_OFDM_RX_FE_IQ_EST_IQ_GAIN_MASK                0x0000FFFFu
+#define KS_OFDM_RX_FE_IQ_EST_IQ_PHASE_SHIFT              16u
+#define KS_OFDM_RX_FE_IQ_EST_IQ_PHASE_MASK               0xFFFF0000u
+
+/* FE_AGC_EST: AGC state. */
+#define KS_OFDM_RX_FE_AGC_EST_OFFSET                     0x007Cu
+#define KS_OFDM_RX_FE_AGC_EST_GAIN_SHIFT                 0u
+#define KS_OFDM_RX_FE_AGC_EST_GAIN_MASK                  0x0000003Fu
+#define KS_OFDM_RX_FE_AGC_EST_STATE_SHIFT                8u
+#define KS_OFDM_RX_FE_AGC_EST_STATE_MASK                 0x00000700u
+#define KS_OFDM_RX_FE_AGC_EST_LEVEL_SHIFT                16u
+#define KS_OFDM_RX_FE_AGC_EST_LEVEL_MASK                 0x01FF0000u
 
 /* Event counters, any write clears */
 #define KS_OFDM_RX_COUNTER_MASK                          0x0000FFFFu

@@ -23,7 +23,7 @@ package ks_regs_map_pkg;
     logic [31:0] mask;
   } table_t;
 
-  localparam int REGISTERS = 14;
+  localparam int REGISTERS = 23;
   localparam int TABLES = 4;
   localparam int COUNTERS = 9;
   localparam int unsigned COUNTER_OFFSET = 'h80;
@@ -78,6 +78,28 @@ package ks_regs_map_pkg;
   localparam int unsigned FE_IQ_IQ_GAIN_SHIFT = 0;
   localparam int unsigned FE_IQ_IQ_PHASE_SHIFT = 16;
   localparam int unsigned FE_GAIN_GAIN_SHIFT = 0;
+  localparam int unsigned FE_LOOP_DC_EN_SHIFT = 0;
+  localparam int unsigned FE_LOOP_DC_FREEZE_SHIFT = 1;
+  localparam int unsigned FE_LOOP_DC_TRAIN_SHIFT = 2;
+  localparam int unsigned FE_LOOP_IQ_EN_SHIFT = 4;
+  localparam int unsigned FE_LOOP_IQ_FREEZE_SHIFT = 5;
+  localparam int unsigned FE_LOOP_AGC_EN_SHIFT = 8;
+  localparam int unsigned FE_LOOP_AGC_FREEZE_SHIFT = 9;
+  localparam int unsigned FE_DC_LOOP_SHIFT_SHIFT = 0;
+  localparam int unsigned FE_IQ_LOOP_WINDOW_SHIFT = 0;
+  localparam int unsigned FE_IQ_LOOP_SHIFT_SHIFT = 8;
+  localparam int unsigned FE_AGC_LEVEL_TARGET_SHIFT = 0;
+  localparam int unsigned FE_AGC_STEP_COARSE_MAX_SHIFT = 0;
+  localparam int unsigned FE_AGC_STEP_FINE_MAX_SHIFT = 8;
+  localparam int unsigned FE_AGC_STEP_CLIP_STEP_SHIFT = 16;
+  localparam int unsigned FE_AGC_SETTLE_SETTLE_SHIFT = 0;
+  localparam int unsigned FE_DC_EST_DC_I_SHIFT = 0;
+  localparam int unsigned FE_DC_EST_DC_Q_SHIFT = 16;
+  localparam int unsigned FE_IQ_EST_IQ_GAIN_SHIFT = 0;
+  localparam int unsigned FE_IQ_EST_IQ_PHASE_SHIFT = 16;
+  localparam int unsigned FE_AGC_EST_GAIN_SHIFT = 0;
+  localparam int unsigned FE_AGC_EST_STATE_SHIFT = 8;
+  localparam int unsigned FE_AGC_EST_LEVEL_SHIFT = 16;
 
   // verilog_format: off
   const register_t REGISTER_MAP[REGISTERS] = '{
@@ -94,7 +116,16 @@ package ks_regs_map_pkg;
     '{"SYNC_SEARCH", 'h48, 32'h00000800, 32'hFFFFFFFF, 32'h00010FFF, 32'h00000000, 32'h00000000, 1'b0},
     '{"FE_DC", 'h50, 32'h00000000, 32'hFFFFFFFF, 32'h0FFF0FFF, 32'h00000000, 32'h00000000, 1'b0},
     '{"FE_IQ", 'h54, 32'h00004000, 32'hFFFFFFFF, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 1'b0},
-    '{"FE_GAIN", 'h58, 32'h00000000, 32'hFFFFFFFF, 32'h0000003F, 32'h00000000, 32'h00000000, 1'b0}
+    '{"FE_GAIN", 'h58, 32'h00000000, 32'hFFFFFFFF, 32'h0000003F, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_LOOP", 'h5C, 32'h00000000, 32'hFFFFFFFF, 32'h00000337, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_DC_LOOP", 'h60, 32'h00000003, 32'hFFFFFFFF, 32'h00000007, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_IQ_LOOP", 'h64, 32'h00000006, 32'hFFFFFFFF, 32'h0000070F, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_AGC_LEVEL", 'h68, 32'h000000E4, 32'hFFFFFFFF, 32'h000001FF, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_AGC_STEP", 'h6C, 32'h000C043F, 32'hFFFFFFFF, 32'h003F3F3F, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_AGC_SETTLE", 'h70, 32'h00000008, 32'hFFFFFFFF, 32'h000000FF, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_DC_EST", 'h74, 32'h00000000, 32'hF000F000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_IQ_EST", 'h78, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},
+    '{"FE_AGC_EST", 'h7C, 32'h00000000, 32'hFE00F8C0, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0}
   };
 
   const table_t TABLE_MAP[TABLES] = '{
