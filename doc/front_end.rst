@@ -1,6 +1,6 @@
 .. ============================================================================
 .. front_end.rst
-.. Front end: correction, time stamps and energy detector
+.. Front end: correction, loops and energy detector
 .. ============================================================================
 
 ===================================
@@ -12,17 +12,39 @@ Kinsale-OFDM receiver: front end
 
 ``ks_front_end`` takes each accepted ADC beat, removes the DC offset of both
 components, corrects the IQ imbalance of the Q component and passes the beat
-on with its time stamp after a fixed latency. An energy detector on the
-corrected samples drives the wake level of the synchronizer and the
-power-step pulse of the sequencer. The unit runs on ``clk``, never stalls and
-holds no RAM. It serves both builds.
+on with its time stamp after a fixed latency. Three loops adjust the
+correction and the receive gain: a DC-offset loop, a blind IQ estimate and a
+digital AGC that drives ``rf_gain``. An energy detector on the corrected
+samples drives the wake level of the synchronizer and the power-step pulse of
+the sequencer. The unit runs on ``clk``, never stalls and holds no RAM. It
+serves both builds.
+
+The unit holds the modules below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Function
+   * - ``ks_front_end``
+     - Correction pipeline, time stamps, clip flag, loop wiring
+   * - ``ks_front_end_energy``
+     - Windowed power, wake level, power steps
+   * - ``ks_front_end_control``
+     - Sample classes, 256-sample blocks and the packet freeze
+   * - ``ks_front_end_dc``
+     - DC-offset loop
+   * - ``ks_front_end_iq``
+     - Blind IQ estimate
+   * - ``ks_front_end_agc``
+     - Power in dB, gain steps, settle timer, gain word
 
 The datapath is a five-stage pipeline: input register, DC removal, the two
 correction products, their sum and the rounding stage. A beat accepted in
-cycle ``t`` leaves in cycle ``t + 5``. The adaptive DC, IQ and gain loops are
-not built yet. They will adjust the settings inside this pipeline and freeze
-on ``locked``, which today only holds the step reference of the energy
-detector.
+cycle ``t`` leaves in cycle ``t + 5``. Every loop resets disabled, and a
+disabled loop applies its register value (``FE_DC``, ``FE_IQ``,
+``FE_GAIN``) exactly as before the loops were added.
 
 2. Ports
 ========
@@ -47,13 +69,26 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - Four ``adc_sample_t`` lanes, lane 0 earliest, I in the low half
    * - ``fe_set``
      - in
-     - DC offsets and IQ correction (the gain word goes to ``rf_gain``)
+     - Correction values, gain word and the loop settings
    * - ``sync_set``
      - in
      - ``energy_thresh`` and ``step_thresh``
+   * - ``static_set``, ``two_fp``
+     - in
+     - ``N``, ``C`` and the full-pilot count, for the header start
    * - ``locked``
      - in
-     - High from a packet's allocation to its header result (Section 4)
+     - High from a packet's allocation to its header result
+   * - ``framing``
+     - in
+     - High while the framer cuts a packet
+   * - ``det_valid``, ``det_start``
+     - in
+     - Confirmation pulse and the time stamp of the first full-pilot body
+       sample
+   * - ``searching``, ``false_alarm``
+     - in
+     - Synchronizer search level and false-alarm pulse
    * - ``out_valid``, ``out_beat``
      - out
      - Corrected beat with its time stamp
@@ -62,18 +97,30 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - Level, windowed power above the wake threshold
    * - ``power_step``
      - out
-     - One-cycle pulse on a rise of the windowed power
+     - One-cycle pulse on a rise of the windowed power, never caused by a
+       change of ``rf_gain`` (Section 4)
+   * - ``rf_gain``
+     - out
+     - Gain word to the RF front end
+   * - ``settle_stamp``
+     - out
+     - Time stamp of the first sample after the settle of the last change
+       of ``rf_gain``
+   * - ``fe_status``
+     - out
+     - Applied DC and IQ values, AGC state and last level, for readback
 
 3. Correction
 =============
 
-Each lane is corrected with the register fields below, in ADC LSBs.
+Each lane is corrected with the applied values below, in ADC LSBs. With a
+loop disabled they are the register fields of the same name.
 
-.. list-table:: Correction settings
+.. list-table:: Correction values
    :header-rows: 1
    :widths: 18 16 66
 
-   * - Field
+   * - Value
      - Format
      - Meaning
    * - ``dc_i``, ``dc_q``
@@ -93,7 +140,8 @@ With ``I' = I - dc_i`` and ``Q'' = Q - dc_q`` the outputs are::
 
 The division is exact until the rounding, which is to the nearest integer
 with halves away from zero, and ``sat14`` limits the result to -8192 and
-+8191. ``I'`` is never saturated because it lies within +-4095.
++8191. ``I'`` is never saturated because it lies within +-4095. Each product
+is formed at the widths of its operands (16 by 13 bits).
 
 ``out_beat.time_stamp`` is the number of samples accepted before lane 0 of
 the beat since reset, so it advances by four per beat and wraps at ``2^32``.
@@ -134,7 +182,14 @@ The outputs follow the rules below, with every product exact.
        above ``step_thresh / 256`` times the reference (``step_thresh`` is
        Q8.8, 1024 is 6 dB)
    * - ``power_step``
-     - Step level at beat ``k`` and not at the beat before
+     - Step level at beat ``k`` and not at the beat before, unless the beat
+       is masked
+
+A beat is masked while its time stamp is less than ``settle_stamp + 256``.
+The step level is still followed during the mask, so a rise that the gain
+change caused and that lasts past the mask gives no pulse either. By the end
+of the mask the window and the reference hold only samples taken at the new
+gain.
 
 Both outputs change five cycles after the output beat that completes the
 window (``out_valid`` in cycle ``t`` gives ``energy_wake`` in cycle ``t + 5``),
@@ -146,18 +201,323 @@ and the sequencer uses a step during a lock to end a packet whose header is
 still pending. A packet's own 64-sample blocks vary by several dB, so a
 running reference would end a packet on the recovery after a low block.
 
-5. Verification
+5. Loop control
 ===============
+
+5.1 Sample classes
+------------------
+
+Every output beat falls into one of three classes. The DC loop and the IQ
+estimate learn only from beats of the classes they accept.
+
+.. list-table:: Sample classes
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Class
+     - Condition
+   * - Idle
+     - ``energy_wake``, ``searching``, ``locked`` and ``framing`` are low, the
+       AGC is off or listening, and the time stamp is at least
+       ``settle_stamp + 256``
+   * - Data
+     - The data region is open and the time stamp is at least the header
+       start of the confirmed packet
+   * - Other
+     - Every other beat, which includes the short training and the
+       full-pilot symbols
+
+The header start is ``det_start + F (N + C) - C``, with ``F`` the full-pilot
+count (``two_fp`` plus one) sampled at ``det_valid``. The data region opens
+at ``det_valid`` and closes at an unmasked ``power_step``, at the rise of
+``searching``, at ``false_alarm`` and at the fall of ``framing``.
+
+5.2 Blocks and look-ahead
+-------------------------
+
+The loops take their statistics in blocks of 64 output beats (256 samples),
+aligned so that a block starts at a time stamp whose low eight bits are zero.
+A block is clean when all its beats are of one accepted class. A clean block
+is held and committed only at the end of the next block, and only if no beat
+of that next block is of class other. The wake level, a trigger and a power
+step come within 132 samples of the start of the short training, so this
+look-ahead of at least 256 samples keeps the training out of every
+committed block. A change of the applied IQ correction discards the held and
+the current block.
+
+5.3 Packet freeze
+-----------------
+
+The DC loop and the IQ estimate freeze at ``det_valid``. The freeze ends at
+the fall of ``framing`` (the packet's end or an abort), at ``false_alarm``
+and at an unmasked ``power_step``. While frozen neither loop commits a block.
+The AGC has its own freeze, described in Section 8.
+
+6. DC-offset loop
+=================
+
+The loop keeps one estimate per rail, ``d``, in units of ``2^-16`` LSB (29
+bits signed). For every committed block it adds the block's sum ``S`` of the
+DC-removed samples ``I'`` (or ``Q''``) of that rail::
+
+    d = d + S * 2^(7 - SHIFT)
+
+which is a loop gain ``g = 2^-(SHIFT + 1)`` on the block's mean residual. The
+applied offset is ``d`` rounded to the nearest integer (halves up) and
+saturated to 12 bits. Because a block is committed one block after it ends,
+the residual ``e(j)`` of block ``j`` follows
+``e(j + 2) = e(j + 1) - g e(j)``. For ``SHIFT`` of 1 and up the error decays
+without overshoot by a factor of ``(1 + sqrt(1 - 4g)) / 2`` per block, 0.933
+at the reset value (``SHIFT`` 3, a time constant of about 3,900 samples).
+``SHIFT`` 0 still converges, with overshoot. In steady state the applied
+offset dithers between the two integers around the true offset.
+
+The loop accepts idle blocks. With ``DC_TRAIN`` set it also accepts blocks
+of class other outside the packet freeze, so it tracks during the short
+training. The chirp of the training has a mean of a quarter of its amplitude,
+so with ``DC_TRAIN`` set the estimate moves towards that component, by
+``0.25 A (1 - (1 - g)^n)`` over ``n`` blocks of training at amplitude ``A``.
+The bit is therefore clear at reset.
+
+``DC_FREEZE`` holds ``d``. With ``DC_EN`` clear, ``d`` follows ``FE_DC``,
+so enabling the loop starts it from the register value. ``FE_DC_EST`` reads
+the applied offsets.
+
+7. Blind IQ estimate
+====================
+
+The estimate works on the corrected output, so it is a feedback loop whose
+fixed point is an image-free output. Over a window of ``M = 2^(WINDOW+10)``
+samples of committed idle and data blocks it sums::
+
+    p_i = sum out.i^2,   p_q = sum out.q^2,   c = sum out.i * out.q
+
+With ``e`` the position of the leading one of ``p_i`` and
+``s = max(e - 14, 0)``, the normalized terms are
+``D = sat17((p_i - p_q) >> s)`` and ``X = sat17(c >> s)``, with arithmetic
+shifts. The update is::
+
+    iq_gain  = sat(iq_gain  + (iq_gain * D) >> (16 + SHIFT))
+    iq_phase = sat(iq_phase - X >> SHIFT)
+
+with ``iq_gain`` limited to 0 to 32767 and ``iq_phase`` to 16 bits signed.
+The normalization by ``2^(e+1)`` in place of ``p_i`` puts the effective loop
+gain between ``2^-(SHIFT+1)`` and ``2^-SHIFT`` of the exact correction, so
+every window removes at least that share of the residual gain and phase
+error, to first order, and never overshoots. With ``SHIFT`` 0 the image
+falls by at least 6 dB per window until the statistics' own noise, about
+``1 / sqrt(M)`` in ``c / p_i``, is reached. At the reset window of 65,536
+samples that floor is an image near -50 dB.
+
+The update is computed at the end of a window, and the new values are
+applied at the first idle beat after it, never inside a packet. The next
+window starts after the apply, with both held blocks discarded. The short
+training is never summed. Its chirp has
+``|sum x^2| / sum |x|^2 = 0.354``, so at 30 dB SNR it would read as an image
+near -15 dB, and the full-pilot symbol repeats in every packet, so its
+improper part would add up across packets.
+
+``IQ_FREEZE`` holds the applied values and stops the sums. With ``IQ_EN``
+clear the applied values follow ``FE_IQ``, and the loop starts from them.
+``FE_IQ_EST`` reads the applied values.
+
+8. Digital AGC
+==============
+
+8.1 Measurement
+---------------
+
+The AGC measures the energy detector's window ``W`` (64 corrected samples,
+after DC removal). A window is fresh when all its 16 beats were accepted
+after the settle of the last change of ``rf_gain``. The level of ``W`` in
+units of 1/16 dB is::
+
+    L = floor(e * 1541 / 32) + T[f] - 289
+
+with ``e`` the position of the leading one of ``W`` and ``f`` the five bits
+below it (zero-filled). The table is
+``T[f] = round(160 log10(1 + (f + 0.5) / 32))``, and 289 removes the 64
+samples of the window, so ``L`` is the mean sample power in 1/16 dB over
+1 LSB^2, within 0.15 dB. ``FE_AGC_EST.LEVEL`` reads ``L / 4`` of the last
+measurement, limited to 0 to 511.
+
+8.2 Steps
+---------
+
+A measurement gives the error ``E = 4 * TARGET - L`` and the step
+``floor((E + 8) / 16)`` dB, limited to plus or minus the step's maximum. The
+new word is ``rf_gain`` plus the step, limited to 0 to 63. The AGC moves
+through the states below.
+
+.. list-table:: AGC states
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Action
+   * - Off
+     - ``AGC_EN`` clear, ``rf_gain`` is ``FE_GAIN.GAIN``
+   * - Listen
+     - At a fresh window above the wake level (``W > 64 * energy_thresh``)
+       the state becomes coarse, and the window measured is the next one,
+       disjoint from the one that woke it
+   * - Coarse
+     - The first fresh window gives a step of at most ``COARSE_MAX``. A
+       nonzero step is applied and the state becomes fine, a zero step
+       freezes
+   * - Fine
+     - The first fresh window gives a step of at most ``FINE_MAX``, which is
+       applied if nonzero. The AGC then freezes
+   * - Frozen
+     - ``rf_gain`` holds until a release
+
+A clipped sample (an ADC component at -2048 or +2047) in a beat accepted
+after the settle, in listen, coarse or fine, steps the word down by
+``CLIP_STEP`` at once and the state becomes coarse. Clipping during the settle
+of a step up is acted on as well, because the rising gain can only deepen
+it. After every change of ``rf_gain`` the AGC waits ``SETTLE`` accepted beats
+before a beat counts as fresh.
+
+8.3 Release
+-----------
+
+A frozen AGC is released by the events below. ``AGC_FREEZE`` holds the word
+and the state and ignores the events while set.
+
+.. list-table:: Release events
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Event
+     - Result
+   * - Unmasked ``power_step``, in any state but off
+     - Listen, word kept
+   * - Fall of ``framing`` after a ``det_valid`` seen while frozen (end or
+       abort of the packet)
+     - Listen, word set to ``FE_GAIN.GAIN``
+   * - ``false_alarm``
+     - Listen, word set to ``FE_GAIN.GAIN``
+   * - ``energy_wake`` low on 16 consecutive output beats
+     - Listen, word set to ``FE_GAIN.GAIN``
+
+The word is kept at a power step because the step is a new and stronger
+signal, for which the old word is the better start. The other releases return
+to ``FE_GAIN.GAIN``, which software sets to the highest gain at which the
+noise floor stays under the wake level. The wake-loss release ends a packet
+on the air within 80 samples of its end, long before a header that is
+decoded late ends the framing.
+
+8.4 Timing
+----------
+
+With an unbroken input stream, ``rf_gain`` changes 2 cycles after a clipped
+beat is accepted and 12 cycles after the newest beat of a measured window is
+accepted. ``settle_stamp`` is set in the cycle of every change of
+``rf_gain``, AGC or register, to the time stamp of the next accepted beat
+plus ``4 * SETTLE``. While no change has happened for ``2^16`` samples it
+follows the time stamp minus ``2^16``, so it never falls a wrapped distance
+behind.
+
+The worst case of the short training is a packet that arrives in the cycle
+of a change of ``rf_gain`` and needs a coarse and a fine step. In beats from
+the packet's first beat, with ``S = SETTLE``:
+
+.. list-table:: Gain acquisition, worst cases
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Fine step at beat
+     - Settled from sample
+   * - Weak packet during a settle (wake window, then measure)
+     - ``2 S + 70``
+     - ``12 S + 280``
+   * - Clipping packet during the settle of a step down
+     - ``3 S + 56``
+     - ``16 S + 224``
+   * - Clipping packet during the settle of a step up
+     - ``2 S + 56``
+     - ``12 S + 224``
+   * - Packet while listening and settled
+     - ``S + 70``
+     - ``8 S + 280``
+
+Each further clip step, for a packet more than ``CLIP_STEP`` over the clip
+level, adds ``S + 2`` beats. The short-training budget of
+``interface.rst`` Section 5.1 takes the first two rows.
+
+9. Registers
+============
+
+The loop settings live in the registers below, whose fields are listed in
+``registers.rst``.
+
+.. list-table:: Front-end registers
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Content
+   * - ``FE_DC``, ``FE_IQ``, ``FE_GAIN``
+     - Values applied by a disabled loop, and the start of an enabled one
+   * - ``FE_LOOP``
+     - Enable and freeze of each loop, ``DC_TRAIN``
+   * - ``FE_DC_LOOP``
+     - ``SHIFT``
+   * - ``FE_IQ_LOOP``
+     - ``WINDOW``, ``SHIFT``
+   * - ``FE_AGC_LEVEL``, ``FE_AGC_STEP``, ``FE_AGC_SETTLE``
+     - ``TARGET``, ``COARSE_MAX``, ``FINE_MAX``, ``CLIP_STEP``, ``SETTLE``
+   * - ``FE_DC_EST``, ``FE_IQ_EST``, ``FE_AGC_EST``
+     - Applied values, AGC state and level
+
+10. Verification
+================
 
 ``make test-front_end`` runs ``tb_front_end``, which compares every output
 sample and time stamp with an integer model of Section 3 and every
-``energy_wake`` and ``power_step`` value with a model of Section 4. The
-stimulus covers identity settings, every corner of the offsets and
-coefficients (both saturation limits), rounding ties on both signs, 20,000
-random beats with random settings and input gaps, noise bursts at several
-step ratios, a signal with a 9 dB dip and a stronger signal after it, once
-unlocked and once locked (the recovery must give a step only unlocked), and a
-reset in mid-traffic followed by a beat in the first cycle after it. The correction settings change only while the pipeline is empty.
+``energy_wake`` and ``power_step`` value with a model of Section 4, with the
+loops disabled. The stimulus covers identity settings, every corner of the
+offsets and coefficients (both saturation limits), rounding ties on both
+signs, 20,000 random beats with random settings and input gaps, noise bursts
+at several step ratios, a signal with a 9 dB dip and a stronger signal after
+it, once unlocked and once locked (the recovery must give a step only
+unlocked), and a reset in mid-traffic followed by a beat in the first cycle
+after it. The correction settings change only while the pipeline is empty.
 
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
+
+``make test-front_end_loops`` runs ``tb_front_end_loops`` with an RF model
+behind ``rf_gain`` as given in ``interface.rst`` Section 5.1. It checks each
+loop against the bounds above.
+
+.. list-table:: Loop tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Check
+   * - DC convergence
+     - Offsets of +-300 LSB in noise, error within the bound of Section 6
+       per block, final error within 1 LSB, readback equal to the applied
+       value
+   * - DC freeze and override
+     - No change while frozen, during a packet freeze or during the
+       training, the register value applied while disabled
+   * - IQ convergence
+     - 1 dB and 5 degrees of imbalance, image under -35 dB, no change of
+       the applied values inside a packet
+   * - IQ balanced
+     - A balanced front end with packets, estimate within its noise floor
+   * - AGC steps
+     - Coarse and fine steps against the model, final level within 0.7 dB of
+       the target, fine step by the bounds of Section 8.4
+   * - AGC clipping and settle
+     - Clip step, settle timer at 0, 1 and 13 beats, no measurement during
+       the settle
+   * - AGC release
+     - Each event of Section 8.3, and no release while ``AGC_FREEZE`` is set
+   * - Step mask
+     - No ``power_step`` from a change of ``rf_gain``, a step from a
+       stronger signal after the mask

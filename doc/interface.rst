@@ -285,7 +285,26 @@ A packet is sent as the parts below, in this order.
 The short-training period is the 16-sample chirp
 ``t_n = exp(-j pi n^2 / 16)``, ``n = 0..15``, repeated 64 times, with the same
 mean power as the symbols. The repetition count covers wake, gain settling,
-detection and a coarse CFO estimate over at least 512 settled samples.
+detection and a coarse CFO estimate over eight settled blocks (512 lag-16
+products).
+
+The length follows from the AGC's worst case. Let ``T`` be the first sample
+after the settle of the last gain change, counted from the first training
+sample. A block's oldest sample lies 76 samples before the time stamp of its
+newest beat, and blocks fall on a 64-sample grid, so the eighth block whose
+samples all follow ``T`` ends at most ``T + 587`` samples. It lies inside
+the training when ``T <= 436``. The AGC settles from ``12 S + 280`` samples
+for a weak packet that arrives during a settle and from ``16 S + 224`` for a
+clipping packet that arrives during the settle of a step down, with ``S``
+the settle time in beats (``front_end.rst`` Section 8.4). Both fit for
+``S <= 13``. The longest settle time that the training supports is therefore
+52 samples (135 ns). Detection is not on this path, because a trigger comes
+within the first 100 samples and its two skipped blocks end before ``T``.
+
+An RF front end that needs 84 samples (21 beats, 220 ns) settles from
+sample 560 in the second case, which needs 1,148 samples of training, so 72
+repetitions. This release keeps 64 repetitions, the 768-sample plateau rule
+and the minimum gap below, and limits ``SETTLE`` to 13.
 
 The minimum gap is set by the estimator. At the slowest setting (``N`` =
 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) the estimator writes its last
@@ -424,6 +443,73 @@ needs ``|X|^2 >= 8 P``. A lag 6 to 12 dB under the peak needs
 The FFT window of each symbol starts ``b`` samples before the end of its
 prefix. The NCO phase is zero at the first sample of the first full-pilot
 FFT window and advances by the CFO word every sample, prefixes included.
+
+5.1 Receive gain and RF front end
+---------------------------------
+
+``rf_gain`` comes from the AGC when ``FE_LOOP.AGC_EN`` is set and from
+``FE_GAIN`` otherwise. The testbench models the RF front end behind it as
+follows, and the loops are specified for this model.
+
+.. list-table:: RF front-end model
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Model
+   * - Gain
+     - Amplitude gain ``10^(g / 20)`` for word ``g``, 1 dB per code from 0
+       to 63, applied to the signal and to the channel noise
+   * - Settle
+     - A new word takes effect in one step, ``D`` samples after the first
+       sample accepted in or after the cycle in which ``rf_gain`` changed,
+       with ``0 <= D <= 4 * SETTLE``
+   * - IQ imbalance
+     - ``Q = (1 + eps)(Q0 cos phi + I0 sin phi)``, ``I = I0``, before the DC
+       offset
+   * - DC offset
+     - Added at the ADC input, independent of the gain word
+   * - ADC
+     - Rounding to the nearest integer and saturation to -2048 and +2047 on
+       each component
+
+The AGC sets the mean sample power after correction to ``TARGET`` within
+0.7 dB for a signal of constant envelope, such as the short training, 30 dB
+or more over the noise, unless the word reaches 0 or 63. Its gain word is
+frozen after its fine step and through the packet, so the status record's
+``gain`` is the word under which the packet was received.
+
+5.2 Interplay of the front-end loops and the synchronizer
+---------------------------------------------------------
+
+Every change of ``rf_gain`` sets ``settle_stamp``, the time stamp of the
+first sample after its settle. The rules below keep the AGC's own steps out
+of acquisition.
+
+.. list-table:: Interplay rules
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Function
+     - Rule
+   * - ``power_step``
+     - Not raised for an output beat whose time stamp is below
+       ``settle_stamp + 256``, so a gain change never ends a search, ends
+       framing or releases a loop
+   * - Coarse CFO sum
+     - A block is summed only when its oldest sample is at or after
+       ``settle_stamp``. An earlier block clears the sum, and the sum
+       starts again with the next block. The two blocks skipped after the
+       trigger are skipped as before.
+   * - AGC freeze
+     - After the fine step, released at the packet's end or abort, a false
+       alarm, a power step or a loss of the wake level (``front_end.rst``
+       Section 8.3)
+   * - DC loop and IQ estimate
+     - Frozen from confirmation to the packet's end or abort, a false alarm
+       or a power step. Neither learns from the short training or the
+       full-pilot symbols, and the applied IQ correction changes only
+       between packets.
 
 6. Numerical formats
 ====================
@@ -577,6 +663,13 @@ follows.
      - The counter reads 1
    * - Status FIFO full
      - No confirmation, missed counter (above)
+   * - Write of ``FE_DC``, ``FE_IQ`` or ``FE_GAIN`` while its loop is
+       enabled
+     - The register takes the value. The applied value follows it only
+       while the loop is disabled, and ``rf_gain`` returns to it at the
+       AGC's next release.
+   * - ``AGC_EN`` cleared in the cycle of an AGC step
+     - ``rf_gain`` takes ``FE_GAIN.GAIN`` in the next cycle
 
 A reset returns every register, counter, context and buffer pointer to its
 reset value and discards every packet in flight without a record. While
