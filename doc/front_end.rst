@@ -414,9 +414,9 @@ With an unbroken input stream, ``rf_gain`` changes 2 cycles after a clipped
 beat is accepted and 12 cycles after the newest beat of a measured window is
 accepted. ``settle_stamp`` is set in the cycle of every change of
 ``rf_gain``, AGC or register, to the time stamp of the next accepted beat
-plus ``4 * SETTLE``. While no change has happened for ``2^16`` samples it
-follows the time stamp minus ``2^16``, so it never falls a wrapped distance
-behind.
+plus ``4 * SETTLE``. It resets to ``-2^16`` (``0xFFFF0000``), and while no change has happened
+for ``2^17`` samples it follows the time stamp minus ``2^16``, so it never
+falls a wrapped distance behind.
 
 The worst case of the short training is a packet that arrives in the cycle
 of a change of ``rf_gain`` and needs a coarse and a fine step. In beats from

@@ -29,13 +29,23 @@ module tb_front_end;
     .rst_n      (rst_n),
     .in_valid   (in_valid),
     .in_data    (in_data),
-    .fe_set     (fe_set),
-    .sync_set   (sync_set),
-    .locked     (locked),
-    .out_valid  (out_valid),
-    .out_beat   (out_beat),
-    .energy_wake(energy_wake),
-    .power_step (power_step)
+    .fe_set      (fe_set),
+    .sync_set    (sync_set),
+    .static_set  ('0),
+    .two_fp      (1'b0),
+    .locked      (locked),
+    .framing     (1'b0),
+    .det_valid   (1'b0),
+    .det_start   ('0),
+    .searching   (1'b0),
+    .false_alarm (1'b0),
+    .out_valid   (out_valid),
+    .out_beat    (out_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .rf_gain     (),
+    .settle_stamp(),
+    .fe_status   ()
   );
 
   initial clk = 1'b0;

@@ -31,6 +31,7 @@ module tb_regs;
   pkt_set_t                      pkt_set;
   sync_set_t                     sync_set;
   fe_set_t                       fe_set;
+  fe_status_t                    fe_status;
   occ_table_t                    occ_table;
   fp_table_t                     fp_table;
   pilot_table_t                  pilot_table;
@@ -67,6 +68,7 @@ module tb_regs;
     .pkt_set    (pkt_set),
     .sync_set   (sync_set),
     .fe_set     (fe_set),
+    .fe_status  (fe_status),
     .occ_table  (occ_table),
     .fp_table   (fp_table),
     .pilot_table(pilot_table),
@@ -103,6 +105,7 @@ module tb_regs;
     .pkt_set    (),
     .sync_set   (),
     .fe_set     (),
+    .fe_status  (fe_status),
     .occ_table  (),
     .fp_table   (),
     .pilot_table(),
@@ -206,6 +209,12 @@ module tb_regs;
   int reg_fe_dc;
   int reg_fe_iq;
   int reg_fe_gain;
+  int reg_fe_loop;
+  int reg_fe_dc_loop;
+  int reg_fe_iq_loop;
+  int reg_fe_agc_level;
+  int reg_fe_agc_step;
+  int reg_fe_agc_settle;
 
   function automatic int index_of(string name);
     for (int r = 0; r < REGISTERS; r++) begin
@@ -320,6 +329,33 @@ module tb_regs;
     check(fe_set.iq_phase == field(model_register[reg_fe_iq], FE_IQ_IQ_PHASE_SHIFT, 16),
           "iq_phase");
     check(fe_set.gain == field(model_register[reg_fe_gain], FE_GAIN_GAIN_SHIFT, 6), "fe_set.gain");
+    check(fe_set.dc_en == model_register[reg_fe_loop][FE_LOOP_DC_EN_SHIFT], "fe_set.dc_en");
+    check(fe_set.dc_freeze == model_register[reg_fe_loop][FE_LOOP_DC_FREEZE_SHIFT],
+          "fe_set.dc_freeze");
+    check(fe_set.dc_train == model_register[reg_fe_loop][FE_LOOP_DC_TRAIN_SHIFT],
+          "fe_set.dc_train");
+    check(fe_set.iq_en == model_register[reg_fe_loop][FE_LOOP_IQ_EN_SHIFT], "fe_set.iq_en");
+    check(fe_set.iq_freeze == model_register[reg_fe_loop][FE_LOOP_IQ_FREEZE_SHIFT],
+          "fe_set.iq_freeze");
+    check(fe_set.agc_en == model_register[reg_fe_loop][FE_LOOP_AGC_EN_SHIFT], "fe_set.agc_en");
+    check(fe_set.agc_freeze == model_register[reg_fe_loop][FE_LOOP_AGC_FREEZE_SHIFT],
+          "fe_set.agc_freeze");
+    check(fe_set.dc_shift == field(model_register[reg_fe_dc_loop], FE_DC_LOOP_SHIFT_SHIFT, 3),
+          "fe_set.dc_shift");
+    check(fe_set.iq_window == field(model_register[reg_fe_iq_loop], FE_IQ_LOOP_WINDOW_SHIFT, 4),
+          "fe_set.iq_window");
+    check(fe_set.iq_shift == field(model_register[reg_fe_iq_loop], FE_IQ_LOOP_SHIFT_SHIFT, 3),
+          "fe_set.iq_shift");
+    check(fe_set.agc_target == field(model_register[reg_fe_agc_level], FE_AGC_LEVEL_TARGET_SHIFT,
+                                     9), "fe_set.agc_target");
+    check(fe_set.agc_coarse_max == field(model_register[reg_fe_agc_step],
+                                         FE_AGC_STEP_COARSE_MAX_SHIFT, 6), "fe_set.agc_coarse_max");
+    check(fe_set.agc_fine_max == field(model_register[reg_fe_agc_step],
+                                       FE_AGC_STEP_FINE_MAX_SHIFT, 6), "fe_set.agc_fine_max");
+    check(fe_set.agc_clip_step == field(model_register[reg_fe_agc_step],
+                                        FE_AGC_STEP_CLIP_STEP_SHIFT, 6), "fe_set.agc_clip_step");
+    check(fe_set.agc_settle == field(model_register[reg_fe_agc_settle],
+                                     FE_AGC_SETTLE_SETTLE_SHIFT, 8), "fe_set.agc_settle");
     check(rx_enable == model_register[reg_ctrl][CTRL_RX_ENABLE_SHIFT], "rx_enable");
 
     for (int k = 0; k < NMAX; k++) begin
@@ -407,8 +443,8 @@ module tb_regs;
       'h018,
       'h028,
       'h034,
-      'h05C,
-      'h07C,
+      'h03C,
+      'h02C,
       'h0A4,
       'h0FC,
       'h1280,
@@ -660,6 +696,29 @@ module tb_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Front-end readback
+  // ---------------------------------------------------------------------------
+  task automatic check_fe_readback();
+    logic [31:0] expected;
+    for (int n = 0; n < 32; n++) begin
+      fe_status = fe_status_t'({$urandom(), $urandom(), $urandom()});
+      expected = '0;
+      expected[FE_DC_EST_DC_I_SHIFT+:12] = fe_status.dc_i;
+      expected[FE_DC_EST_DC_Q_SHIFT+:12] = fe_status.dc_q;
+      read_expect(REGISTER_MAP[index_of("FE_DC_EST")].offset, expected);
+      expected = '0;
+      expected[FE_IQ_EST_IQ_GAIN_SHIFT+:16]  = fe_status.iq_gain;
+      expected[FE_IQ_EST_IQ_PHASE_SHIFT+:16] = fe_status.iq_phase;
+      read_expect(REGISTER_MAP[index_of("FE_IQ_EST")].offset, expected);
+      expected = '0;
+      expected[FE_AGC_EST_GAIN_SHIFT+:6]  = fe_status.gain;
+      expected[FE_AGC_EST_STATE_SHIFT+:3] = fe_status.agc_state;
+      expected[FE_AGC_EST_LEVEL_SHIFT+:9] = fe_status.agc_level;
+      read_expect(REGISTER_MAP[index_of("FE_AGC_EST")].offset, expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -690,6 +749,13 @@ module tb_regs;
     reg_fe_dc       = index_of("FE_DC");
     reg_fe_iq       = index_of("FE_IQ");
     reg_fe_gain     = index_of("FE_GAIN");
+    reg_fe_loop       = index_of("FE_LOOP");
+    reg_fe_dc_loop    = index_of("FE_DC_LOOP");
+    reg_fe_iq_loop    = index_of("FE_IQ_LOOP");
+    reg_fe_agc_level  = index_of("FE_AGC_LEVEL");
+    reg_fe_agc_step   = index_of("FE_AGC_STEP");
+    reg_fe_agc_settle = index_of("FE_AGC_SETTLE");
+    fe_status         = '0;
     model_reset();
     repeat (4) @(negedge clk);
     rst_n_raw = 1'b1;
@@ -701,6 +767,7 @@ module tb_regs;
     check_interrupts();
     check_counters();
     check_tables();
+    check_fe_readback();
     random_traffic(RANDOM_ACCESSES);
     check_reset_under_traffic();
     random_traffic(RANDOM_ACCESSES / 4);

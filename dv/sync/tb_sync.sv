@@ -31,6 +31,8 @@ module tb_sync;
   logic                            det_valid;
   sync_det_t                       det;
   logic                            false_alarm;
+  logic                            searching;
+  logic [TIME_W-1:0]               settle_stamp;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -39,13 +41,23 @@ module tb_sync;
     .rst_n      (rst_n),
     .in_valid   (in_valid),
     .in_data    (in_data),
-    .fe_set     (fe_set),
-    .sync_set   (sync_set),
-    .locked     (1'b0),
-    .out_valid  (fe_valid),
-    .out_beat   (fe_beat),
-    .energy_wake(energy_wake),
-    .power_step (power_step)
+    .fe_set      (fe_set),
+    .sync_set    (sync_set),
+    .static_set  (static_set),
+    .two_fp      (1'b0),
+    .locked      (1'b0),
+    .framing     (1'b0),
+    .det_valid   (det_valid),
+    .det_start   (det.start),
+    .searching   (searching),
+    .false_alarm (false_alarm),
+    .out_valid   (fe_valid),
+    .out_beat    (fe_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .rf_gain     (),
+    .settle_stamp(settle_stamp),
+    .fe_status   ()
   );
 
   ks_sync #(
@@ -60,10 +72,12 @@ module tb_sync;
     .in_valid   (fe_valid),
     .in_beat    (fe_beat),
     .energy_wake(energy_wake),
-    .power_step (power_step),
-    .det_valid  (det_valid),
-    .det        (det),
-    .false_alarm(false_alarm)
+    .power_step  (power_step),
+    .settle_stamp(settle_stamp),
+    .det_valid   (det_valid),
+    .det         (det),
+    .false_alarm (false_alarm),
+    .search      (searching)
   );
 
   initial clk = 1'b0;

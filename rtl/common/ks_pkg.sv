@@ -147,6 +147,8 @@ package ks_pkg;
     logic signed [BIN_W-1:0] i;
   } bin_t;
 
+  typedef logic [TIME_W-1:0] time_stamp_t;
+
   // QPSK code: bit 0 set for negative I, bit 1 set for negative Q
   typedef logic [1:0] qpsk_t;
 
@@ -185,7 +187,40 @@ package ks_pkg;
     logic signed [15:0]      iq_gain;
     logic signed [15:0]      iq_phase;
     logic [GAIN_W-1:0]       gain;
+    logic                    dc_en;
+    logic                    dc_freeze;
+    logic                    dc_train;
+    logic [2:0]              dc_shift;
+    logic                    iq_en;
+    logic                    iq_freeze;
+    logic [3:0]              iq_window;
+    logic [2:0]              iq_shift;
+    logic                    agc_en;
+    logic                    agc_freeze;
+    logic [8:0]              agc_target;
+    logic [GAIN_W-1:0]       agc_coarse_max;
+    logic [GAIN_W-1:0]       agc_fine_max;
+    logic [GAIN_W-1:0]       agc_clip_step;
+    logic [7:0]              agc_settle;
   } fe_set_t;
+
+  typedef enum logic [2:0] {
+    AGC_OFF    = 3'd0,
+    AGC_LISTEN = 3'd1,
+    AGC_COARSE = 3'd2,
+    AGC_FINE   = 3'd3,
+    AGC_FROZEN = 3'd4
+  } agc_state_e;
+
+  typedef struct packed {
+    logic signed [ADC_W-1:0] dc_i;
+    logic signed [ADC_W-1:0] dc_q;
+    logic signed [15:0]      iq_gain;
+    logic signed [15:0]      iq_phase;
+    logic [GAIN_W-1:0]       gain;
+    agc_state_e              agc_state;
+    logic [8:0]              agc_level;
+  } fe_status_t;
 
   typedef struct packed {
     sc_kind_e             kind;

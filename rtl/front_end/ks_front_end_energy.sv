@@ -4,16 +4,25 @@
 // =============================================================================
 module ks_front_end_energy
   import ks_pkg::*;
-(
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic                in_valid,
-  input  sample_t [LANES-1:0] in_lanes,
-  input  logic    [     15:0] energy_thresh,
-  input  logic    [     15:0] step_thresh,
-  input  logic                locked,
-  output logic                energy_wake,
-  output logic                power_step
+#(
+  parameter int WINDOW_W = 34,
+  parameter int SPLIT_W  = 29
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic                   in_valid,
+  input  sample_t [   LANES-1:0] in_lanes,
+  input  logic                   in_mask,
+  input  logic    [        15:0] energy_thresh,
+  input  logic    [        15:0] step_thresh,
+  input  logic                   locked,
+  output logic                   energy_wake,
+  output logic                   power_step,
+  output logic                   split_valid,
+  output logic    [ SPLIT_W-1:0] split_i,
+  output logic    [ SPLIT_W-1:0] split_q,
+  output logic                   window_valid,
+  output logic    [WINDOW_W-1:0] window_power
 );
 
   // ---------------------------------------------------------------------------
@@ -23,7 +32,6 @@ module ks_front_end_energy
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
   localparam int HALF_W = SQUARE_W + 2;
   localparam int BEAT_POWER_W = HALF_W + 1;
-  localparam int WINDOW_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
   localparam int THRESH_W = 16;
   localparam int REF_W = WINDOW_W + THRESH_W;
   localparam int MEAN_SHIFT = 6;
@@ -48,14 +56,17 @@ module ks_front_end_energy
   square_t [LANES-1:0] square_i_q;
   square_t [LANES-1:0] square_q_q;
   logic                valid_square_q;
+  logic                mask_square_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_i_q     <= '0;
       square_q_q     <= '0;
       valid_square_q <= 1'b0;
+      mask_square_q  <= 1'b0;
     end else begin
       valid_square_q <= in_valid;
+      mask_square_q  <= in_valid && in_mask;
       if (in_valid) begin
         for (int l = 0; l < LANES; l++) begin
           square_i_q[l] <= square(in_lanes[l].i);
@@ -68,25 +79,39 @@ module ks_front_end_energy
   // ---------------------------------------------------------------------------
   // Beat power
   // ---------------------------------------------------------------------------
-  half_t       [1:0] half_q;
-  logic              valid_half_q;
-  beat_power_t       beat_power_q;
-  logic              valid_beat_q;
+  half_t       [        1:0] half_q;
+  logic                      valid_half_q;
+  logic                      mask_half_q;
+  beat_power_t               beat_power_q;
+  logic                      valid_beat_q;
+  logic                      mask_beat_q;
+  logic        [SPLIT_W-1:0] split_i_q;
+  logic        [SPLIT_W-1:0] split_q_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_q       <= '0;
       valid_half_q <= 1'b0;
+      mask_half_q  <= 1'b0;
       beat_power_q <= '0;
       valid_beat_q <= 1'b0;
+      mask_beat_q  <= 1'b0;
+      split_i_q    <= '0;
+      split_q_q    <= '0;
     end else begin
       valid_half_q <= valid_square_q;
       valid_beat_q <= valid_half_q;
+      mask_half_q  <= mask_square_q;
+      mask_beat_q  <= mask_half_q;
       if (valid_square_q) begin
         for (int h = 0; h < 2; h++) begin
           half_q[h] <= half_t'(square_i_q[2*h]) + half_t'(square_q_q[2*h])
                      + half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);
         end
+        split_i_q <= SPLIT_W'(square_i_q[0]) + SPLIT_W'(square_i_q[1]) + SPLIT_W'(square_i_q[2])
+                   + SPLIT_W'(square_i_q[3]);
+        split_q_q <= SPLIT_W'(square_q_q[0]) + SPLIT_W'(square_q_q[1]) + SPLIT_W'(square_q_q[2])
+                   + SPLIT_W'(square_q_q[3]);
       end
       if (valid_half_q) beat_power_q <= beat_power_t'(half_q[0]) + beat_power_t'(half_q[1]);
     end
@@ -100,6 +125,7 @@ module ks_front_end_energy
   logic        [     BLOCK_W-1:0] block_beat_q;
   logic                           block_end_q;
   logic                           valid_window_q;
+  logic                           mask_window_q;
   window_t                        block_recent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,9 +135,11 @@ module ks_front_end_energy
       block_beat_q   <= '0;
       block_end_q    <= 1'b0;
       valid_window_q <= 1'b0;
+      mask_window_q  <= 1'b0;
       block_recent_q <= '0;
     end else begin
       valid_window_q <= valid_beat_q;
+      mask_window_q  <= mask_beat_q;
       if (valid_beat_q) begin
         history_q    <= {history_q[WINDOW_BEATS-2:0], beat_power_q};
         window_q     <= window_q + window_t'(beat_power_q) - window_t'(history_q[WINDOW_BEATS-1]);
@@ -176,13 +204,18 @@ module ks_front_end_energy
       if (valid_window_q) begin
         energy_wake_q <= wake;
         step_level_q  <= step_level;
-        power_step_q  <= step_level && !step_level_q;
+        power_step_q  <= step_level && !step_level_q && !mask_window_q;
       end
     end
   end
 
-  assign energy_wake = energy_wake_q;
-  assign power_step  = power_step_q;
+  assign energy_wake  = energy_wake_q;
+  assign power_step   = power_step_q;
+  assign split_valid  = valid_half_q;
+  assign split_i      = split_i_q;
+  assign split_q      = split_q_q;
+  assign window_valid = valid_window_q;
+  assign window_power = window_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

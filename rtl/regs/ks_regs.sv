@@ -24,6 +24,7 @@ module ks_regs
   output pkt_set_t                      pkt_set,
   output sync_set_t                     sync_set,
   output fe_set_t                       fe_set,
+  input  fe_status_t                    fe_status,
   output occ_table_t                    occ_table,
   output fp_table_t                     fp_table,
   output pilot_table_t                  pilot_table,
@@ -57,6 +58,15 @@ module ks_regs
   localparam addr_t ADDR_FE_DC       = 14'h0050;
   localparam addr_t ADDR_FE_IQ       = 14'h0054;
   localparam addr_t ADDR_FE_GAIN     = 14'h0058;
+  localparam addr_t ADDR_FE_LOOP     = 14'h005C;
+  localparam addr_t ADDR_FE_DC_LOOP  = 14'h0060;
+  localparam addr_t ADDR_FE_IQ_LOOP  = 14'h0064;
+  localparam addr_t ADDR_FE_AGC_LEVEL  = 14'h0068;
+  localparam addr_t ADDR_FE_AGC_STEP   = 14'h006C;
+  localparam addr_t ADDR_FE_AGC_SETTLE = 14'h0070;
+  localparam addr_t ADDR_FE_DC_EST   = 14'h0074;
+  localparam addr_t ADDR_FE_IQ_EST   = 14'h0078;
+  localparam addr_t ADDR_FE_AGC_EST  = 14'h007C;
   localparam addr_t ADDR_COUNTERS    = 14'h0080;
 
   // Table bases, each aligned to its own size
@@ -109,7 +119,22 @@ module ks_regs
     dc_q: '0,
     iq_gain: 16'h4000,
     iq_phase: '0,
-    gain: '0
+    gain: '0,
+    dc_en: 1'b0,
+    dc_freeze: 1'b0,
+    dc_train: 1'b0,
+    dc_shift: 3'd3,
+    iq_en: 1'b0,
+    iq_freeze: 1'b0,
+    iq_window: 4'd6,
+    iq_shift: 3'd0,
+    agc_en: 1'b0,
+    agc_freeze: 1'b0,
+    agc_target: 9'd228,
+    agc_coarse_max: 6'd63,
+    agc_fine_max: 6'd4,
+    agc_clip_step: 6'd12,
+    agc_settle: 8'd8
   };
 
   // ---------------------------------------------------------------------------
@@ -171,7 +196,9 @@ module ks_regs
     case (paddr)
       ADDR_CTRL, ADDR_STATUS, ADDR_BUILD, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_PACKET,
       ADDR_SYNC_ENERGY, ADDR_SYNC_DETECT, ADDR_SYNC_SEARCH, ADDR_FE_DC, ADDR_FE_IQ,
-      ADDR_FE_GAIN, ADDR_FRAME, ADDR_TIMEOUT:
+      ADDR_FE_GAIN, ADDR_FE_LOOP, ADDR_FE_DC_LOOP, ADDR_FE_IQ_LOOP, ADDR_FE_AGC_LEVEL,
+      ADDR_FE_AGC_STEP, ADDR_FE_AGC_SETTLE, ADDR_FE_DC_EST, ADDR_FE_IQ_EST, ADDR_FE_AGC_EST,
+      ADDR_FRAME, ADDR_TIMEOUT:
       hit_register = 1'b1;
       default: hit_register = 1'b0;
     endcase
@@ -212,15 +239,15 @@ module ks_regs
         end
       end else begin
         case (paddr)
-          ADDR_CTRL:        read_value[2:0] = {force_est_q, force_back_q, rx_enable_q};
-          ADDR_STATUS:      read_value[2:0] = {en_est, en_back, rx_idle};
+          ADDR_CTRL:          read_value[2:0] = {force_est_q, force_back_q, rx_enable_q};
+          ADDR_STATUS:        read_value[2:0] = {en_est, en_back, rx_idle};
           ADDR_BUILD: begin
             read_value[11:0]  = 12'(CFG.nmax);
             read_value[12]    = CFG.buffered;
             read_value[31:16] = BUILD_ID;
           end
-          ADDR_IRQ_STATUS:  read_value = 32'(irq_status_q);
-          ADDR_IRQ_ENABLE:  read_value = 32'(irq_enable_q);
+          ADDR_IRQ_STATUS:    read_value = 32'(irq_status_q);
+          ADDR_IRQ_ENABLE:    read_value = 32'(irq_enable_q);
           ADDR_FRAME: begin
             read_value[3:0]   = static_q.log2n;
             read_value[4]     = static_q.cp_quarter;
@@ -228,7 +255,7 @@ module ks_regs
             read_value[21:16] = static_q.pilot_count;
             read_value[31:24] = static_q.max_nsym;
           end
-          ADDR_TIMEOUT:     read_value[15:0] = static_q.timeout;
+          ADDR_TIMEOUT:       read_value[15:0] = static_q.timeout;
           ADDR_PACKET: begin
             read_value[2:0]   = pkt_q.modulation;
             read_value[5:4]   = pkt_q.q_half;
@@ -236,8 +263,8 @@ module ks_regs
             read_value[23:16] = pkt_q.chan_len;
             read_value[31:24] = pkt_q.llr_scale;
           end
-          ADDR_SYNC_ENERGY: read_value = {sync_q.step_thresh, sync_q.energy_thresh};
-          ADDR_SYNC_DETECT: read_value = {sync_q.xcorr_thresh, sync_q.auto_thresh};
+          ADDR_SYNC_ENERGY:   read_value = {sync_q.step_thresh, sync_q.energy_thresh};
+          ADDR_SYNC_DETECT:   read_value = {sync_q.xcorr_thresh, sync_q.auto_thresh};
           ADDR_SYNC_SEARCH: begin
             read_value[11:0] = sync_q.search_window;
             read_value[16]   = sync_q.energy_gate;
@@ -246,9 +273,36 @@ module ks_regs
             read_value[ADC_W-1:0] = fe_q.dc_i;
             read_value[16+:ADC_W] = fe_q.dc_q;
           end
-          ADDR_FE_IQ:       read_value = {fe_q.iq_phase, fe_q.iq_gain};
-          ADDR_FE_GAIN:     read_value[GAIN_W-1:0] = fe_q.gain;
-          default:          ;
+          ADDR_FE_IQ:         read_value = {fe_q.iq_phase, fe_q.iq_gain};
+          ADDR_FE_GAIN:       read_value[GAIN_W-1:0] = fe_q.gain;
+          ADDR_FE_LOOP: begin
+            read_value[2:0] = {fe_q.dc_train, fe_q.dc_freeze, fe_q.dc_en};
+            read_value[5:4] = {fe_q.iq_freeze, fe_q.iq_en};
+            read_value[9:8] = {fe_q.agc_freeze, fe_q.agc_en};
+          end
+          ADDR_FE_DC_LOOP:    read_value[2:0] = fe_q.dc_shift;
+          ADDR_FE_IQ_LOOP: begin
+            read_value[3:0]  = fe_q.iq_window;
+            read_value[10:8] = fe_q.iq_shift;
+          end
+          ADDR_FE_AGC_LEVEL:  read_value[8:0] = fe_q.agc_target;
+          ADDR_FE_AGC_STEP: begin
+            read_value[GAIN_W-1:0] = fe_q.agc_coarse_max;
+            read_value[8+:GAIN_W]  = fe_q.agc_fine_max;
+            read_value[16+:GAIN_W] = fe_q.agc_clip_step;
+          end
+          ADDR_FE_AGC_SETTLE: read_value[7:0] = fe_q.agc_settle;
+          ADDR_FE_DC_EST: begin
+            read_value[ADC_W-1:0] = fe_status.dc_i;
+            read_value[16+:ADC_W] = fe_status.dc_q;
+          end
+          ADDR_FE_IQ_EST:     read_value = {fe_status.iq_phase, fe_status.iq_gain};
+          ADDR_FE_AGC_EST: begin
+            read_value[GAIN_W-1:0] = fe_status.gain;
+            read_value[10:8]       = fe_status.agc_state;
+            read_value[24:16]      = fe_status.agc_level;
+          end
+          default:            ;
         endcase
       end
     end
@@ -307,7 +361,7 @@ module ks_regs
           static_q.pilot_count <= pwdata[21:16];
           static_q.max_nsym    <= pwdata[31:24];
         end
-        ADDR_TIMEOUT: static_q.timeout <= pwdata[15:0];
+        ADDR_TIMEOUT:       static_q.timeout <= pwdata[15:0];
         ADDR_PACKET: begin
           pkt_q.modulation <= mod_e'(pwdata[2:0]);
           pkt_q.q_half     <= pwdata[5:4];
@@ -335,8 +389,29 @@ module ks_regs
           fe_q.iq_gain  <= pwdata[15:0];
           fe_q.iq_phase <= pwdata[31:16];
         end
-        ADDR_FE_GAIN: fe_q.gain <= pwdata[GAIN_W-1:0];
-        default:      ;
+        ADDR_FE_GAIN:       fe_q.gain <= pwdata[GAIN_W-1:0];
+        ADDR_FE_LOOP: begin
+          fe_q.dc_en      <= pwdata[0];
+          fe_q.dc_freeze  <= pwdata[1];
+          fe_q.dc_train   <= pwdata[2];
+          fe_q.iq_en      <= pwdata[4];
+          fe_q.iq_freeze  <= pwdata[5];
+          fe_q.agc_en     <= pwdata[8];
+          fe_q.agc_freeze <= pwdata[9];
+        end
+        ADDR_FE_DC_LOOP:    fe_q.dc_shift <= pwdata[2:0];
+        ADDR_FE_IQ_LOOP: begin
+          fe_q.iq_window <= pwdata[3:0];
+          fe_q.iq_shift  <= pwdata[10:8];
+        end
+        ADDR_FE_AGC_LEVEL:  fe_q.agc_target <= pwdata[8:0];
+        ADDR_FE_AGC_STEP: begin
+          fe_q.agc_coarse_max <= pwdata[GAIN_W-1:0];
+          fe_q.agc_fine_max   <= pwdata[8+:GAIN_W];
+          fe_q.agc_clip_step  <= pwdata[16+:GAIN_W];
+        end
+        ADDR_FE_AGC_SETTLE: fe_q.agc_settle <= pwdata[7:0];
+        default:            ;
       endcase
     end
   end

@@ -24,9 +24,11 @@ module ks_sync
   input  fe_beat_t    in_beat,
   input  logic        energy_wake,
   input  logic        power_step,
+  input  time_stamp_t settle_stamp,
   output logic        det_valid,
   output sync_det_t   det,
-  output logic        false_alarm
+  output logic        false_alarm,
+  output logic        search
 );
 
   // ---------------------------------------------------------------------------
@@ -158,12 +160,30 @@ module ks_sync
   logic signed [PHASE_W-1:0] coarse_cfo;
   logic        [       15:0] step_q;
 
+  // A block is summed only when its oldest sample, 76 samples before the
+  // stamp of its newest beat, was taken after the settle of the last gain
+  // change. The block comes four cycles after its newest beat is registered.
+  localparam int BLOCK_DELAY = 4;
+  localparam int BLOCK_SPAN = 76;
+
+  stamp_t [BLOCK_DELAY-1:0] block_stamp_q;
+  logic                     block_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_stamp_q <= '0;
+    else block_stamp_q <= {block_stamp_q[BLOCK_DELAY-2:0], stamp_q};
+  end
+
+  assign block_settled = elapsed_t'(block_stamp_q[BLOCK_DELAY-1] - settle_stamp)
+                         >= elapsed_t'(BLOCK_SPAN);
+
   ks_sync_coarse u_coarse (
     .clk        (clk),
     .rst_n      (rst_n),
     .start      (trigger),
     .cut        (plateau_cut),
     .block_valid(block_valid),
+    .settled    (block_settled),
     .block_re   (block_re),
     .block_im   (block_im),
     .done       (coarse_done),
@@ -421,6 +441,7 @@ module ks_sync
   assign det_valid   = peak_found && state_q == PEAK && rx_enable;
   assign det         = peak_det;
   assign false_alarm = false_alarm_q;
+  assign search      = searching;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -10,6 +10,7 @@ module ks_sync_coarse
   input  logic                      start,
   input  logic                      cut,
   input  logic                      block_valid,
+  input  logic                      settled,
   input  logic signed [       31:0] block_re,
   input  logic signed [       31:0] block_im,
   output logic                      done,
@@ -52,7 +53,8 @@ module ks_sync_coarse
   // the second can still pair a sample that holds a late path with one that
   // does not, which biases the angle on a channel with a strong late echo. A
   // cut (end of the plateau) drops the newest block, which can hold samples
-  // past the short training.
+  // past the short training. A block that reaches back before the settle of
+  // the last gain change clears the sum, which starts again after it.
   state_e                    state_q;
   count_t                    blocks_q;
   sum_t                      sum_re_q;
@@ -115,6 +117,12 @@ module ks_sync_coarse
                 use_previous_q <= blocks_q != count_t'(1);
                 state_q        <= SCALE;
               end
+            end else if (block_valid && !settled) begin
+              previous_re_q <= '0;
+              previous_im_q <= '0;
+              sum_re_q      <= '0;
+              sum_im_q      <= '0;
+              blocks_q      <= '0;
             end else if (block_valid) begin
               previous_re_q <= sum_re_q;
               previous_im_q <= sum_im_q;

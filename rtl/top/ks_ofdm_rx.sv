@@ -91,6 +91,9 @@ module ks_ofdm_rx
   fe_beat_t      fe_beat;
   logic          energy_wake;
   logic          power_step;
+  logic [TIME_W-1:0] settle_stamp;
+  fe_status_t    fe_status;
+  logic          searching;
 
   logic          det_valid;
   sync_det_t     det;
@@ -157,7 +160,6 @@ module ks_ofdm_rx
   seq_events_t   events;
   status_t       status_data;
 
-  assign rf_gain              = fe_set.gain;
   assign m_axis_status_tdata  = status_data;
 
   // Nothing is accepted while the logic behind the port is in reset
@@ -189,6 +191,7 @@ module ks_ofdm_rx
     .pkt_set     (pkt_set),
     .sync_set    (sync_set),
     .fe_set      (fe_set),
+    .fe_status   (fe_status),
     .occ_table   (occ_table),
     .fp_table    (fp_table),
     .pilot_table (pilot_table),
@@ -212,11 +215,21 @@ module ks_ofdm_rx
     .in_data     (s_axis_tdata),
     .fe_set      (fe_set),
     .sync_set    (sync_set),
+    .static_set  (static_set),
+    .two_fp      (pkt_set.two_fp),
     .locked      (locked),
+    .framing     (framing),
+    .det_valid   (det_valid),
+    .det_start   (det.start),
+    .searching   (searching),
+    .false_alarm (false_alarm),
     .out_valid   (fe_valid),
     .out_beat    (fe_beat),
     .energy_wake (energy_wake),
-    .power_step  (power_step)
+    .power_step  (power_step),
+    .rf_gain     (rf_gain),
+    .settle_stamp(settle_stamp),
+    .fe_status   (fe_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -235,9 +248,11 @@ module ks_ofdm_rx
     .in_beat     (fe_beat),
     .energy_wake (energy_wake),
     .power_step  (power_step),
+    .settle_stamp(settle_stamp),
     .det_valid   (det_valid),
     .det         (det),
-    .false_alarm (false_alarm)
+    .false_alarm (false_alarm),
+    .search      (searching)
   );
 
   // ---------------------------------------------------------------------------
@@ -421,7 +436,7 @@ module ks_ofdm_rx
     .rx_idle              (rx_idle),
     .static_set           (static_set),
     .pkt_set              (pkt_set),
-    .gain                 (fe_set.gain),
+    .gain                 (rf_gain),
     .det_valid            (det_valid),
     .det                  (det),
     .false_alarm          (false_alarm),

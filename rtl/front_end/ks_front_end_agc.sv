@@ -1,0 +1,366 @@
+// =============================================================================
+// ks_front_end_agc.sv
+// Digital AGC with settle timer
+// =============================================================================
+module ks_front_end_agc
+  import ks_pkg::*;
+#(
+  parameter int WINDOW_W = 34,
+  parameter int LATENCY  = 9
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  // The DC and IQ fields of the settings belong to the other loops.
+  input  fe_set_t                   fe_set,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic       [        15:0] energy_thresh,
+  input  logic                      in_valid,
+  input  logic       [  TIME_W-1:0] in_stamp,
+  input  logic                      clip_valid,
+  input  logic                      clip,
+  input  logic                      window_valid,
+  input  logic       [WINDOW_W-1:0] window_power,
+  input  logic                      power_step,
+  input  logic                      false_alarm,
+  input  logic                      framing,
+  input  logic                      det_valid,
+  output logic       [  GAIN_W-1:0] gain,
+  output logic       [  TIME_W-1:0] settle_stamp,
+  output agc_state_e                state,
+  output logic       [         8:0] level
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int WINDOW_BEATS = 16;
+  localparam int MANTISSA_BITS = 5;
+  localparam int EXPONENT_W = $clog2(WINDOW_W);
+  localparam int LEVEL_W = 12;
+  localparam int STEP_W = LEVEL_W + 2;
+  localparam int GAIN_SUM_W = STEP_W + 1;
+  localparam int FRESH_W = $clog2(WINDOW_BEATS + 1);
+  localparam int SETTLE_W = 8;
+  localparam int LOSS_BEATS = 16;
+  localparam int LOSS_W = $clog2(LOSS_BEATS + 1);
+  localparam int WINDOW_DB = 289;
+  localparam int EXPONENT_DB = 1541;
+  localparam int REFRESH_BIT = 17;
+  localparam int REFRESH_BACK = 1 << 16;
+  localparam int GAIN_MAX = (1 << GAIN_W) - 1;
+
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [EXPONENT_W-1:0] exponent_t;
+  typedef logic [MANTISSA_BITS-1:0] mantissa_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [GAIN_SUM_W-1:0] gain_sum_t;
+  typedef logic signed [TIME_W-1:0] elapsed_t;
+
+  // round(160 log10(1 + (f + 0.5) / 32)), 1/16 dB
+  function automatic level_t mantissa_db(mantissa_t f);
+    case (f)
+      5'd0:    return level_t'(1);
+      5'd1:    return level_t'(3);
+      5'd2:    return level_t'(5);
+      5'd3:    return level_t'(7);
+      5'd4:    return level_t'(9);
+      5'd5:    return level_t'(11);
+      5'd6:    return level_t'(13);
+      5'd7:    return level_t'(15);
+      5'd8:    return level_t'(16);
+      5'd9:    return level_t'(18);
+      5'd10:   return level_t'(20);
+      5'd11:   return level_t'(21);
+      5'd12:   return level_t'(23);
+      5'd13:   return level_t'(24);
+      5'd14:   return level_t'(26);
+      5'd15:   return level_t'(27);
+      5'd16:   return level_t'(29);
+      5'd17:   return level_t'(30);
+      5'd18:   return level_t'(32);
+      5'd19:   return level_t'(33);
+      5'd20:   return level_t'(34);
+      5'd21:   return level_t'(36);
+      5'd22:   return level_t'(37);
+      5'd23:   return level_t'(38);
+      5'd24:   return level_t'(40);
+      5'd25:   return level_t'(41);
+      5'd26:   return level_t'(42);
+      5'd27:   return level_t'(43);
+      5'd28:   return level_t'(44);
+      5'd29:   return level_t'(45);
+      5'd30:   return level_t'(47);
+      default: return level_t'(48);
+    endcase
+  endfunction
+
+  function automatic exponent_t leading_one(window_t value);
+    exponent_t position;
+    position = '0;
+    for (int b = 1; b < WINDOW_W; b++) begin
+      if (value[b]) position = exponent_t'(b);
+    end
+    return position;
+  endfunction
+
+  function automatic mantissa_t mantissa(window_t value, exponent_t position);
+    return mantissa_t'({value, {MANTISSA_BITS{1'b0}}} >> position);
+  endfunction
+
+  function automatic step_t limit(step_t value, logic [GAIN_W-1:0] most);
+    if (value > step_t'(most)) return step_t'(most);
+    if (value < -step_t'(most)) return -step_t'(most);
+    return value;
+  endfunction
+
+  function automatic logic [GAIN_W-1:0] clamp_gain(gain_sum_t value);
+    if (value < 0) return '0;
+    if (value > gain_sum_t'(GAIN_MAX)) return GAIN_W'(GAIN_MAX);
+    return GAIN_W'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  agc_state_e                state_q;
+  logic       [  GAIN_W-1:0] gain_q;
+  logic       [  GAIN_W-1:0] gain_next;
+  agc_state_e                state_next;
+  logic                      change;
+  logic       [SETTLE_W-1:0] settle_count_q;
+  logic       [  TIME_W-1:0] settle_stamp_q;
+  logic                      rising_q;
+  logic       [   LATENCY:1] fresh_pipe_q;
+  logic       [ FRESH_W-1:0] fresh_count_q;
+  logic       [  LOSS_W-1:0] loss_count_q;
+  logic                      owned_q;
+  logic                      framing_q;
+  logic                      fresh_in;
+  logic                      fresh_window;
+  logic                      above_wake;
+  window_t                   wake_level;
+
+  assign wake_level = window_t'(energy_thresh) << 6;
+  assign above_wake = window_power > wake_level;
+  assign fresh_in = settle_count_q == '0;
+  assign fresh_window = window_valid && fresh_pipe_q[LATENCY]
+                      && fresh_count_q >= FRESH_W'(WINDOW_BEATS - 1);
+
+  // ---------------------------------------------------------------------------
+  // Level in dB
+  // ---------------------------------------------------------------------------
+  // Three stages, so the gain word changes 12 cycles after the newest beat of
+  // the measured window is accepted.
+  logic      measure;
+  logic      exponent_valid_q;
+  exponent_t exponent_q;
+  mantissa_t mantissa_q;
+  logic      level_valid_q;
+  level_t    level_q;
+  level_t    last_level_q;
+  logic      kill;
+
+  assign measure = fresh_window && (state_q == AGC_COARSE || state_q == AGC_FINE)
+                 && !exponent_valid_q && !level_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exponent_valid_q <= 1'b0;
+      exponent_q       <= '0;
+      mantissa_q       <= '0;
+      level_valid_q    <= 1'b0;
+      level_q          <= '0;
+      last_level_q     <= '0;
+    end else begin
+      exponent_valid_q <= measure && !kill;
+      level_valid_q    <= exponent_valid_q && !kill;
+
+      if (measure) begin
+        exponent_q <= leading_one(window_power);
+        mantissa_q <= mantissa(window_power, leading_one(window_power));
+      end
+
+      if (exponent_valid_q) begin
+        level_q <= level_t'((int'(exponent_q) * EXPONENT_DB) >>> 5) + mantissa_db(mantissa_q) -
+          level_t'(WINDOW_DB);
+      end
+
+      if (level_valid_q && !kill) last_level_q <= level_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step from the level
+  // ---------------------------------------------------------------------------
+  step_t error_value;
+  step_t step_raw;
+  step_t step_coarse;
+  step_t step_fine;
+
+  assign error_value = step_t'({fe_set.agc_target, 2'b00}) - step_t'(level_q);
+  assign step_raw    = (error_value + step_t'(8)) >>> 4;
+  assign step_coarse = limit(step_raw, fe_set.agc_coarse_max);
+  assign step_fine   = limit(step_raw, fe_set.agc_fine_max);
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  logic clip_act;
+  logic framing_end;
+  logic wake_lost;
+  logic release_to_start;
+
+  assign clip_act    = clip_valid && clip && (fresh_pipe_q[1] || rising_q)
+                     && (state_q == AGC_LISTEN || state_q == AGC_COARSE || state_q == AGC_FINE);
+  assign framing_end = framing_q && !framing && owned_q;
+  assign wake_lost = window_valid && !above_wake && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
+  assign release_to_start = state_q == AGC_FROZEN && (framing_end || false_alarm || wake_lost);
+  assign kill = !fe_set.agc_en || fe_set.agc_freeze || power_step || clip_act || release_to_start;
+
+  // ---------------------------------------------------------------------------
+  // Next state and gain word
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_next = state_q;
+    gain_next  = gain_q;
+
+    if (!fe_set.agc_en) begin
+      state_next = AGC_OFF;
+      gain_next  = fe_set.gain;
+    end else if (fe_set.agc_freeze) begin
+      state_next = state_q == AGC_OFF ? AGC_LISTEN : state_q;
+    end else if (state_q == AGC_OFF) begin
+      state_next = AGC_LISTEN;
+    end else if (power_step) begin
+      state_next = AGC_LISTEN;
+    end else if (release_to_start) begin
+      state_next = AGC_LISTEN;
+      gain_next  = fe_set.gain;
+    end else if (clip_act) begin
+      state_next = AGC_COARSE;
+      gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(fe_set.agc_clip_step));
+    end else if (level_valid_q) begin
+      if (state_q == AGC_COARSE && step_coarse != 0) begin
+        state_next = AGC_FINE;
+        gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(step_coarse));
+      end else begin
+        state_next = AGC_FROZEN;
+        if (state_q == AGC_FINE)
+          gain_next = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(step_fine));
+      end
+    end else if (state_q == AGC_LISTEN && fresh_window && above_wake) begin
+      state_next = AGC_COARSE;
+    end
+  end
+
+  assign change = gain_next != gain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= AGC_OFF;
+      gain_q    <= '0;
+      owned_q   <= 1'b0;
+      framing_q <= 1'b0;
+    end else begin
+      state_q   <= state_next;
+      gain_q    <= gain_next;
+      framing_q <= framing;
+      if (state_next != AGC_FROZEN) owned_q <= 1'b0;
+      else if (det_valid && state_q == AGC_FROZEN) owned_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settle timer and fresh beats
+  // ---------------------------------------------------------------------------
+  // A change clears the fresh flags of the beats in flight, which were taken
+  // at the old gain. The stamp is moved up behind the time stamps while
+  // nothing changes, so a block compares against it without a wrap.
+  logic     [TIME_W-1:0] next_stamp;
+  elapsed_t              since_settle;
+
+  assign next_stamp   = in_valid ? in_stamp + TIME_W'(LANES) : in_stamp;
+  assign since_settle = elapsed_t'(in_stamp - settle_stamp_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+      settle_stamp_q <= -TIME_W'(REFRESH_BACK);
+      rising_q       <= 1'b0;
+      fresh_pipe_q   <= '0;
+    end else if (change) begin
+      settle_count_q <= fe_set.agc_settle;
+      settle_stamp_q <= next_stamp + (TIME_W'(fe_set.agc_settle) << 2);
+      rising_q       <= gain_next > gain_q;
+      fresh_pipe_q   <= '0;
+    end else begin
+      if (in_valid && settle_count_q != '0) settle_count_q <= settle_count_q - 1'b1;
+      if (since_settle >= elapsed_t'(1 << REFRESH_BIT)) begin
+        settle_stamp_q <= in_stamp - TIME_W'(REFRESH_BACK);
+      end
+      fresh_pipe_q <= {fresh_pipe_q[LATENCY-1:1], in_valid && fresh_in};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fresh windows and wake loss
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_count_q <= '0;
+      loss_count_q  <= '0;
+    end else begin
+      if (change || power_step || (state_q == AGC_LISTEN && state_next == AGC_COARSE)) begin
+        fresh_count_q <= '0;
+      end else if (window_valid) begin
+        if (!fresh_pipe_q[LATENCY]) fresh_count_q <= '0;
+        else if (fresh_count_q != FRESH_W'(WINDOW_BEATS)) fresh_count_q <= fresh_count_q + 1'b1;
+      end
+
+      if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;
+      else if (window_valid) begin
+        if (above_wake) loss_count_q <= '0;
+        else if (loss_count_q != LOSS_W'(LOSS_BEATS)) loss_count_q <= loss_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign gain         = gain_q;
+  assign settle_stamp = settle_stamp_q;
+  assign state        = state_q;
+
+  always_comb begin
+    if (last_level_q < 0) level = '0;
+    else if ((last_level_q >>> 2) > level_t'(511)) level = 9'd511;
+    else level = 9'(last_level_q >>> 2);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_frozen_holds : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == AGC_FROZEN && state_next == AGC_FROZEN |-> !change);
+
+  a_freeze_holds : assert property (@(posedge clk) disable iff (!rst_n)
+    fe_set.agc_en && fe_set.agc_freeze && $past(fe_set.agc_en) |-> !change);
+
+  a_off_follows : assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == AGC_OFF |-> gain_q == $past(fe_set.gain));
+
+  a_no_measure_settling : assert property (@(posedge clk) disable iff (!rst_n)
+    measure |-> fresh_pipe_q[LATENCY]);
+
+  a_fresh_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    fresh_count_q <= FRESH_W'(WINDOW_BEATS) && loss_count_q <= LOSS_W'(LOSS_BEATS));
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,287 @@
+// =============================================================================
+// ks_front_end_iq.sv
+// Blind IQ gain and phase estimate
+// =============================================================================
+module ks_front_end_iq
+  import ks_pkg::*;
+#(
+  parameter int SPLIT_W = 29
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      enable,
+  input  logic                      freeze,
+  input  logic        [        3:0] window,
+  input  logic        [        2:0] shift,
+  input  logic signed [       15:0] start_gain,
+  input  logic signed [       15:0] start_phase,
+  input  logic                      in_valid,
+  input  sample_t     [  LANES-1:0] in_lanes,
+  input  logic                      split_valid,
+  input  logic        [SPLIT_W-1:0] split_i,
+  input  logic        [SPLIT_W-1:0] split_q,
+  input  logic                      block_end,
+  input  logic                      commit,
+  input  logic                      load,
+  input  logic                      idle,
+  output logic signed [       15:0] iq_gain,
+  output logic signed [       15:0] iq_phase,
+  output logic                      apply
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int CROSS_W = 2 * SAMPLE_W - 1;
+  localparam int BEAT_CROSS_W = CROSS_W + 2;
+  localparam int BLOCK_BEATS = 64;
+  localparam int BLOCK_W = SPLIT_W + $clog2(BLOCK_BEATS) + 1;
+  localparam int SUM_W = 48;
+  localparam int WINDOW_MAX = 9;
+  localparam int COUNT_W = WINDOW_MAX + 3;
+  localparam int NORM_MSB = 14;
+  localparam int TERM_W = 17;
+  localparam int PRODUCT_W = 16 + TERM_W;
+  localparam int NORM_SHIFT_W = $clog2(SUM_W);
+  localparam int GAIN_TOP = 32767;
+  localparam int DELAY = 2;
+
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [BEAT_CROSS_W-1:0] beat_cross_t;
+  typedef logic signed [BLOCK_W-1:0] block_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic [NORM_SHIFT_W-1:0] shift_t;
+
+  localparam sum_t TERM_MAX = sum_t'((1 <<< (TERM_W - 1)) - 1);
+  localparam sum_t TERM_MIN = -sum_t'(1 <<< (TERM_W - 1));
+
+  function automatic term_t saturate_term(sum_t value);
+    if (value > TERM_MAX) return term_t'(TERM_MAX);
+    if (value < TERM_MIN) return term_t'(TERM_MIN);
+    return term_t'(value);
+  endfunction
+
+  function automatic shift_t norm_shift(sum_t value);
+    shift_t amount;
+    amount = '0;
+    for (int b = NORM_MSB + 1; b < SUM_W; b++) begin
+      if (value[b]) amount = shift_t'(b - NORM_MSB);
+    end
+    return amount;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Beat cross term, aligned with the split powers
+  // ---------------------------------------------------------------------------
+  cross_t      [LANES-1:0] cross_q;
+  beat_cross_t             beat_cross_q;
+  logic        [DELAY-1:0] block_end_q;
+  logic        [DELAY-1:0] commit_q;
+  logic        [DELAY-1:0] load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_q      <= '0;
+      beat_cross_q <= '0;
+      block_end_q  <= '0;
+      commit_q     <= '0;
+      load_q       <= '0;
+    end else begin
+      if (in_valid) begin
+        for (int l = 0; l < LANES; l++) cross_q[l] <= in_lanes[l].i * in_lanes[l].q;
+      end
+      beat_cross_q <= beat_cross_t'(cross_q[0]) + beat_cross_t'(cross_q[1])
+                    + beat_cross_t'(cross_q[2]) + beat_cross_t'(cross_q[3]);
+      block_end_q <= {block_end_q[DELAY-2:0], block_end};
+      commit_q <= {commit_q[DELAY-2:0], commit};
+      load_q <= {load_q[DELAY-2:0], load};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block sums
+  // ---------------------------------------------------------------------------
+  block_t current_i_q;
+  block_t current_q_q;
+  block_t current_c_q;
+  block_t held_i_q;
+  block_t held_q_q;
+  block_t held_c_q;
+  block_t next_i;
+  block_t next_q;
+  block_t next_c;
+  logic   block_done;
+
+  assign block_done = block_end_q[DELAY-1];
+  assign next_i = current_i_q + (split_valid ? block_t'(split_i) : '0);
+  assign next_q = current_q_q + (split_valid ? block_t'(split_q) : '0);
+  assign next_c = current_c_q + (split_valid ? block_t'(beat_cross_q) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_i_q <= '0;
+      current_q_q <= '0;
+      current_c_q <= '0;
+      held_i_q    <= '0;
+      held_q_q    <= '0;
+      held_c_q    <= '0;
+    end else if (block_done) begin
+      current_i_q <= '0;
+      current_q_q <= '0;
+      current_c_q <= '0;
+      if (load_q[DELAY-1]) begin
+        held_i_q <= next_i;
+        held_q_q <= next_q;
+        held_c_q <= next_c;
+      end
+    end else if (split_valid) begin
+      current_i_q <= next_i;
+      current_q_q <= next_q;
+      current_c_q <= next_c;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sums and update
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    SUM,
+    NORMALIZE,
+    TERMS,
+    PRODUCT,
+    RESULT,
+    PENDING
+  } step_e;
+
+  step_e                     step_q;
+  sum_t                      power_i_q;
+  sum_t                      power_q_q;
+  sum_t                      cross_sum_q;
+  logic        [COUNT_W-1:0] blocks_q;
+  logic        [COUNT_W-1:0] blocks_needed;
+  shift_t                    norm_q;
+  term_t                     difference_q;
+  term_t                     correlation_q;
+  product_t                  product_q;
+  logic signed [       15:0] gain_q;
+  logic signed [       15:0] phase_q;
+  logic signed [       15:0] pending_gain_q;
+  logic signed [       15:0] pending_phase_q;
+  logic                      take;
+  logic                      apply_now;
+  sum_t                      gain_sum;
+  sum_t                      phase_sum;
+
+  assign blocks_needed = COUNT_W'(1) << ((window > 4'(WINDOW_MAX) ? WINDOW_MAX : int'(window)) + 2);
+  assign take = step_q == SUM && commit_q[DELAY-1] && block_done && !freeze;
+  assign apply_now = step_q == PENDING && idle && !freeze;
+
+  assign gain_sum = sum_t'(gain_q) + (sum_t'(product_q) >>> (16 + int'(shift)));
+  assign phase_sum = sum_t'(phase_q) - (sum_t'(correlation_q) >>> int'(shift));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q          <= SUM;
+      power_i_q       <= '0;
+      power_q_q       <= '0;
+      cross_sum_q     <= '0;
+      blocks_q        <= '0;
+      norm_q          <= '0;
+      difference_q    <= '0;
+      correlation_q   <= '0;
+      product_q       <= '0;
+      gain_q          <= 16'sd16384;
+      phase_q         <= '0;
+      pending_gain_q  <= '0;
+      pending_phase_q <= '0;
+    end else if (!enable || freeze) begin
+      step_q      <= SUM;
+      power_i_q   <= '0;
+      power_q_q   <= '0;
+      cross_sum_q <= '0;
+      blocks_q    <= '0;
+      if (!enable) begin
+        gain_q  <= start_gain;
+        phase_q <= start_phase;
+      end
+    end else begin
+      case (step_q)
+        SUM: begin
+          if (take) begin
+            power_i_q   <= power_i_q + sum_t'(held_i_q);
+            power_q_q   <= power_q_q + sum_t'(held_q_q);
+            cross_sum_q <= cross_sum_q + sum_t'(held_c_q);
+            blocks_q    <= blocks_q + 1'b1;
+            if (blocks_q + 1'b1 >= blocks_needed) step_q <= NORMALIZE;
+          end
+        end
+
+        NORMALIZE: begin
+          norm_q <= norm_shift(power_i_q);
+          step_q <= TERMS;
+        end
+
+        TERMS: begin
+          difference_q  <= saturate_term((power_i_q - power_q_q) >>> norm_q);
+          correlation_q <= saturate_term(cross_sum_q >>> norm_q);
+          step_q        <= PRODUCT;
+        end
+
+        PRODUCT: begin
+          product_q <= gain_q * difference_q;
+          step_q    <= RESULT;
+        end
+
+        RESULT: begin
+          if (gain_sum < 0) pending_gain_q <= '0;
+          else if (gain_sum > sum_t'(GAIN_TOP)) pending_gain_q <= 16'(GAIN_TOP);
+          else pending_gain_q <= 16'(gain_sum);
+
+          if (phase_sum > sum_t'(32767)) pending_phase_q <= 16'sd32767;
+          else if (phase_sum < -sum_t'(32768)) pending_phase_q <= -16'sd32768;
+          else pending_phase_q <= 16'(phase_sum);
+
+          step_q <= PENDING;
+        end
+
+        PENDING: begin
+          if (apply_now) begin
+            gain_q      <= pending_gain_q;
+            phase_q     <= pending_phase_q;
+            power_i_q   <= '0;
+            power_q_q   <= '0;
+            cross_sum_q <= '0;
+            blocks_q    <= '0;
+            step_q      <= SUM;
+          end
+        end
+
+        default: step_q <= SUM;
+      endcase
+    end
+  end
+
+  assign iq_gain  = gain_q;
+  assign iq_phase = phase_q;
+  assign apply    = apply_now && enable;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The disable conditions read the asynchronous reset as a sampled signal.
+  a_change_only_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    $past(enable) && enable && ($changed(gain_q) || $changed(phase_q)) |-> $past(idle));
+
+  a_frozen_holds : assert property (@(posedge clk) disable iff (!rst_n)
+    $past(enable && freeze) |-> $stable(gain_q) && $stable(phase_q));
+
+  a_block_count : assert property (@(posedge clk) disable iff (!rst_n)
+    blocks_q <= blocks_needed || step_q != SUM);
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
+endmodule
