@@ -207,8 +207,8 @@ running reference would end a packet on the recovery after a low block.
 5.1 Sample classes
 ------------------
 
-Every output beat falls into one of three classes. The DC loop and the IQ
-estimate learn only from beats of the classes they accept.
+Every output beat is classed by the conditions below. The DC loop learns
+from quiet beats and the IQ estimate from idle and data beats.
 
 .. list-table:: Sample classes
    :header-rows: 1
@@ -216,16 +216,20 @@ estimate learn only from beats of the classes they accept.
 
    * - Class
      - Condition
+   * - Quiet
+     - ``searching``, ``locked`` and ``framing`` are low, the AGC is off or
+       listening, and the time stamp is at least ``settle_stamp + 256``
    * - Idle
-     - ``energy_wake``, ``searching``, ``locked`` and ``framing`` are low, the
-       AGC is off or listening, and the time stamp is at least
-       ``settle_stamp + 256``
+     - Quiet, and ``energy_wake`` low
    * - Data
      - The data region is open and the time stamp is at least the header
        start of the confirmed packet
-   * - Other
-     - Every other beat, which includes the short training and the
-       full-pilot symbols
+
+The short training and the full-pilot symbols are in none of these
+classes. The DC loop does not wait for a low wake level, because an offset
+that is not yet removed raises the windowed power itself and would hold the
+loop off for good. The trigger keeps the training out of its blocks
+instead.
 
 The header start is ``det_start + F (N + C) - C``, with ``F`` the full-pilot
 count (``two_fp`` plus one) sampled at ``det_valid``. The data region opens
@@ -237,21 +241,23 @@ at ``det_valid`` and closes at an unmasked ``power_step``, at the rise of
 
 The loops take their statistics in blocks of 64 output beats (256 samples),
 aligned so that a block starts at a time stamp whose low eight bits are zero.
-A block is clean when all its beats are of one accepted class. A clean block
-is held and committed only at the end of the next block, and only if no beat
-of that next block is of class other. The wake level, a trigger and a power
-step come within 132 samples of the start of the short training, so this
+A block is clean for a loop when every beat of it is of a class that the loop
+accepts. A clean block is held and committed only at the end of the next
+block, and only if that block is clean too. The wake level and a trigger
+come within 132 samples of the start of the short training, so this
 look-ahead of at least 256 samples keeps the training out of every
 committed block. A change of the applied IQ correction discards the held and
-the current block.
+the current block of the IQ estimate.
 
 5.3 Packet freeze
 -----------------
 
-The DC loop and the IQ estimate freeze at ``det_valid``. The freeze ends at
-the fall of ``framing`` (the packet's end or an abort), at ``false_alarm``
-and at an unmasked ``power_step``. While frozen neither loop commits a block.
-The AGC has its own freeze, described in Section 8.
+The DC loop freezes at ``det_valid``. The freeze ends at the fall of
+``framing`` (the packet's end or an abort), at ``false_alarm`` and at an
+unmasked ``power_step``, and while frozen the loop commits no block. The IQ
+estimate goes on summing the packet's header and data blocks, but it applies
+a new correction only at an idle beat, so never inside a packet. The AGC has
+its own freeze, described in Section 8.
 
 6. DC-offset loop
 =================
@@ -272,9 +278,8 @@ at the reset value (``SHIFT`` 3, a time constant of about 3,900 samples).
 ``SHIFT`` 0 still converges, with overshoot. In steady state the applied
 offset dithers between the two integers around the true offset.
 
-The loop accepts idle blocks. With ``DC_TRAIN`` set it also accepts blocks
-of class other outside the packet freeze, so it tracks during the short
-training. The chirp of the training has a mean of a quarter of its amplitude,
+The loop accepts quiet blocks. With ``DC_TRAIN`` set it accepts every block
+outside the packet freeze, so it tracks during the short training. The chirp of the training has a mean of a quarter of its amplitude,
 so with ``DC_TRAIN`` set the estimate moves towards that component, by
 ``0.25 A (1 - (1 - g)^n)`` over ``n`` blocks of training at amplitude ``A``.
 The bit is therefore clear at reset.
@@ -310,8 +315,11 @@ falls by at least 6 dB per window until the statistics' own noise, about
 samples that floor is an image near -50 dB.
 
 The update is computed at the end of a window, and the new values are
-applied at the first idle beat after it, never inside a packet. The next
-window starts after the apply, with both held blocks discarded. The short
+applied at the first idle beat after it. The next window starts after the
+apply, with the held and the current block discarded. An apply can still
+fall into the first 80 samples of a training, before the wake level rises,
+where it changes the correction by one update before any AGC measurement
+or coarse CFO block of that packet. The short
 training is never summed. Its chirp has
 ``|sum x^2| / sum |x|^2 = 0.354``, so at 30 dB SNR it would read as an image
 near -15 dB, and the full-pilot symbol repeats in every packet, so its
@@ -390,8 +398,10 @@ and the state and ignores the events while set.
 
    * - Event
      - Result
-   * - Unmasked ``power_step``, in any state but off
+   * - Unmasked ``power_step`` while frozen
      - Listen, word kept
+   * - Unmasked ``power_step`` in fine
+     - Coarse, word kept
    * - Fall of ``framing`` after a ``det_valid`` seen while frozen (end or
        abort of the packet)
      - Listen, word set to ``FE_GAIN.GAIN``
@@ -400,8 +410,10 @@ and the state and ignores the events while set.
    * - ``energy_wake`` low on 16 consecutive output beats
      - Listen, word set to ``FE_GAIN.GAIN``
 
-The word is kept at a power step because the step is a new and stronger
-signal, for which the old word is the better start. The other releases return
+A power step while listening or in coarse is the rise of the packet being
+acquired and is ignored. Later in the acquisition the AGC's own changes are
+masked, so a step there is a new and stronger signal, for which the old word
+is the better start. The other releases return
 to ``FE_GAIN.GAIN``, which software sets to the highest gain at which the
 noise floor stays under the wake level. The wake-loss release ends a packet
 on the air within 80 samples of its end, long before a header that is
@@ -488,9 +500,11 @@ after it. The correction settings change only while the pipeline is empty.
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
 
-``make test-front_end_loops`` runs ``tb_front_end_loops`` with an RF model
-behind ``rf_gain`` as given in ``interface.rst`` Section 5.1. It checks each
-loop against the bounds above.
+``make test-front_end_loops`` runs ``tb_front_end_loops`` with the RF model
+of ``interface.rst`` Section 5.1 behind ``rf_gain`` and checks each loop
+against the figures above. The assertions of the loop modules (no change of
+a frozen word or estimate, no measurement of a window that is not fresh, no
+IQ apply outside an idle beat) run throughout.
 
 .. list-table:: Loop tests
    :header-rows: 1
@@ -499,25 +513,34 @@ loop against the bounds above.
    * - Case
      - Check
    * - DC convergence
-     - Offsets of +-300 LSB in noise, error within the bound of Section 6
-       per block, final error within 1 LSB, readback equal to the applied
-       value
+     - Offsets of +300 and -250 LSB in noise of 20 LSB, ``SHIFT`` 1 and 3,
+       error within the bound of Section 6 after every block, final error
+       within 1 LSB
    * - DC freeze and override
-     - No change while frozen, during a packet freeze or during the
-       training, the register value applied while disabled
+     - No change while ``DC_FREEZE`` is set or after ``det_valid``, resumed
+       at the fall of ``framing`` and at ``false_alarm``, no change during a
+       training of amplitude 1,000 with ``DC_TRAIN`` clear, the register
+       value applied while disabled
    * - IQ convergence
-     - 1 dB and 5 degrees of imbalance, image under -35 dB, no change of
-       the applied values inside a packet
-   * - IQ balanced
-     - A balanced front end with packets, estimate within its noise floor
+     - 1 dB and 5 degrees of imbalance, 4,096-sample windows, the image down
+       by 6 dB or more after one window and under -35 dB from the third,
+       frozen and disabled behaviour
+   * - IQ with packets
+     - A balanced front end, 24 packets of training, full-pilot symbol and
+       data at 27 dB over the noise, image under -38 dB and no change of the
+       applied values from the training to the end of framing
    * - AGC steps
-     - Coarse and fine steps against the model, final level within 0.7 dB of
-       the target, fine step by the bounds of Section 8.4
-   * - AGC clipping and settle
-     - Clip step, settle timer at 0, 1 and 13 beats, no measurement during
-       the settle
+     - Weak and clipping packets at ``SETTLE`` 0, 1, 8 and 13, frozen by
+       beat ``S + 72`` and ``2 S + 58``, at most a coarse and a fine step,
+       final level within 0.7 dB of the target
+   * - AGC worst cases
+     - A weak packet in the cycle of an upward release and a clipping packet
+       in the cycle of a downward release, at ``SETTLE`` 8 and 13, settled by
+       the figures of Section 8.4 and by sample 436
    * - AGC release
-     - Each event of Section 8.3, and no release while ``AGC_FREEZE`` is set
+     - Each event of Section 8.3, no release by a fall of ``framing``
+       without a confirmation while frozen, none while ``AGC_FREEZE`` is
+       set, re-acquisition after a power step, readback and override
    * - Step mask
-     - No ``power_step`` from a change of ``rf_gain``, a step from a
-       stronger signal after the mask
+     - No ``power_step`` in 600 beats after a change of 20 dB, one step
+       from a rise of 11 dB after the mask

@@ -506,10 +506,10 @@ of acquisition.
        alarm, a power step or a loss of the wake level (``front_end.rst``
        Section 8.3)
    * - DC loop and IQ estimate
-     - Frozen from confirmation to the packet's end or abort, a false alarm
-       or a power step. Neither learns from the short training or the
-       full-pilot symbols, and the applied IQ correction changes only
-       between packets.
+     - The DC loop is frozen from confirmation to the packet's end or abort,
+       a false alarm or a power step. Neither learns from the short
+       training or the full-pilot symbols, and the applied IQ correction
+       changes only between packets.
 
 6. Numerical formats
 ====================

@@ -208,16 +208,21 @@ module ks_front_end_agc
   // Events
   // ---------------------------------------------------------------------------
   logic clip_act;
+  logic step_act;
   logic framing_end;
   logic wake_lost;
   logic release_to_start;
 
   assign clip_act    = clip_valid && clip && (fresh_pipe_q[1] || rising_q)
                      && (state_q == AGC_LISTEN || state_q == AGC_COARSE || state_q == AGC_FINE);
+  // A step while listening or in the coarse measurement is the rise of the
+  // packet being acquired. Later steps are a new signal, because the AGC's
+  // own changes are masked.
+  assign step_act = power_step && (state_q == AGC_FINE || state_q == AGC_FROZEN);
   assign framing_end = framing_q && !framing && owned_q;
   assign wake_lost = window_valid && !above_wake && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
   assign release_to_start = state_q == AGC_FROZEN && (framing_end || false_alarm || wake_lost);
-  assign kill = !fe_set.agc_en || fe_set.agc_freeze || power_step || clip_act || release_to_start;
+  assign kill = !fe_set.agc_en || fe_set.agc_freeze || step_act || clip_act || release_to_start;
 
   // ---------------------------------------------------------------------------
   // Next state and gain word
@@ -233,8 +238,8 @@ module ks_front_end_agc
       state_next = state_q == AGC_OFF ? AGC_LISTEN : state_q;
     end else if (state_q == AGC_OFF) begin
       state_next = AGC_LISTEN;
-    end else if (power_step) begin
-      state_next = AGC_LISTEN;
+    end else if (step_act) begin
+      state_next = state_q == AGC_FINE ? AGC_COARSE : AGC_LISTEN;
     end else if (release_to_start) begin
       state_next = AGC_LISTEN;
       gain_next  = fe_set.gain;
@@ -312,7 +317,7 @@ module ks_front_end_agc
       fresh_count_q <= '0;
       loss_count_q  <= '0;
     end else begin
-      if (change || power_step || (state_q == AGC_LISTEN && state_next == AGC_COARSE)) begin
+      if (change || step_act || (state_q == AGC_LISTEN && state_next == AGC_COARSE)) begin
         fresh_count_q <= '0;
       end else if (window_valid) begin
         if (!fresh_pipe_q[LATENCY]) fresh_count_q <= '0;

@@ -98,15 +98,20 @@ module ks_front_end_control
   // ---------------------------------------------------------------------------
   logic agc_quiet;
   logic settled;
+  logic quiet;
   logic data_beat;
   logic dc_accept;
   logic iq_accept;
 
   assign agc_quiet = agc_state == AGC_OFF || agc_state == AGC_LISTEN;
   assign settled   = elapsed_t'(out_stamp - settle_stamp) >= elapsed_t'(MASK_SAMPLES);
-  assign idle      = !energy_wake && !searching && !locked && !framing && agc_quiet && settled;
+  // The DC loop does not wait for a low wake level, because an offset that is
+  // not yet removed raises the level itself. The trigger keeps the training
+  // out of its blocks instead.
+  assign quiet     = !searching && !locked && !framing && agc_quiet && settled;
+  assign idle      = quiet && !energy_wake;
   assign data_beat = region_q && elapsed_t'(out_stamp - header_start_q) >= 0;
-  assign dc_accept = !frozen_q && (idle || dc_train);
+  assign dc_accept = !frozen_q && (quiet || dc_train);
   assign iq_accept = idle || data_beat;
 
   // ---------------------------------------------------------------------------
@@ -169,7 +174,7 @@ module ks_front_end_control
     frozen_q && out_valid |-> !dc_commit);
 
   a_idle_not_packet : assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !locked && !framing && !energy_wake);
+    idle |-> quiet && !locked && !framing && !energy_wake);
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

@@ -1,0 +1,780 @@
+// =============================================================================
+// tb_front_end_loops.sv
+// Front-end loops against an RF front-end model
+// =============================================================================
+module tb_front_end_loops;
+  import ks_pkg::*;
+
+  localparam int BLOCK_BEATS = 64;
+  localparam real PI = 3.14159265358979;
+  localparam int TARGET = 228;
+
+  logic                            clk;
+  logic                            rst_n;
+  logic                            in_valid;
+  logic        [LANES*2*ADC_W-1:0] in_data;
+  fe_set_t                         fe_set;
+  sync_set_t                       sync_set;
+  static_set_t                     static_set;
+  logic                            two_fp;
+  logic                            locked;
+  logic                            framing;
+  logic                            det_valid;
+  logic        [       TIME_W-1:0] det_start;
+  logic                            searching;
+  logic                            false_alarm;
+  logic                            out_valid;
+  fe_beat_t                        out_beat;
+  logic                            energy_wake;
+  logic                            power_step;
+  logic        [       GAIN_W-1:0] rf_gain;
+  logic        [       TIME_W-1:0] settle_stamp;
+  fe_status_t                      fe_status;
+
+  ks_front_end #(
+    .CFG(CFG_NOBUF)
+  ) u_dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
+    .fe_set      (fe_set),
+    .sync_set    (sync_set),
+    .static_set  (static_set),
+    .two_fp      (two_fp),
+    .locked      (locked),
+    .framing     (framing),
+    .det_valid   (det_valid),
+    .det_start   (det_start),
+    .searching   (searching),
+    .false_alarm (false_alarm),
+    .out_valid   (out_valid),
+    .out_beat    (out_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .rf_gain     (rf_gain),
+    .settle_stamp(settle_stamp),
+    .fe_status   (fe_status)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors;
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("front-end loops: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RF front-end model
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    SOURCE_NONE,
+    SOURCE_CHIRP,
+    SOURCE_GAUSS,
+    SOURCE_PILOT
+  } source_e;
+
+  source_e source;
+  real     amplitude;
+  real     noise_sigma;
+  real     imbalance_gain;
+  real     imbalance_phase;
+  int      true_dc_i;
+  int      true_dc_q;
+  int      settle_delay;
+  int      gain_now;
+  int      gain_pending;
+  longint  pending_from;
+  int      gain_seen;
+  longint  stamp;
+  int      chirp_index;
+  real     pilot_i         [576];
+  real     pilot_q         [576];
+  int      pilot_index;
+  longint  beat_count;
+  int      clipped;
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967297.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic int adc(real value);
+    int rounded;
+    rounded = value >= 0.0 ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+    if (rounded > 2047) begin
+      clipped++;
+      return 2047;
+    end
+    if (rounded < -2048) begin
+      clipped++;
+      return -2048;
+    end
+    return rounded;
+  endfunction
+
+  // One sample at the ADC: signal and noise, then gain, imbalance and offset
+  task automatic sample (output int i_out, output int q_out);
+    real x_i;
+    real x_q;
+    real scale;
+    real angle;
+    x_i = 0.0;
+    x_q = 0.0;
+    case (source)
+      SOURCE_CHIRP: begin
+        angle = -PI * real'(chirp_index * chirp_index) / 16.0;
+        x_i = amplitude * $cos(angle);
+        x_q = amplitude * $sin(angle);
+        chirp_index = (chirp_index + 1) % 16;
+      end
+      SOURCE_GAUSS: begin
+        x_i = amplitude * gauss() / $sqrt(2.0);
+        x_q = amplitude * gauss() / $sqrt(2.0);
+      end
+      SOURCE_PILOT: begin
+        x_i = amplitude * pilot_i[pilot_index];
+        x_q = amplitude * pilot_q[pilot_index];
+        pilot_index = (pilot_index + 1) % 576;
+      end
+      default: ;
+    endcase
+    x_i += noise_sigma * gauss();
+    x_q += noise_sigma * gauss();
+    if (stamp >= pending_from) gain_now = gain_pending;
+    scale = 10.0 ** (real'(gain_now) / 20.0);
+    x_i *= scale;
+    x_q *= scale;
+    i_out = adc(x_i + real'(true_dc_i));
+    q_out = adc(
+      imbalance_gain * (x_q * $cos(
+        imbalance_phase
+      ) + x_i * $sin(
+        imbalance_phase)) + real'(true_dc_q)
+    );
+    stamp++;
+  endtask
+
+  // A new word takes effect settle_delay samples after the first sample
+  // accepted in the cycle in which it is seen
+  task automatic beat();
+    int i_value;
+    int q_value;
+    @(negedge clk);
+    if (int'(rf_gain) != gain_seen) begin
+      gain_seen    = int'(rf_gain);
+      gain_pending = gain_seen;
+      pending_from = stamp + settle_delay;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      sample (i_value, q_value);
+      in_data[24*l+:12]    = 12'(i_value);
+      in_data[24*l+12+:12] = 12'(q_value);
+    end
+    in_valid = 1'b1;
+    beat_count++;
+  endtask
+
+  task automatic run(int beats);
+    for (int n = 0; n < beats; n++) beat();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output monitors
+  // ---------------------------------------------------------------------------
+  int     gain_changes;
+  longint last_change_beat;
+  longint step_pulses;
+  real    power_sum;
+  longint power_samples;
+  bit     power_on;
+  int     previous_gain;
+  int     packet_changes;
+  longint packet_beats     [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(rf_gain) != previous_gain) begin
+        gain_changes++;
+        last_change_beat = beat_count;
+        packet_changes++;
+      end
+      previous_gain = int'(rf_gain);
+      if (power_step) step_pulses++;
+      if (out_valid && power_on) begin
+        for (int l = 0; l < LANES; l++) begin
+          power_sum += real'(out_beat.lane[l].i) ** 2 + real'(out_beat.lane[l].q) ** 2;
+          power_samples++;
+        end
+      end
+    end
+  end
+
+  function automatic real measured_db();
+    return 10.0 * $log10(power_sum / real'(power_samples));
+  endfunction
+
+  // Image to signal ratio of the corrected output for the model's imbalance
+  function automatic real image_db();
+    real a;
+    real b;
+    real big_a;
+    real big_b;
+    a = real'(fe_status.iq_gain) / 16384.0;
+    b = real'(fe_status.iq_phase) / 32768.0;
+    big_a = a * imbalance_gain * $cos(imbalance_phase);
+    big_b = a * imbalance_gain * $sin(imbalance_phase) + b;
+    return 10.0 * $log10(((1.0 - big_a) ** 2 + big_b ** 2) / ((1.0 + big_a) ** 2 + big_b ** 2));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Set-up
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n                  = 1'b0;
+    in_valid               = 1'b0;
+    in_data                = '0;
+    fe_set                 = '0;
+    fe_set.iq_gain         = 16'sd16384;
+    fe_set.dc_shift        = 3'd3;
+    fe_set.iq_window       = 4'd6;
+    fe_set.agc_target      = 9'(TARGET);
+    fe_set.agc_coarse_max  = 6'd63;
+    fe_set.agc_fine_max    = 6'd4;
+    fe_set.agc_clip_step   = 6'd12;
+    fe_set.agc_settle      = 8'd8;
+    sync_set               = '0;
+    sync_set.energy_thresh = 16'd600;
+    sync_set.step_thresh   = 16'd1024;
+    static_set             = '0;
+    static_set.log2n       = 4'd6;
+    two_fp                 = 1'b0;
+    locked                 = 1'b0;
+    framing                = 1'b0;
+    det_valid              = 1'b0;
+    det_start              = '0;
+    searching              = 1'b0;
+    false_alarm            = 1'b0;
+    source                 = SOURCE_NONE;
+    amplitude              = 0.0;
+    noise_sigma            = 0.0;
+    imbalance_gain         = 1.0;
+    imbalance_phase        = 0.0;
+    true_dc_i              = 0;
+    true_dc_q              = 0;
+    settle_delay           = 0;
+    gain_now               = 0;
+    gain_pending           = 0;
+    pending_from           = 0;
+    gain_seen              = 0;
+    stamp                  = 0;
+    chirp_index            = 0;
+    pilot_index            = 0;
+    beat_count             = 0;
+    clipped                = 0;
+    gain_changes           = 0;
+    packet_changes         = 0;
+    step_pulses            = 0;
+    power_on               = 1'b0;
+    previous_gain          = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic pulse_false_alarm();
+    false_alarm = 1'b1;
+    beat();
+    false_alarm = 1'b0;
+  endtask
+
+  task automatic start_power();
+    power_sum     = 0.0;
+    power_samples = 0;
+    power_on      = 1'b1;
+  endtask
+
+  task automatic stop_power();
+    power_on = 1'b0;
+  endtask
+
+  // Beats until the AGC freezes, or -1
+  task automatic beats_to_freeze(int limit, output int beats);
+    beats = -1;
+    for (int n = 0; n < limit; n++) begin
+      if (fe_status.agc_state == AGC_FROZEN) begin
+        beats = n;
+        return;
+      end
+      beat();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DC-offset loop
+  // ---------------------------------------------------------------------------
+  function automatic real dc_bound(int shift, int blocks, real start);
+    real g;
+    real z;
+    g = 1.0 / real'(2 ** (shift + 1));
+    z = g >= 0.25 ? 0.5 : (1.0 + $sqrt(1.0 - 4.0 * g)) / 2.0;
+    return start * real'(blocks + 2) * z ** real'(blocks);
+  endfunction
+
+  task automatic test_dc();
+    real worst_ratio;
+    int error_i;
+    int error_q;
+    int held_i;
+    int held_q;
+    int shifts[2] = '{1, 3};
+
+    foreach (shifts[k]) begin
+      int shift;
+      shift = shifts[k];
+      reset_all();
+      noise_sigma            = 20.0;
+      true_dc_i              = 300;
+      true_dc_q              = -250;
+      sync_set.energy_thresh = 16'd5000;
+      fe_set.dc_shift        = 3'(shift);
+      run(BLOCK_BEATS - 3);
+      fe_set.dc_en = 1'b1;
+      worst_ratio  = 0.0;
+      for (int b = 0; b < 220; b++) begin
+        run(BLOCK_BEATS);
+        error_i = int'(fe_status.dc_i) - true_dc_i;
+        error_q = int'(fe_status.dc_q) - true_dc_q;
+        check(magnitude(real'(error_i)) <= dc_bound(shift, b, 300.0) + 2.0 && magnitude(
+              real'(error_q)) <= dc_bound(shift, b, 250.0) + 2.0, $sformatf(
+              "dc shift %0d block %0d error %0d %0d over the bound", shift, b, error_i, error_q));
+      end
+      check(magnitude(real'(error_i)) <= 1.0 && magnitude(real'(error_q)) <= 1.0, $sformatf(
+            "dc shift %0d final error %0d %0d", shift, error_i, error_q));
+      $display("dc shift %0d: final error %0d %0d", shift, error_i, error_q);
+    end
+
+    // Software freeze
+    fe_set.dc_freeze = 1'b1;
+    held_i           = int'(fe_status.dc_i);
+    held_q           = int'(fe_status.dc_q);
+    true_dc_i        = 400;
+    run(40 * BLOCK_BEATS);
+    check(int'(fe_status.dc_i) == held_i && int'(fe_status.dc_q) == held_q,
+          "dc moved while frozen");
+    fe_set.dc_freeze = 1'b0;
+    run(150 * BLOCK_BEATS);
+    check(magnitude(real'(int'(fe_status.dc_i) - 400)) <= 1.0,
+          "dc did not resume after the freeze");
+
+    // Packet freeze, with training tracking on so that only the freeze holds it
+    fe_set.dc_train = 1'b1;
+    framing         = 1'b1;
+    det_valid       = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    held_i    = int'(fe_status.dc_i);
+    true_dc_i = 420;
+    run(40 * BLOCK_BEATS);
+    check(int'(fe_status.dc_i) == held_i, "dc moved inside a packet");
+    framing = 1'b0;
+    run(150 * BLOCK_BEATS);
+    check(magnitude(real'(int'(fe_status.dc_i) - 420)) <= 1.0,
+          "dc did not resume at the packet end");
+
+    // False alarm and power step end the packet freeze too
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    held_i    = int'(fe_status.dc_i);
+    true_dc_i = 400;
+    run(20 * BLOCK_BEATS);
+    check(int'(fe_status.dc_i) == held_i, "dc moved after a confirmation");
+    pulse_false_alarm();
+    run(150 * BLOCK_BEATS);
+    check(magnitude(real'(int'(fe_status.dc_i) - 400)) <= 1.0,
+          "dc did not resume at a false alarm");
+    fe_set.dc_train = 1'b0;
+
+    // A strong training does not move the estimate while training tracking is
+    // off. The synchronizer triggers 100 samples into it.
+    run(7 * BLOCK_BEATS + 20);
+    source    = SOURCE_CHIRP;
+    amplitude = 1000.0;
+    held_i    = int'(fe_status.dc_i);
+    held_q    = int'(fe_status.dc_q);
+    run(25);
+    searching = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      run(BLOCK_BEATS);
+      check(magnitude(real'(int'(fe_status.dc_i) - held_i)) <= 1.0 && magnitude(
+            real'(int'(fe_status.dc_q) - held_q)) <= 1.0, "dc followed the training");
+    end
+    source = SOURCE_NONE;
+    run(30);
+    searching = 1'b0;
+    run(8 * BLOCK_BEATS);
+    check(magnitude(real'(int'(fe_status.dc_i) - held_i)) <= 1.0 && magnitude(
+          real'(int'(fe_status.dc_q) - held_q)) <= 1.0, "dc moved after the training");
+
+    // Override: disabled, the register value applies at once
+    fe_set.dc_en = 1'b0;
+    fe_set.dc_i  = 12'sd77;
+    fe_set.dc_q  = -12'sd1234;
+    beat();
+    beat();
+    check(fe_status.dc_i == 12'sd77 && fe_status.dc_q == -12'sd1234, "dc override not applied");
+    fe_set.dc_en = 1'b1;
+    beat();
+    check(fe_status.dc_i == 12'sd77, "dc loop did not start from the register value");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Blind IQ estimate
+  // ---------------------------------------------------------------------------
+  task automatic test_iq_convergence();
+    real image;
+    real previous;
+    int windows;
+    logic signed [15:0] gain_before;
+
+    reset_all();
+    source                 = SOURCE_GAUSS;
+    amplitude              = 150.0;
+    noise_sigma            = 5.0;
+    imbalance_gain         = 10.0 ** (1.0 / 20.0);
+    imbalance_phase        = 5.0 * PI / 180.0;
+    sync_set.energy_thresh = 16'hFFFF;
+    fe_set.iq_window       = 4'd2;
+    fe_set.iq_en           = 1'b1;
+    previous               = image_db();
+    $display("iq: image %.1f dB at the start", previous);
+    windows = 0;
+    for (int n = 0; n < 16 * 1200; n++) begin
+      gain_before = fe_status.iq_gain;
+      beat();
+      if (fe_status.iq_gain != gain_before) begin
+        windows++;
+        image = image_db();
+        $display("iq: window %0d image %.1f dB", windows, image);
+        if (windows == 1) check(image < previous - 6.0, "iq image fell by less than 6 dB");
+        if (windows >= 3) check(image < -35.0, "iq image over -35 dB after two windows");
+        previous = image;
+      end
+    end
+    check(windows >= 10, $sformatf("iq applied only %0d windows", windows));
+    check(image_db() < -35.0, $sformatf("iq image %.1f dB after convergence", image_db()));
+
+    // Freeze holds the values, disable applies the register values
+    fe_set.iq_freeze = 1'b1;
+    gain_before      = fe_status.iq_gain;
+    imbalance_gain   = 1.0;
+    run(6 * 1200);
+    check(fe_status.iq_gain == gain_before, "iq moved while frozen");
+    fe_set.iq_freeze = 1'b0;
+    fe_set.iq_en     = 1'b0;
+    fe_set.iq_gain   = 16'sd17000;
+    fe_set.iq_phase  = -16'sd300;
+    beat();
+    beat();
+    check(fe_status.iq_gain == 16'sd17000 && fe_status.iq_phase == -16'sd300,
+          "iq override not applied");
+  endtask
+
+  // Packets through a balanced front end: the training and full-pilot symbols
+  // must stay out of the statistics, and the correction must hold inside
+  logic signed [15:0] packet_gain;
+  logic signed [15:0] packet_phase;
+
+  task automatic packet(real level, int data_samples);
+    longint fp_start;
+    source      = SOURCE_CHIRP;
+    amplitude   = level;
+    chirp_index = 0;
+    run(25);
+    searching = 1'b1;
+    run(15);
+    packet_gain  = fe_status.iq_gain;
+    packet_phase = fe_status.iq_phase;
+    run(256 - 40);
+    source      = SOURCE_PILOT;
+    pilot_index = 0;
+    fp_start    = stamp;
+    run(16 + 48);
+    searching = 1'b0;
+    det_valid = 1'b1;
+    det_start = 32'(fp_start + 64);
+    beat();
+    det_valid = 1'b0;
+    locked    = 1'b1;
+    framing   = 1'b1;
+    run(144 - 16 - 48 - 1);
+    source    = SOURCE_GAUSS;
+    amplitude = level * 0.6;
+    run(data_samples / 4);
+    locked = 1'b0;
+    source = SOURCE_NONE;
+    run(60);
+    framing = 1'b0;
+    check(fe_status.iq_gain == packet_gain && fe_status.iq_phase == packet_phase,
+          "iq correction changed inside a packet");
+  endtask
+
+  task automatic test_iq_packets();
+    int applies;
+    logic signed [15:0] gain_before;
+
+    reset_all();
+    noise_sigma            = 60.0;
+    sync_set.energy_thresh = 16'd12000;
+    fe_set.iq_window       = 4'd4;
+    fe_set.iq_en           = 1'b1;
+    applies                = 0;
+    static_set.log2n       = 4'd9;
+    for (int p = 0; p < 24; p++) begin
+      packet(1400.0, 2048);
+      for (int n = 0; n < 768; n++) begin
+        gain_before = fe_status.iq_gain;
+        beat();
+        if (fe_status.iq_gain != gain_before) applies++;
+      end
+    end
+    $display("iq with packets: %0d updates, image %.1f dB, gain %0d phase %0d", applies,
+             image_db(), fe_status.iq_gain, fe_status.iq_phase);
+    check(applies >= 2, "iq never updated between packets");
+    check(image_db() < -38.0, $sformatf("iq with packets reads an image of %.1f dB", image_db()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AGC
+  // ---------------------------------------------------------------------------
+  task automatic agc_setup(int settle, int start_gain);
+    reset_all();
+    noise_sigma       = 0.01;
+    settle_delay      = 4 * settle;
+    fe_set.agc_settle = 8'(settle);
+    fe_set.gain       = 6'(start_gain);
+    run(8);
+    fe_set.agc_en = 1'b1;
+    run(80);
+  endtask
+
+  task automatic check_level(string what);
+    run(settle_delay / 4 + 24);
+    start_power();
+    run(128);
+    stop_power();
+    check(magnitude(measured_db() - real'(TARGET) / 4.0) <= 0.7, $sformatf(
+          "%s: level %.2f dB against %.2f", what, measured_db(), real'(TARGET) / 4.0));
+    $display("agc %s: gain %0d level %.2f dB, %0d changes", what, rf_gain, measured_db(),
+             packet_changes);
+  endtask
+
+  task automatic test_agc_steps();
+    int beats;
+    int settles[4] = '{0, 1, 8, 13};
+    foreach (settles[k]) begin
+      int settle;
+      settle = settles[k];
+
+      // Weak packet while listening and settled
+      agc_setup(settle, 40);
+      source         = SOURCE_CHIRP;
+      amplitude      = 1.0;
+      packet_changes = 0;
+      beats_to_freeze(400, beats);
+      check(beats >= 0 && beats <= settle + 72, $sformatf(
+            "settle %0d weak packet froze after %0d beats", settle, beats));
+      check(packet_changes <= 2, "more than a coarse and a fine step");
+      check_level($sformatf("settle %0d weak", settle));
+
+      // Clipping packet
+      agc_setup(settle, 40);
+      source         = SOURCE_CHIRP;
+      amplitude      = 40.0;
+      packet_changes = 0;
+      clipped        = 0;
+      beats_to_freeze(400, beats);
+      check(clipped > 0, "the clipping packet did not clip");
+      check(beats >= 0 && beats <= 2 * settle + 58, $sformatf(
+            "settle %0d clipping packet froze after %0d beats", settle, beats));
+      check_level($sformatf("settle %0d clipping", settle));
+    end
+  endtask
+
+  // Worst cases: a packet that arrives in the cycle of a release to a new
+  // word. The last change must settle by sample 436 of the training.
+  task automatic test_agc_worst(int settle);
+    int     beats;
+    longint first_beat;
+    longint settled_sample;
+
+    // Weak packet during an upward settle
+    agc_setup(settle, 20);
+    source    = SOURCE_CHIRP;
+    amplitude = 10.0;
+    run(300);
+    check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
+    fe_set.gain    = 6'd40;
+    amplitude      = 1.0;
+    chirp_index    = 0;
+    packet_changes = 0;
+    first_beat     = beat_count + 1;
+    pulse_false_alarm();
+    beats_to_freeze(600, beats);
+    settled_sample = 4 * (last_change_beat - first_beat + settle);
+    $display("agc worst, weak during settle %0d: frozen after %0d beats, settled from sample %0d",
+             settle, beats, settled_sample);
+    check(beats >= 0 && settled_sample <= 12 * settle + 280 + 8, $sformatf(
+          "weak packet during a settle settled from sample %0d", settled_sample));
+    if (settle <= 13) check(settled_sample <= 436, "training budget missed");
+    check_level($sformatf("worst weak, settle %0d", settle));
+
+    // Clipping packet during a downward settle
+    agc_setup(settle, 50);
+    source    = SOURCE_CHIRP;
+    amplitude = 0.1;
+    run(300);
+    check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
+    fe_set.gain    = 6'd35;
+    amplitude      = 60.0;
+    chirp_index    = 0;
+    packet_changes = 0;
+    clipped        = 0;
+    first_beat     = beat_count + 1;
+    pulse_false_alarm();
+    beats_to_freeze(600, beats);
+    settled_sample = 4 * (last_change_beat - first_beat + settle);
+    $display("agc worst, clipping during settle %0d: frozen after %0d beats, settled from %0d",
+             settle, beats, settled_sample);
+    check(clipped > 0, "the second packet did not clip");
+    check(beats >= 0 && settled_sample <= 16 * settle + 224 + 8, $sformatf(
+          "clipping packet during a settle settled from sample %0d", settled_sample));
+    if (settle <= 13) check(settled_sample <= 436, "training budget missed");
+    check_level($sformatf("worst clipping, settle %0d", settle));
+  endtask
+
+  task automatic test_agc_release();
+    int beats;
+    int frozen_gain;
+
+    // Release at the packet end, only after a confirmation while frozen
+    agc_setup(8, 40);
+    source    = SOURCE_CHIRP;
+    amplitude = 1.0;
+    beats_to_freeze(400, beats);
+    frozen_gain = int'(rf_gain);
+    framing     = 1'b1;
+    run(4);
+    framing = 1'b0;
+    run(4);
+    check(fe_status.agc_state == AGC_FROZEN && int'(rf_gain) == frozen_gain,
+          "released by the end of a packet it did not hold");
+    det_valid = 1'b1;
+    framing   = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    run(20);
+    check(fe_status.agc_state == AGC_FROZEN, "released by a confirmation");
+    framing = 1'b0;
+    run(2);
+    check(fe_status.agc_state != AGC_FROZEN && rf_gain == 6'd40, "not released at the packet end");
+
+    // False alarm, and no release while frozen by software
+    beats_to_freeze(400, beats);
+    fe_set.agc_freeze = 1'b1;
+    pulse_false_alarm();
+    run(2);
+    check(fe_status.agc_state == AGC_FROZEN && int'(rf_gain) == frozen_gain,
+          "released while frozen by software");
+    fe_set.agc_freeze = 1'b0;
+    pulse_false_alarm();
+    run(2);
+    check(fe_status.agc_state != AGC_FROZEN && rf_gain == 6'd40, "not released at a false alarm");
+
+    // Loss of the wake level
+    beats_to_freeze(400, beats);
+    source = SOURCE_NONE;
+    run(16 + 16 + 12);
+    check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd40, "not released at the wake loss");
+
+    // A power step keeps the word and acquires again
+    source = SOURCE_CHIRP;
+    beats_to_freeze(400, beats);
+    run(120);
+    frozen_gain = int'(rf_gain);
+    step_pulses = 0;
+    amplitude   = 4.0;
+    for (int n = 0; n < 200 && fe_status.agc_state == AGC_FROZEN; n++) beat();
+    check(step_pulses > 0 && int'(rf_gain) == frozen_gain && fe_status.agc_state != AGC_FROZEN,
+          "power step did not release with the word kept");
+    beats_to_freeze(400, beats);
+    check(beats >= 0, "no acquisition after the power step");
+    check_level("after a power step");
+
+    // Readback and override
+    check(int'(fe_status.gain) == int'(rf_gain) && fe_status.agc_level != '0, "agc readback");
+    fe_set.agc_en = 1'b0;
+    fe_set.gain   = 6'd11;
+    beat();
+    beat();
+    check(rf_gain == 6'd11 && fe_status.agc_state == AGC_OFF, "agc override not applied");
+  endtask
+
+  // No step from the AGC's own change, a step from a real rise
+  task automatic test_step_mask();
+    reset_all();
+    noise_sigma            = 4.0;
+    sync_set.energy_thresh = 16'd1;
+    fe_set.gain            = 6'd10;
+    run(400);
+    step_pulses = 0;
+    fe_set.gain = 6'd30;
+    run(600);
+    check(step_pulses == 0, $sformatf("%0d power steps from a gain change", step_pulses));
+    source    = SOURCE_GAUSS;
+    amplitude = 20.0;
+    run(64);
+    check(step_pulses == 1, $sformatf("%0d power steps from a rise of 11 dB", step_pulses));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n    = 1'b0;
+    in_valid = 1'b0;
+    fe_set   = '0;
+    errors   = 0;
+    for (int n = 0; n < 576; n++) begin
+      pilot_i[n] = ($urandom % 2 == 0 ? 1.0 : -1.0) / $sqrt(2.0);
+      pilot_q[n] = ($urandom % 2 == 0 ? 1.0 : -1.0) / $sqrt(2.0);
+    end
+
+    test_dc();
+    test_iq_convergence();
+    test_iq_packets();
+    test_agc_steps();
+    test_agc_worst(8);
+    test_agc_worst(13);
+    test_agc_release();
+    test_step_mask();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
