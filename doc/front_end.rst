@@ -500,6 +500,13 @@ after it. The correction settings change only while the pipeline is empty.
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
 
+``make test-front_end_agc`` runs ``tb_front_end_agc`` on the AGC alone. It
+drives the window power directly and compares the level readback and the
+coarse step of 1,761 measurements bit for bit with the integer model of
+Section 8, every power under 64 and random powers up to ``2^34`` among them,
+and checks that a measurement stopped by a clip step leaves the readback
+alone.
+
 ``make test-front_end_loops`` runs ``tb_front_end_loops`` with the RF model
 of ``interface.rst`` Section 5.1 behind ``rf_gain`` and checks each loop
 against the figures above. The assertions of the loop modules (no change of

@@ -1,0 +1,218 @@
+// =============================================================================
+// tb_front_end_agc.sv
+// AGC level and step against the integer model
+// =============================================================================
+module tb_front_end_agc;
+  import ks_pkg::*;
+
+  localparam int WINDOW_W = 34;
+  localparam int LATENCY = 9;
+  localparam int CASES = 1500;
+
+  logic                      clk;
+  logic                      rst_n;
+  fe_set_t                   fe_set;
+  logic                      in_valid;
+  logic       [  TIME_W-1:0] in_stamp;
+  logic                      clip_valid;
+  logic                      clip;
+  logic                      window_valid;
+  logic       [WINDOW_W-1:0] window_power;
+  logic       [  GAIN_W-1:0] gain;
+  logic       [  TIME_W-1:0] settle_stamp;
+  agc_state_e                state;
+  logic       [         8:0] level;
+
+  ks_front_end_agc #(
+    .WINDOW_W(WINDOW_W),
+    .LATENCY (LATENCY)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fe_set       (fe_set),
+    .energy_thresh(16'd0),
+    .in_valid     (in_valid),
+    .in_stamp     (in_stamp),
+    .clip_valid   (clip_valid),
+    .clip         (clip),
+    .window_valid (window_valid),
+    .window_power (window_power),
+    .power_step   (1'b0),
+    .false_alarm  (1'b0),
+    .framing      (1'b0),
+    .det_valid    (1'b0),
+    .gain         (gain),
+    .settle_stamp (settle_stamp),
+    .state        (state),
+    .level        (level)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // The stream runs in every cycle, so the window of a cycle is that of the
+  // beats accepted LATENCY cycles before
+  always @(posedge clk) begin
+    if (in_valid) in_stamp <= in_stamp + TIME_W'(LANES);
+  end
+
+  int errors;
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("agc: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  function automatic int table_db(int f);
+    return int'($floor(160.0 * $log10(1.0 + (real'(f) + 0.5) / 32.0) + 0.5));
+  endfunction
+
+  function automatic int level_model(longint power);
+    int e;
+    int f;
+    e = 0;
+    for (int b = 1; b < WINDOW_W; b++) if (power[b]) e = b;
+    f = int'(((power << 5) >> e) & 31);
+    return ((e * 1541) >>> 5) + table_db(f) - 289;
+  endfunction
+
+  function automatic int step_model(int target, int level_value, int most);
+    int step;
+    step = (4 * target - level_value + 8) >>> 4;
+    if (step > most) step = most;
+    if (step < -most) step = -most;
+    return step;
+  endfunction
+
+  function automatic int gain_model(int start, int step);
+    int value;
+    value = start + step;
+    if (value < 0) return 0;
+    if (value > 63) return 63;
+    return value;
+  endfunction
+
+  function automatic int level_readback(int level_value);
+    if (level_value < 0) return 0;
+    if ((level_value >>> 2) > 511) return 511;
+    return level_value >>> 2;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One coarse measurement of a constant window power
+  // ---------------------------------------------------------------------------
+  task automatic measure(longint power, int target, int start, int most, bit kill_it);
+    int level_value;
+    int expected;
+    int old_level;
+    int waited;
+
+    @(negedge clk);
+    fe_set.agc_en         = 1'b0;
+    fe_set.gain           = 6'(start);
+    fe_set.agc_target     = 9'(target);
+    fe_set.agc_coarse_max = 6'(most);
+    window_power          = WINDOW_W'(power);
+    @(negedge clk);
+    fe_set.agc_en = 1'b1;
+    old_level     = int'(level);
+
+    // Wake window, then the measured window
+    waited        = 0;
+    while (state != AGC_COARSE && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(state == AGC_COARSE, "no wake");
+    waited = 0;
+    while (!u_dut.measure && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited >= 15 && waited <= 17, $sformatf("measured %0d cycles after the wake", waited));
+
+    level_value = level_model(power);
+    expected    = gain_model(start, step_model(target, level_value, most));
+    if (kill_it) begin
+      @(negedge clk);
+      clip_valid = 1'b1;
+      clip       = 1'b1;
+      @(negedge clk);
+      clip_valid = 1'b0;
+      clip       = 1'b0;
+      repeat (4) @(negedge clk);
+      check(int'(level) == old_level, "the level of a killed measurement was kept");
+      check(int'(gain) == gain_model(start, -12), "clip step");
+    end else begin
+      repeat (4) @(negedge clk);
+      check(int'(gain) == expected, $sformatf(
+            "power %0d target %0d start %0d: gain %0d, model %0d (level %0d)",
+            power,
+            target,
+            start,
+            gain,
+            expected,
+            level_value
+            ));
+      check(int'(level) == level_readback(level_value), $sformatf(
+            "power %0d: level %0d, model %0d", power, level, level_readback(level_value)));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint power;
+    int     level_value;
+    int     target;
+
+    errors               = 0;
+    rst_n                = 1'b0;
+    fe_set               = '0;
+    fe_set.agc_fine_max  = 6'd4;
+    fe_set.agc_clip_step = 6'd12;
+    fe_set.agc_settle    = 8'd0;
+    in_valid             = 1'b0;
+    in_stamp             = '0;
+    clip_valid           = 1'b0;
+    clip                 = 1'b0;
+    window_valid         = 1'b0;
+    window_power         = '0;
+    repeat (3) @(negedge clk);
+    rst_n        = 1'b1;
+    in_valid     = 1'b1;
+    window_valid = 1'b1;
+
+    // Every power with fewer than six bits, where the mantissa is filled
+    for (int w = 1; w < 64; w++) begin
+      for (int t = 0; t < 4; t++) measure(longint'(w), t, 32, 63, 1'b0);
+    end
+
+    // Random powers over the whole range, targets within 30 dB of the level
+    for (int n = 0; n < CASES; n++) begin
+      power = longint'({$urandom, $urandom}) >> ($urandom_range(0, 63 - 1) % 30 + 30);
+      if (power == 0) power = 1;
+      level_value = level_model(power);
+      target = (level_value + 16 * $urandom_range(0, 60) - 16 * 30) / 4;
+      if (target < 0) target = 0;
+      if (target > 511) target = 511;
+      measure(power, target, $urandom_range(0, 63), $urandom_range(0, 63), 1'b0);
+    end
+
+    // A measurement killed in flight leaves the readback alone
+    measure(longint'(1) << 20, 200, 40, 63, 1'b0);
+    for (int n = 0; n < 8; n++) measure(longint'(1) << (10 + 2 * n), 228, 40, 63, 1'b1);
+
+    $display("agc: %0d measurements", 4 * 63 + CASES + 9);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
