@@ -94,6 +94,10 @@ it applies.
      - ``!``, ``~``
      - removed
 
+A unit whose RTL grows after the first draw gets rows of its own with
+``draw.py --unit <unit> --count <n>``, which draws only from that unit,
+lifts the cap and splits the new rows evenly between control and data.
+
 When RTL above a row changes, ``draw.py --relocate`` moves the row to the
 one line of its file that still holds the old text, and drops the row if no
 line or more than one line does.
@@ -133,7 +137,8 @@ number killed and survived. The outcomes are given below.
 
 The target fails unless every mutant is killed, or survives and is marked
 ``equivalent`` or ``waived`` in the table. At most two rows may be waived,
-each with its reason in the table. The 30 rows run in about a minute.
+each with its reason in the table. The 38 rows run in about a minute and a
+half with two jobs.
 
 4. Equivalence proofs
 =====================
@@ -161,9 +166,10 @@ interpolator proof fails when the shift comparison is inverted.
 5. Results
 ==========
 
-Of the 30 rows, 23 are killed, 6 are proved equivalent and 1 is waived.
-The draw gave three rows to each unit except the register block, which drew
-none. The rows are listed below, with the file under ``rtl/<unit>/`` and the test
+Of the 38 rows, 30 are killed, 7 are proved equivalent and 1 is waived.
+The first draw gave three rows to each unit except the register block, which
+drew none. M32 to M39 come from a draw of eight rows from the front end
+after its loops were added. The rows are listed below, with the file under ``rtl/<unit>/`` and the test
 as the name after ``make test-``.
 
 .. list-table:: Mutants
@@ -179,42 +185,42 @@ as the name after ``make test-``.
      - Result
    * - M01
      - ``front_end``
-     - ``ks_front_end.sv:53``
+     - ``ks_front_end.sv:69``
      - ``rounded = rounded_t'((value + HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``rounded = rounded_t'((value - HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``front_end``
      - killed
    * - M02
      - ``front_end``
-     - ``ks_front_end_energy.sv:88``
+     - ``ks_front_end_energy.sv:109``
      - ``+ half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``- half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``front_end``
      - killed
    * - M03
      - ``front_end``
-     - ``ks_front_end_energy.sv:118``
+     - ``ks_front_end_energy.sv:146``
      - ``block_beat_q <= block_beat_q + 1'b1;``
      - ``block_beat_q <= block_beat_q - 1'b1;``
      - ``front_end``
      - killed
    * - M04
      - ``sync``
-     - ``ks_sync.sv:97``
+     - ``ks_sync.sv:103``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
      - ``sync``
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:360``
+     - ``ks_sync.sv:408``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:383``
+     - ``ks_sync.sv:431``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
@@ -387,6 +393,62 @@ as the name after ``make test-``.
      - ``nsym_taken_q  <= 1'b1;``
      - ``derot_framer``
      - equivalent
+   * - M32
+     - ``front_end``
+     - ``ks_front_end.sv:86``
+     - ``valid_in_q <= 1'b0;``
+     - ``valid_in_q <= 1'b1;``
+     - ``front_end``
+     - killed
+   * - M33
+     - ``front_end``
+     - ``ks_front_end.sv:171``
+     - ``+ residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
+     - ``- residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
+     - ``front_end_loops``
+     - killed
+   * - M34
+     - ``front_end``
+     - ``ks_front_end_agc.sv:109``
+     - ``return mantissa_t'({value, {MANTISSA_BITS{1'b0}}} >> position);``
+     - ``return mantissa_t'({value, {MANTISSA_BITS{1'b1}}} >> position);``
+     - ``front_end_agc``
+     - killed
+   * - M35
+     - ``front_end``
+     - ``ks_front_end_agc.sv:190``
+     - ``if (level_valid_q && !kill) last_level_q <= level_q;``
+     - ``if (level_valid_q || !kill) last_level_q <= level_q;``
+     - ``front_end_agc``
+     - killed
+   * - M36
+     - ``front_end``
+     - ``ks_front_end_agc.sv:222``
+     - ``assign framing_end = framing_q && !framing && owned_q;``
+     - ``assign framing_end = framing_q || !framing && owned_q;``
+     - ``front_end_loops``
+     - killed
+   * - M37
+     - ``front_end``
+     - ``ks_front_end_agc.sv:295``
+     - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
+     - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
+     - ``front_end``
+     - killed
+   * - M38
+     - ``front_end``
+     - ``ks_front_end_agc.sv:327``
+     - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
+     - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
+     - ``front_end_loops``
+     - killed
+   * - M39
+     - ``front_end``
+     - ``ks_front_end_dc.sv:47``
+     - ``if (next < ESTIMATE_MIN) return ESTIMATE_MIN;``
+     - ``if (next <= ESTIMATE_MIN) return ESTIMATE_MIN;``
+     - ``front_end_loops``
+     - equivalent
 
 6. Survivors
 ============
@@ -445,3 +507,12 @@ The first run of the 30 drawn rows killed 20. Nine mutants survived and one
 M31 was drawn after the first run and survived. It is proved equivalent,
 because a count pending from reset is taken while the framer is idle, and
 every start clears it.
+
+Of the front-end rows M32 to M39, M34, M35 and M39 survived their first run.
+M34 fills the mantissa of a window power under 32 with ones and M35 keeps the
+level of a measurement that a clip step stopped. Both were killed by
+``tb_front_end_agc``, which compares the level and the step of 1,761
+measurements bit for bit with the integer model, every power under 64
+among them, and stops measurements in flight. M39 is proved equivalent,
+because the clamp returns ``ESTIMATE_MIN`` either way when the sum equals
+it. Its proof fails when the clamp returns one more.

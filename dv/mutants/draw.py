@@ -5,7 +5,7 @@
 # =============================================================================
 """Draw one-line RTL faults into the mutant table.
 
-Usage: draw.py [--count N] [--seed TEXT] [--table FILE] [--relocate]
+Usage: draw.py [--count N] [--seed TEXT] [--table FILE] [--unit NAME] [--relocate]
 
 The candidate lines of every unit are shuffled once by shuf, and the first
 lines in that order are taken with a cap per unit, so that the whole table
@@ -13,6 +13,9 @@ stays spread over the units and split evenly between control and data. Each
 line gets the first operator of OPERATORS that applies outside its target
 and its index expressions. Rows already in the table are kept exactly as
 they are, so a later draw only adds rows with new ids.
+
+With --unit only that unit's lines are drawn, without the cap, and the rows
+added are split evenly between control and data.
 
 With --relocate nothing is drawn. A row whose old text has moved to one
 other line of its file follows it, and a row whose line is gone is dropped.
@@ -243,6 +246,7 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="kinsale")
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--unit", choices=UNITS, help="draw from this unit only")
     parser.add_argument("--relocate", action="store_true", help="follow moved lines, draw nothing")
     args = parser.parse_args()
     root = pathlib.Path(__file__).resolve().parents[2]
@@ -253,7 +257,7 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     candidates = {}
-    for unit in UNITS:
+    for unit in [args.unit] if args.unit else UNITS:
         for path in sorted((root / "rtl" / unit).glob("*.sv")):
             name = path.relative_to(root).as_posix()
             for number, line in logic_lines(path):
@@ -276,6 +280,9 @@ def main():
     for row in existing:
         per_unit[row["unit"]] += 1
         quota[row["kind"]] -= 1
+    if args.unit:
+        cap = per_unit[args.unit] + args.count
+        quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
     picked = []
     for key in order:
         unit, name, number, line, operator, new = candidates[key]
