@@ -548,6 +548,10 @@ IQ apply outside an idle beat) run throughout.
      - Each event of Section 8.3, no release by a fall of ``framing``
        without a confirmation while frozen, none while ``AGC_FREEZE`` is
        set, re-acquisition after a power step, readback and override
+   * - Coarse CFO window
+     - The synchronizer behind the front end, both worst cases at
+       ``SETTLE`` 8 and 13: the coarse sum holds eight blocks, each after the
+       gain change that the RF model applied last and inside the training
    * - Step mask
      - No ``power_step`` in 600 beats after a change of 20 dB, one step
        from a rise of 11 dB after the mask

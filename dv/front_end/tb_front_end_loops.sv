@@ -57,6 +57,37 @@ module tb_front_end_loops;
     .fe_status   (fe_status)
   );
 
+  // The synchronizer sees the front end as in the receiver, for the coarse
+  // CFO window. Its search level drives the front end only when use_sync is set.
+  logic      sync_valid;
+  sync_det_t sync_det;
+  logic      sync_false_alarm;
+  logic      sync_search;
+  logic      use_sync;
+  logic      searching_tb;
+
+  ks_sync #(
+    .CFG(CFG_NOBUF)
+  ) u_sync (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_enable   (1'b1),
+    .static_set  (static_set),
+    .sync_set    (sync_set),
+    .sync_ref    ('0),
+    .in_valid    (out_valid),
+    .in_beat     (out_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .settle_stamp(settle_stamp),
+    .det_valid   (sync_valid),
+    .det         (sync_det),
+    .false_alarm (sync_false_alarm),
+    .search      (sync_search)
+  );
+
+  assign searching = use_sync ? sync_search : searching_tb;
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -259,6 +290,10 @@ module tb_front_end_loops;
     sync_set               = '0;
     sync_set.energy_thresh = 16'd600;
     sync_set.step_thresh   = 16'd1024;
+    sync_set.auto_thresh   = 16'd16384;
+    sync_set.xcorr_thresh  = 16'd10486;
+    sync_set.search_window = 12'd2048;
+    use_sync               = 1'b0;
     static_set             = '0;
     static_set.log2n       = 4'd6;
     two_fp                 = 1'b0;
@@ -266,7 +301,7 @@ module tb_front_end_loops;
     framing                = 1'b0;
     det_valid              = 1'b0;
     det_start              = '0;
-    searching              = 1'b0;
+    searching_tb           = 1'b0;
     false_alarm            = 1'b0;
     source                 = SOURCE_NONE;
     amplitude              = 0.0;
@@ -416,7 +451,7 @@ module tb_front_end_loops;
     held_i    = int'(fe_status.dc_i);
     held_q    = int'(fe_status.dc_q);
     run(25);
-    searching = 1'b1;
+    searching_tb = 1'b1;
     for (int b = 0; b < 16; b++) begin
       run(BLOCK_BEATS);
       check(magnitude(real'(int'(fe_status.dc_i) - held_i)) <= 1.0 && magnitude(
@@ -424,7 +459,7 @@ module tb_front_end_loops;
     end
     source = SOURCE_NONE;
     run(30);
-    searching = 1'b0;
+    searching_tb = 1'b0;
     run(8 * BLOCK_BEATS);
     check(magnitude(real'(int'(fe_status.dc_i) - held_i)) <= 1.0 && magnitude(
           real'(int'(fe_status.dc_q) - held_q)) <= 1.0, "dc moved after the training");
@@ -504,7 +539,7 @@ module tb_front_end_loops;
     amplitude   = level;
     chirp_index = 0;
     run(25);
-    searching = 1'b1;
+    searching_tb = 1'b1;
     run(15);
     packet_gain  = fe_status.iq_gain;
     packet_phase = fe_status.iq_phase;
@@ -513,7 +548,7 @@ module tb_front_end_loops;
     pilot_index = 0;
     fp_start    = stamp;
     run(16 + 48);
-    searching = 1'b0;
+    searching_tb = 1'b0;
     det_valid = 1'b1;
     det_start = 32'(fp_start + 64);
     beat();
@@ -733,6 +768,92 @@ module tb_front_end_loops;
     check(rf_gain == 6'd11 && fe_status.agc_state == AGC_OFF, "agc override not applied");
   endtask
 
+  // The eight blocks of the coarse CFO sum must follow the last gain change
+  // that the RF model applied and end inside the training. A block's
+  // products reach 76 samples before the stamp of its newest beat, which is
+  // registered four cycles before the block.
+  localparam int ACCUMULATE = 2;
+
+  longint sync_stamp       [4];
+  longint summed_stamps    [$];
+  longint last_rf_change;
+  int     unsettled_blocks;
+  int     blocks_at_done;
+  bit     done_seen;
+  bit     start_seen;
+  longint packet_start;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sync_stamp[3] <= sync_stamp[2];
+      sync_stamp[2] <= sync_stamp[1];
+      sync_stamp[1] <= sync_stamp[0];
+      sync_stamp[0] <= longint'(u_sync.stamp_q);
+      if (use_sync && int'(u_sync.u_coarse.state_q) == ACCUMULATE && !u_sync.u_coarse.start
+          && !u_sync.u_coarse.cut && u_sync.u_coarse.block_valid) begin
+        if (!u_sync.u_coarse.settled) summed_stamps.delete();
+        else summed_stamps.push_back(sync_stamp[3]);
+      end
+      if (use_sync && u_sync.u_coarse.start) begin
+        summed_stamps.delete();
+        start_seen <= 1'b1;
+      end
+      if (use_sync && start_seen && u_sync.u_coarse.done && !done_seen) begin
+        done_seen      <= 1'b1;
+        blocks_at_done <= summed_stamps.size();
+        foreach (summed_stamps[b]) begin
+          if (summed_stamps[b] - 76 < last_rf_change) unsettled_blocks++;
+          if (summed_stamps[b] + 3 > packet_start + 1023) unsettled_blocks++;
+        end
+      end
+    end
+  end
+
+  task automatic coarse_window(int settle, bit clipping);
+    agc_setup(settle, clipping ? 50 : 20);
+    source    = SOURCE_CHIRP;
+    amplitude = clipping ? 0.1 : 10.0;
+    run(300);
+    check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
+
+    // Data at the same power end the search and keep the word frozen
+    source = SOURCE_GAUSS;
+    run(400);
+    check(fe_status.agc_state == AGC_FROZEN && u_sync.state_q.name() == "ARMED",
+          "not frozen and armed before the packet");
+    fe_set.gain      = clipping ? 6'd35 : 6'd40;
+    static_set.log2n = 4'd9;
+    use_sync         = 1'b1;
+    done_seen        = 1'b0;
+    start_seen       = 1'b0;
+    unsettled_blocks = 0;
+    summed_stamps.delete();
+    last_rf_change = 0;
+    source         = SOURCE_CHIRP;
+    amplitude      = clipping ? 60.0 : 1.0;
+    chirp_index    = 0;
+    packet_start   = stamp;
+    pulse_false_alarm();
+    for (int n = 0; n < 255 + 400; n++) begin
+      if (n == 255) source = SOURCE_NONE;
+      beat();
+      if (n < 255 && pending_from <= stamp && pending_from > last_rf_change) begin
+        last_rf_change = pending_from;
+      end
+    end
+    check(done_seen && blocks_at_done == 8, $sformatf(
+          "settle %0d, %s: coarse sum done with %0d settled blocks",
+          settle,
+          clipping ? "clipping" : "weak",
+          blocks_at_done
+          ));
+    check(unsettled_blocks == 0, $sformatf(
+          "%0d blocks summed outside the settled training", unsettled_blocks));
+    $display("coarse window, settle %0d, %s packet: %0d blocks, last gain change at sample %0d",
+             settle, clipping ? "clipping" : "weak", blocks_at_done, last_rf_change - packet_start);
+    use_sync = 1'b0;
+  endtask
+
   // No step from the AGC's own change, a step from a real rise
   task automatic test_step_mask();
     reset_all();
@@ -770,6 +891,10 @@ module tb_front_end_loops;
     test_agc_worst(8);
     test_agc_worst(13);
     test_agc_release();
+    coarse_window(8, 1'b0);
+    coarse_window(8, 1'b1);
+    coarse_window(13, 1'b0);
+    coarse_window(13, 1'b1);
     test_step_mask();
 
     if (errors == 0) $display("TEST PASSED");
