@@ -164,3 +164,108 @@ A second reading of the plan gave the cases below.
      - A status entry is reserved before a detection is confirmed. Without
        one, the detection is counted as missed.
      - ``sequencer`` (missed detections with a stalled status port)
+
+3. Front-end loops
+==================
+
+The plan of the DC loop, the blind IQ estimate and the AGC was reviewed
+against the requirements before its RTL landed. The findings are listed
+below, with ``front_end.rst`` and ``interface.rst`` holding the fixes.
+
+.. list-table:: Front-end loop findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A packet 37 to 48 dB over the clip level needs four clip steps of
+       12 dB, which settle from sample 440 at ``SETTLE`` 8, past the 436
+       that eight settled coarse-CFO blocks allow. A strong packet over a
+       word frozen for a weak one waited for its own power step first.
+     - Serious
+     - Each further clip step before a measurement doubles, from a
+       ``CLIP_STEP`` of 24, so two steps cover the word range. Clipping acts
+       at once except in the settle of a clip step, and four clipped beats
+       in eight release a frozen word. The budget takes two clip steps over
+       a frozen word and limits ``SETTLE`` to 11. With fewer than eight
+       settled blocks the coarse CFO uses the blocks it has, as for a late
+       trigger.
+     - ``front_end_loops`` (worst cases and coarse window at ``SETTLE``
+       11), ``front_end_agc`` (doubled clip steps)
+   * - L2
+     - An echo at 16 samples weakens the training by 6 dB against the
+       body. The body's step released the frozen AGC, which stepped the
+       gain inside the full-pilot body.
+     - Serious
+     - A frozen AGC acts on a power step only while ``locked`` is high,
+       where the sequencer ends the pending packet for it. Other steps are
+       ignored, as the synchronizer ignores the body's step.
+     - ``front_end_loops`` (step ignored while frozen and unlocked,
+       released while locked)
+   * - L3
+     - A packet 30 dB stronger rising inside the 256-sample step mask that
+       followed a false lock's fine step never gave a step, so the AGC
+       stayed frozen and the packet clipped.
+     - Serious
+     - The mask covers only windows that reach back before the settle. The
+       first window after it becomes the step reference for 48 beats, so a
+       new signal after the settle gives a step.
+     - ``front_end_loops`` (step mask, rise 100 samples after the settle)
+   * - L4
+     - The fall of a previous packet's framing, up to 890 samples into the
+       next training, released the AGC frozen for the next packet.
+     - Serious
+     - Every release clears the confirmation seen during the freeze, and
+       only a ``det_valid`` of the current freeze arms the framing release.
+     - ``front_end_loops`` (release sequence with a power step while
+       locked, then a late fall of ``framing``)
+   * - L5
+     - One clipped noise sample sent the AGC to coarse. It raised the noise
+       to the target and froze with the wake level high, and no event
+       released it.
+     - Serious
+     - Two consecutive clipped beats are needed to leave listen. A frozen
+       AGC is released when no trigger follows within 288 beats of leaving
+       listen, and when the window falls 12 dB under the first window of
+       its freeze.
+     - ``front_end_loops`` (impulse, freeze on a noise burst, signal loss
+       above the wake level)
+   * - L6
+     - The packet freeze stopped every commit, so header and data blocks
+       never reached the IQ estimate, and the data region began inside the
+       full-pilot symbol's channel tail.
+     - Serious
+     - Only the DC loop freezes. The IQ estimate commits data blocks and
+       applies its update only between packets, and data begin ``C + 16``
+       samples after the header start.
+     - ``front_end_loops`` (IQ with packets, data blocks committed)
+   * - L7
+     - ``AGC_FREEZE`` set while the AGC was frozen left no idle beat, so
+       the DC loop and the IQ estimate stopped.
+     - Minor
+     - An AGC held by ``AGC_FREEZE`` counts as quiet.
+     - ``front_end_loops`` (DC convergence with the AGC held)
+   * - L8
+     - The wake-loss release was given as within 80 samples of a packet's
+       end, but comes 141 to 164 samples after it.
+     - Minor
+     - The figure is stated as within 168 samples.
+     - ``front_end_loops`` (release time after the packet)
+   * - L9
+     - The reset value of ``settle_stamp`` was not given, so the power steps
+       and blocks after a reset could not be predicted.
+     - Minor
+     - It resets to ``0xFFFF0000``, so nothing after a reset is masked or
+       held off, and ``rf_gain`` starts at 0 without a settle.
+     - ``front_end`` (steps in the first windows after a reset)
+   * - L10
+     - A dropped detection started the DC freeze, which only an unrelated
+       event ended.
+     - Minor
+     - The sequencer's dropped and missed events end the freeze and the
+       data region.
+     - ``front_end_loops`` (freeze ended by ``det_dropped``)

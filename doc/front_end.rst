@@ -89,6 +89,9 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``searching``, ``false_alarm``
      - in
      - Synchronizer search level and false-alarm pulse
+   * - ``det_dropped``
+     - in
+     - Sequencer pulse for a detection that was dropped or missed
    * - ``out_valid``, ``out_beat``
      - out
      - Corrected beat with its time stamp
@@ -185,11 +188,15 @@ The outputs follow the rules below, with every product exact.
      - Step level at beat ``k`` and not at the beat before, unless the beat
        is masked
 
-A beat is masked while its time stamp is less than ``settle_stamp + 256``.
-The step level is still followed during the mask, so a rise that the gain
-change caused and that lasts past the mask gives no pulse either. By the end
-of the mask the window and the reference hold only samples taken at the new
-gain.
+A beat is masked while its window reaches back before the settle of the
+last change of ``rf_gain``, that is while its time stamp is less than
+``settle_stamp + 60``. A masked beat gives no pulse. The first unmasked beat
+``k1`` captures ``W(k1)`` as the reference, as a lock does, and the
+following 48 beats use ``R(k) = W(k1)``. The running reference returns at the
+next block end after that, when it holds only samples taken at the new gain.
+A rise that the gain change caused is therefore inside the reference, while
+a new signal after the settle gives a step. A lock's reference takes
+precedence.
 
 Both outputs change five cycles after the output beat that completes the
 window (``out_valid`` in cycle ``t`` gives ``energy_wake`` in cycle ``t + 5``),
@@ -217,8 +224,9 @@ from quiet beats and the IQ estimate from idle and data beats.
    * - Class
      - Condition
    * - Quiet
-     - ``searching``, ``locked`` and ``framing`` are low, the AGC is off or
-       listening, and the time stamp is at least ``settle_stamp + 256``
+     - ``searching``, ``locked`` and ``framing`` are low, the AGC is off,
+       listening or held by ``AGC_FREEZE``, and the time stamp is at least
+       ``settle_stamp + 256``
    * - Idle
      - Quiet, and ``energy_wake`` low
    * - Data
@@ -231,10 +239,13 @@ that is not yet removed raises the windowed power itself and would hold the
 loop off for good. The trigger keeps the training out of its blocks
 instead.
 
-The header start is ``det_start + F (N + C) - C``, with ``F`` the full-pilot
-count (``two_fp`` plus one) sampled at ``det_valid``. The data region opens
-at ``det_valid`` and closes at an unmasked ``power_step``, at the rise of
-``searching``, at ``false_alarm`` and at the fall of ``framing``.
+The data start is ``det_start + F (N + C) + 16``, with ``F`` the full-pilot
+count (``two_fp`` plus one) sampled at ``det_valid``. It skips the header's
+prefix and 16 samples more, because the full-pilot symbol's channel tail
+reaches ``L - 1`` samples into that prefix and ``det_start`` can be up to 15
+samples early. The data region opens at ``det_valid`` and closes at an
+unmasked ``power_step``, at the rise of ``searching``, at ``false_alarm``, at
+``det_dropped`` and at the fall of ``framing``.
 
 5.2 Blocks and look-ahead
 -------------------------
@@ -253,8 +264,9 @@ the current block of the IQ estimate.
 -----------------
 
 The DC loop freezes at ``det_valid``. The freeze ends at the fall of
-``framing`` (the packet's end or an abort), at ``false_alarm`` and at an
-unmasked ``power_step``, and while frozen the loop commits no block. The IQ
+``framing`` (the packet's end or an abort), at ``false_alarm``, at an
+unmasked ``power_step`` and at ``det_dropped``, and while frozen the loop
+commits no block. The IQ
 estimate goes on summing the packet's header and data blocks, but it applies
 a new correction only at an idle beat, so never inside a packet. The AGC has
 its own freeze, described in Section 8.
@@ -379,84 +391,110 @@ through the states below.
    * - Frozen
      - ``rf_gain`` holds until a release
 
-A clipped sample (an ADC component at -2048 or +2047) in a beat accepted
-after the settle, in listen, coarse or fine, steps the word down by
-``CLIP_STEP`` at once and the state becomes coarse. Clipping during the settle
-of a step up is acted on as well, because the rising gain can only deepen
-it. After every change of ``rf_gain`` the AGC waits ``SETTLE`` accepted beats
-before a beat counts as fresh.
+A beat is clipped when one of its ADC components is at -2048 or +2047. In
+listen, coarse or fine, two consecutive clipped beats step the word down at
+once and the state becomes coarse. Only the settle of a clip step holds
+this off, because its beats can still be taken at the old word. Any other
+change cannot have caused the clipping, so a packet that arrives during a
+release or a measured step is stepped down without waiting. The ``n``-th
+clip step without a completed measurement in between is
+``CLIP_STEP * 2^(n-1)`` dB, limited to 63, so with ``CLIP_STEP`` of 21 or
+more two clip steps cover the whole word range. A single clipped beat, such
+as an impulse on the noise, does not leave listen. After every change of
+``rf_gain`` the AGC waits ``SETTLE`` accepted beats before a beat counts as
+fresh.
 
 8.3 Release
 -----------
 
-A frozen AGC is released by the events below. ``AGC_FREEZE`` holds the word
-and the state and ignores the events while set.
+A frozen AGC is released by the events below, and every release clears
+what the freeze has seen. ``AGC_FREEZE`` holds the word and the state and
+ignores the events while set.
 
 .. list-table:: Release events
    :header-rows: 1
-   :widths: 44 56
+   :widths: 50 50
 
    * - Event
      - Result
-   * - Unmasked ``power_step`` while frozen
+   * - Unmasked ``power_step`` while ``locked`` is high (the sequencer ends
+       a packet whose header is pending)
      - Listen, word kept
-   * - Unmasked ``power_step`` in fine
-     - Coarse, word kept
-   * - Fall of ``framing`` after a ``det_valid`` seen while frozen (end or
+   * - Four of the last eight accepted beats clipped
+     - Coarse, word stepped down by ``CLIP_STEP``
+   * - Fall of ``framing`` after a ``det_valid`` during this freeze (end or
        abort of the packet)
      - Listen, word set to ``FE_GAIN.GAIN``
    * - ``false_alarm``
      - Listen, word set to ``FE_GAIN.GAIN``
-   * - ``energy_wake`` low on 16 consecutive output beats
+   * - Signal loss: 16 consecutive windows with ``W <= 64 * energy_thresh``
+       or with ``16 W`` under ``W_hold``, the first fresh window of this
+       freeze (12 dB down)
+     - Listen, word set to ``FE_GAIN.GAIN``
+   * - No rise of ``searching`` since the AGC left listen, 288 beats (1,152
+       samples) after it left listen
      - Listen, word set to ``FE_GAIN.GAIN``
 
-A power step while listening or in coarse is the rise of the packet being
-acquired and is ignored. Later in the acquisition the AGC's own changes are
-masked, so a step there is a new and stronger signal, for which the old word
-is the better start. The other releases return
-to ``FE_GAIN.GAIN``, which software sets to the highest gain at which the
-noise floor stays under the wake level. The wake-loss release ends a packet
-on the air within 80 samples of its end, long before a header that is
-decoded late ends the framing.
+A power step while ``locked`` is low is ignored by a frozen AGC. Such a step
+is either the packet's own body after a training that an echo weakened,
+which the synchronizer ignores as well, or a rise during the data symbols,
+where a new word would spoil the packet. A stronger signal during the search
+ends the search with ``false_alarm``, and one that clips releases the AGC
+through the clip count. An unmasked step in fine returns the AGC to coarse
+with the word kept, and a step in listen or coarse is the rise of the packet
+being acquired and is ignored.
+
+The releases to ``FE_GAIN.GAIN`` start the next acquisition from the gain
+that software set for listening, the highest at which the noise floor stays
+under the wake level. The signal-loss release comes within 168 samples of a
+packet's last sample, long before a header that is decoded late ends the
+framing, and it also ends a freeze whose detection was dropped or missed.
+The release without a trigger ends a freeze on noise or on a burst that no
+training follows.
 
 8.4 Timing
 ----------
 
-With an unbroken input stream, ``rf_gain`` changes 2 cycles after a clipped
-beat is accepted and 12 cycles after the newest beat of a measured window is
+With an unbroken input stream, ``rf_gain`` changes 2 cycles after the second
+of two clipped beats (or the fourth of four in eight while frozen) is
+accepted, and 12 cycles after the newest beat of a measured window is
 accepted. ``settle_stamp`` is set in the cycle of every change of
 ``rf_gain``, AGC or register, to the time stamp of the next accepted beat
-plus ``4 * SETTLE``. It resets to ``-2^16`` (``0xFFFF0000``), and while no change has happened
-for ``2^17`` samples it follows the time stamp minus ``2^16``, so it never
-falls a wrapped distance behind.
+plus ``4 * SETTLE``. It resets to ``-2^16`` (``0xFFFF0000``), so the first samples after a reset
+are neither masked nor held off as unsettled and give summable coarse-CFO
+blocks. ``rf_gain`` resets to 0 with ``FE_GAIN``, which is no change and
+starts no settle. While no change has happened for ``2^17`` samples,
+``settle_stamp`` follows the time stamp minus ``2^16``, so it never falls a
+wrapped distance behind.
 
-The worst case of the short training is a packet that arrives in the cycle
-of a change of ``rf_gain`` and needs a coarse and a fine step. In beats from
-the packet's first beat, with ``S = SETTLE``:
+The worst cases of the short training are listed below, in beats from the
+packet's first beat and with ``S = SETTLE``. A packet that clips needs at
+most two clip steps when ``CLIP_STEP`` is 21 or more, and the rows assume
+two.
 
 .. list-table:: Gain acquisition, worst cases
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 46 27 27
 
    * - Case
      - Fine step at beat
      - Settled from sample
-   * - Weak packet during a settle (wake window, then measure)
+   * - Weak packet in the cycle of a change (wake window, then measure)
      - ``2 S + 70``
      - ``12 S + 280``
-   * - Clipping packet during the settle of a step down
-     - ``3 S + 56``
-     - ``16 S + 224``
-   * - Clipping packet during the settle of a step up
-     - ``2 S + 56``
-     - ``12 S + 224``
-   * - Packet while listening and settled
+   * - Clipping packet, listening or in any settle but a clip step's
+     - ``3 S + 60``
+     - ``16 S + 240``
+   * - Clipping packet over a frozen word (after a weak packet or a false
+       lock)
+     - ``3 S + 62``
+     - ``16 S + 248``
+   * - Weak packet while listening and settled
      - ``S + 70``
      - ``8 S + 280``
 
-Each further clip step, for a packet more than ``CLIP_STEP`` over the clip
-level, adds ``S + 2`` beats. The short-training budget of
-``interface.rst`` Section 5.1 takes the first two rows.
+The short-training budget of ``interface.rst`` Section 4.3 takes the first
+and third rows.
 
 9. Registers
 ============

@@ -293,18 +293,23 @@ after the settle of the last gain change, counted from the first training
 sample. A block's oldest sample lies 76 samples before the time stamp of its
 newest beat, and blocks fall on a 64-sample grid, so the eighth block whose
 samples all follow ``T`` ends at most ``T + 587`` samples. It lies inside
-the training when ``T <= 436``. The AGC settles from ``12 S + 280`` samples
-for a weak packet that arrives during a settle and from ``16 S + 224`` for a
-clipping packet that arrives during the settle of a step down, with ``S``
-the settle time in beats (``front_end.rst`` Section 8.4). Both fit for
-``S <= 13``. The longest settle time that the training supports is therefore
-52 samples (135 ns). Detection is not on this path, because a trigger comes
-within the first 100 samples and its two skipped blocks end before ``T``.
+the training when ``T <= 436``. With ``S`` the settle time in beats, the AGC
+settles from ``12 S + 280`` samples for a weak packet that arrives in the
+cycle of a gain change, and from ``16 S + 248`` for a packet that clips over
+a frozen word and needs two clip steps (``front_end.rst`` Section 8.4). Both
+fit for ``S <= 11``. The longest settle time that the training supports is
+therefore 44 samples (115 ns), with ``CLIP_STEP`` of 21 dB or more. Detection
+is not on this path, because a trigger comes within the first 100 samples
+and its two skipped blocks end before ``T``. A packet that needs a third clip
+step, or a settle time above 11 beats, leaves fewer than eight settled
+blocks in the training. The coarse CFO is then taken from the settled blocks
+that end before the plateau's end, as for a late trigger, and comes from
+fewer than 512 samples.
 
 An RF front end that needs 84 samples (21 beats, 220 ns) settles from
-sample 560 in the second case, which needs 1,148 samples of training, so 72
+sample 584 in the second case, which needs 1,172 samples of training, so 74
 repetitions. This release keeps 64 repetitions, the 768-sample plateau rule
-and the minimum gap below, and limits ``SETTLE`` to 13.
+and the minimum gap below, and limits ``SETTLE`` to 11.
 
 The minimum gap is set by the estimator. At the slowest setting (``N`` =
 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) the estimator writes its last
@@ -493,9 +498,11 @@ of acquisition.
    * - Function
      - Rule
    * - ``power_step``
-     - Not raised for an output beat whose time stamp is below
-       ``settle_stamp + 256``, so a gain change never ends a search, ends
-       framing or releases a loop
+     - Not raised for an output beat whose window reaches back before the
+       settle (time stamp below ``settle_stamp + 60``), and measured against
+       the first window after the settle for 48 beats after that, so a gain
+       change never ends a search, ends framing or releases a loop, while a
+       new signal after the settle still gives a step
    * - Coarse CFO sum
      - A block is summed only when its oldest sample is at or after
        ``settle_stamp``. An earlier block clears the sum, and the sum
@@ -503,11 +510,13 @@ of acquisition.
        trigger are skipped as before.
    * - AGC freeze
      - After the fine step, released at the packet's end or abort, a false
-       alarm, a power step or a loss of the wake level (``front_end.rst``
-       Section 8.3)
+       alarm, a power step that ends a pending header, clipping, a loss of
+       the signal or the lack of a trigger (``front_end.rst`` Section 8.3).
+       The AGC ignores the step of a packet's own body that the
+       synchronizer ignores.
    * - DC loop and IQ estimate
      - The DC loop is frozen from confirmation to the packet's end or abort,
-       a false alarm or a power step. Neither learns from the short
+       a false alarm, a power step or a dropped or missed detection. Neither learns from the short
        training or the full-pilot symbols, and the applied IQ correction
        changes only between packets.
 

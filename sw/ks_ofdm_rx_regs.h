@@ -199,7 +199,7 @@
 
 /* FE_AGC_STEP: AGC step limits, in dB. */
 #define KS_OFDM_RX_FE_AGC_STEP_OFFSET                    0x006Cu
-#define KS_OFDM_RX_FE_AGC_STEP_RESET                     0x000C043Fu
+#define KS_OFDM_RX_FE_AGC_STEP_RESET                     0x0018043Fu
 #define KS_OFDM_RX_FE_AGC_STEP_COARSE_MAX_SHIFT          0u
 #define KS_OFDM_RX_FE_AGC_STEP_COARSE_MAX_MASK           0x0000003Fu
 #define KS_OFDM_RX_FE_AGC_STEP_FINE_MAX_SHIFT            8u

@@ -133,7 +133,7 @@ module ks_regs
     agc_target: 9'd228,
     agc_coarse_max: 6'd63,
     agc_fine_max: 6'd4,
-    agc_clip_step: 6'd12,
+    agc_clip_step: 6'd24,
     agc_settle: 8'd8
   };
 
