@@ -39,6 +39,7 @@ module tb_front_end;
     .det_start   ('0),
     .searching   (1'b0),
     .false_alarm (1'b0),
+    .det_dropped (1'b0),
     .out_valid   (out_valid),
     .out_beat    (out_beat),
     .energy_wake (energy_wake),

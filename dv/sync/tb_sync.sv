@@ -51,6 +51,7 @@ module tb_sync;
     .det_start   (det.start),
     .searching   (searching),
     .false_alarm (false_alarm),
+    .det_dropped (1'b0),
     .out_valid   (fe_valid),
     .out_beat    (fe_beat),
     .energy_wake (energy_wake),

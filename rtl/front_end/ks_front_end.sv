@@ -27,6 +27,7 @@ module ks_front_end
   input  logic        [       TIME_W-1:0] det_start,
   input  logic                            searching,
   input  logic                            false_alarm,
+  input  logic                            det_dropped,
   output logic                            out_valid,
   output fe_beat_t                        out_beat,
   output logic                            energy_wake,
@@ -49,7 +50,7 @@ module ks_front_end
   localparam int WINDOW_W = 34;
   localparam int SPLIT_W = 29;
   localparam int AGC_LATENCY = 9;
-  localparam int MASK_SAMPLES = 256;
+  localparam int MASK_SAMPLES = 60;
 
   typedef logic signed [DC_W-1:0] dc_value_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -279,6 +280,7 @@ module ks_front_end
     .clk          (clk),
     .rst_n        (rst_n),
     .dc_train     (fe_set.dc_train),
+    .agc_held     (fe_set.agc_en && fe_set.agc_freeze),
     .static_set   (static_set),
     .two_fp       (two_fp),
     .det_valid    (det_valid),
@@ -287,6 +289,7 @@ module ks_front_end
     .framing      (framing),
     .searching    (searching),
     .false_alarm  (false_alarm),
+    .det_dropped  (det_dropped),
     .power_step   (power_step),
     .energy_wake  (energy_wake),
     .agc_state    (agc_state),
@@ -376,6 +379,8 @@ module ks_front_end
     .power_step   (power_step),
     .false_alarm  (false_alarm),
     .framing      (framing),
+    .locked       (locked),
+    .searching    (searching),
     .det_valid    (det_valid),
     .gain         (rf_gain),
     .settle_stamp (settle_stamp),

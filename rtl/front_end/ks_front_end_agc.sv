@@ -24,6 +24,8 @@ module ks_front_end_agc
   input  logic                      power_step,
   input  logic                      false_alarm,
   input  logic                      framing,
+  input  logic                      locked,
+  input  logic                      searching,
   input  logic                      det_valid,
   output logic       [  GAIN_W-1:0] gain,
   output logic       [  TIME_W-1:0] settle_stamp,
@@ -44,6 +46,11 @@ module ks_front_end_agc
   localparam int SETTLE_W = 8;
   localparam int LOSS_BEATS = 16;
   localparam int LOSS_W = $clog2(LOSS_BEATS + 1);
+  localparam int LOSS_SHIFT = 4;
+  localparam int CLIP_HISTORY = 8;
+  localparam int CLIP_MAJORITY = 4;
+  localparam int TRIGGER_BEATS = 288;
+  localparam int TRIGGER_W = $clog2(TRIGGER_BEATS + 1);
   localparam int WINDOW_DB = 289;
   localparam int EXPONENT_DB = 1541;
   localparam int REFRESH_BIT = 17;
@@ -131,7 +138,6 @@ module ks_front_end_agc
   logic                      change;
   logic       [SETTLE_W-1:0] settle_count_q;
   logic       [  TIME_W-1:0] settle_stamp_q;
-  logic                      rising_q;
   logic       [   LATENCY:1] fresh_pipe_q;
   logic       [ FRESH_W-1:0] fresh_count_q;
   logic       [  LOSS_W-1:0] loss_count_q;
@@ -207,22 +213,63 @@ module ks_front_end_agc
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  logic clip_act;
-  logic step_act;
-  logic framing_end;
-  logic wake_lost;
-  logic release_to_start;
+  logic                       acquiring;
+  logic                       clip_counts;
+  logic                       clip_previous_q;
+  logic    [CLIP_HISTORY-2:0] clip_history_q;
+  logic    [             1:0] clip_steps_q;
+  logic                       clip_settle_q;
+  logic                       clip_act;
+  logic                       clip_release;
+  logic    [      GAIN_W-1:0] clip_amount;
+  logic                       step_act;
+  logic                       framing_end;
+  logic                       signal_low;
+  logic                       signal_lost;
+  window_t                    hold_power_q;
+  logic                       hold_valid_q;
+  logic                       trigger_seen_q;
+  logic    [   TRIGGER_W-1:0] trigger_wait_q;
+  logic                       no_trigger;
+  logic                       release_to_start;
 
-  assign clip_act    = clip_valid && clip && (fresh_pipe_q[1] || rising_q)
-                     && (state_q == AGC_LISTEN || state_q == AGC_COARSE || state_q == AGC_FINE);
-  // A step while listening or in the coarse measurement is the rise of the
-  // packet being acquired. Later steps are a new signal, because the AGC's
-  // own changes are masked.
-  assign step_act = power_step && (state_q == AGC_FINE || state_q == AGC_FROZEN);
+  function automatic int ones(logic [CLIP_HISTORY-1:0] bits);
+    int count;
+    count = 0;
+    for (int b = 0; b < CLIP_HISTORY; b++) count += int'(bits[b]);
+    return count;
+  endfunction
+
+  // Only the settle of a clip step holds clipping off, because its beats can
+  // still be taken at the old word. No other change can have caused it.
+  assign acquiring = state_q == AGC_LISTEN || state_q == AGC_COARSE || state_q == AGC_FINE;
+  assign clip_counts = clip_valid && clip && (fresh_pipe_q[1] || !clip_settle_q);
+  assign clip_act = acquiring && clip_counts && clip_previous_q;
+  assign clip_release = state_q == AGC_FROZEN && clip_valid && ones(
+    {clip_history_q[CLIP_HISTORY-2:0], clip}
+  ) >= CLIP_MAJORITY;
+
+  // Further clip steps before a measurement double, so two cover the range
+  always_comb begin
+    if (clip_steps_q == 2'd0 || state_q == AGC_FROZEN) clip_amount = fe_set.agc_clip_step;
+    else if (clip_steps_q == 2'd1 && !fe_set.agc_clip_step[GAIN_W-1]) begin
+      clip_amount = fe_set.agc_clip_step << 1;
+    end else clip_amount = GAIN_W'(GAIN_MAX);
+  end
+
+  // A frozen word takes a power step only while a header is pending, where
+  // the sequencer ends the packet for it. The body of a packet whose training
+  // an echo weakened steps too, and the synchronizer ignores that step.
+  assign step_act = power_step && (state_q == AGC_FINE || (state_q == AGC_FROZEN && locked));
   assign framing_end = framing_q && !framing && owned_q;
-  assign wake_lost = window_valid && !above_wake && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
-  assign release_to_start = state_q == AGC_FROZEN && (framing_end || false_alarm || wake_lost);
-  assign kill = !fe_set.agc_en || fe_set.agc_freeze || step_act || clip_act || release_to_start;
+  assign signal_low = !above_wake
+                    || (hold_valid_q && {window_power, LOSS_SHIFT'(0)} < {LOSS_SHIFT'(0), hold_power_q});
+  assign signal_lost = window_valid && signal_low && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
+  assign no_trigger = !trigger_seen_q && trigger_wait_q == TRIGGER_W'(TRIGGER_BEATS);
+  assign release_to_start = state_q == AGC_FROZEN
+                          && (framing_end || false_alarm || signal_lost || no_trigger);
+  assign kill = !fe_set.agc_en || fe_set.agc_freeze || step_act || clip_act || clip_release
+              || release_to_start;
 
   // ---------------------------------------------------------------------------
   // Next state and gain word
@@ -243,9 +290,9 @@ module ks_front_end_agc
     end else if (release_to_start) begin
       state_next = AGC_LISTEN;
       gain_next  = fe_set.gain;
-    end else if (clip_act) begin
+    end else if (clip_act || clip_release) begin
       state_next = AGC_COARSE;
-      gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(fe_set.agc_clip_step));
+      gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));
     end else if (level_valid_q) begin
       if (state_q == AGC_COARSE && step_coarse != 0) begin
         state_next = AGC_FINE;
@@ -293,12 +340,10 @@ module ks_front_end_agc
     if (!rst_n) begin
       settle_count_q <= '0;
       settle_stamp_q <= -TIME_W'(REFRESH_BACK);
-      rising_q       <= 1'b0;
       fresh_pipe_q   <= '0;
     end else if (change) begin
       settle_count_q <= fe_set.agc_settle;
       settle_stamp_q <= next_stamp + (TIME_W'(fe_set.agc_settle) << 2);
-      rising_q       <= gain_next > gain_q;
       fresh_pipe_q   <= '0;
     end else begin
       if (in_valid && settle_count_q != '0) settle_count_q <= settle_count_q - 1'b1;
@@ -310,7 +355,7 @@ module ks_front_end_agc
   end
 
   // ---------------------------------------------------------------------------
-  // Fresh windows and wake loss
+  // Fresh windows and signal loss
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,8 +371,53 @@ module ks_front_end_agc
 
       if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;
       else if (window_valid) begin
-        if (above_wake) loss_count_q <= '0;
+        if (!signal_low) loss_count_q <= '0;
         else if (loss_count_q != LOSS_W'(LOSS_BEATS)) loss_count_q <= loss_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clip history, hold level and trigger wait
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_previous_q <= 1'b0;
+      clip_history_q  <= '0;
+      clip_steps_q    <= '0;
+      clip_settle_q   <= 1'b0;
+      hold_power_q    <= '0;
+      hold_valid_q    <= 1'b0;
+      trigger_seen_q  <= 1'b0;
+      trigger_wait_q  <= '0;
+    end else begin
+      if (change) clip_previous_q <= 1'b0;
+      else if (clip_valid) clip_previous_q <= clip_counts;
+      if (clip_valid) clip_history_q <= {clip_history_q[CLIP_HISTORY-3:0], clip};
+
+      if (clip_act || clip_release) clip_settle_q <= 1'b1;
+      else if (change) clip_settle_q <= 1'b0;
+
+      if (state_next == AGC_LISTEN || state_next == AGC_OFF || (level_valid_q && !kill)) begin
+        clip_steps_q <= '0;
+      end else if ((clip_act || clip_release) && clip_steps_q != 2'd3) begin
+        clip_steps_q <= clip_steps_q + 1'b1;
+      end
+
+      if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) hold_valid_q <= 1'b0;
+      else if (fresh_window && !hold_valid_q) begin
+        hold_power_q <= window_power;
+        hold_valid_q <= 1'b1;
+      end
+
+      if (state_next == AGC_LISTEN || state_next == AGC_OFF) begin
+        trigger_seen_q <= 1'b0;
+        trigger_wait_q <= '0;
+      end else begin
+        if (searching) trigger_seen_q <= 1'b1;
+        if (in_valid && trigger_wait_q != TRIGGER_W'(TRIGGER_BEATS)) begin
+          trigger_wait_q <= trigger_wait_q + 1'b1;
+        end
       end
     end
   end

@@ -8,6 +8,7 @@ module ks_front_end_control
   input  logic                     clk,
   input  logic                     rst_n,
   input  logic                     dc_train,
+  input  logic                     agc_held,
   // verilator lint_off UNUSEDSIGNAL
   // Only the symbol size fields of the static settings are read here.
   input  static_set_t              static_set,
@@ -19,6 +20,7 @@ module ks_front_end_control
   input  logic                     framing,
   input  logic                     searching,
   input  logic                     false_alarm,
+  input  logic                     det_dropped,
   input  logic                     power_step,
   input  logic                     energy_wake,
   input  agc_state_e               agc_state,
@@ -40,19 +42,23 @@ module ks_front_end_control
   // ---------------------------------------------------------------------------
   localparam int MASK_SAMPLES = 256;
   localparam int SYMBOL_W = LOG2_NMAX + 3;
+  localparam int DATA_GUARD = 16;
 
   typedef logic signed [TIME_W-1:0] elapsed_t;
 
   // ---------------------------------------------------------------------------
-  // Header start of the confirmed packet
+  // Data start of the confirmed packet
   // ---------------------------------------------------------------------------
   logic [SYMBOL_W-1:0] fft_len;
   logic [SYMBOL_W-1:0] prefix_len;
-  logic [SYMBOL_W-1:0] header_offset;
+  logic [SYMBOL_W-1:0] data_offset;
 
-  assign fft_len       = SYMBOL_W'(1) << static_set.log2n;
-  assign prefix_len    = static_set.cp_quarter ? fft_len >> 2 : fft_len >> 3;
-  assign header_offset = two_fp ? (fft_len << 1) + prefix_len : fft_len;
+  assign fft_len = SYMBOL_W'(1) << static_set.log2n;
+  assign prefix_len = static_set.cp_quarter ? fft_len >> 2 : fft_len >> 3;
+  // Data begin past the header's prefix, which the full-pilot symbol's
+  // channel tail can reach, and past an early det_start
+  assign data_offset = (two_fp ? (fft_len << 1) + (prefix_len << 1) : fft_len + prefix_len)
+                     + SYMBOL_W'(DATA_GUARD);
 
   // ---------------------------------------------------------------------------
   // Packet freeze and data region
@@ -61,7 +67,7 @@ module ks_front_end_control
   logic              searching_q;
   logic              frozen_q;
   logic              region_q;
-  logic [TIME_W-1:0] header_start_q;
+  logic [TIME_W-1:0] data_start_q;
   logic              framing_end;
   logic              search_start;
 
@@ -70,22 +76,22 @@ module ks_front_end_control
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      framing_q      <= 1'b0;
-      searching_q    <= 1'b0;
-      frozen_q       <= 1'b0;
-      region_q       <= 1'b0;
-      header_start_q <= '0;
+      framing_q    <= 1'b0;
+      searching_q  <= 1'b0;
+      frozen_q     <= 1'b0;
+      region_q     <= 1'b0;
+      data_start_q <= '0;
     end else begin
       framing_q   <= framing;
       searching_q <= searching;
 
       if (det_valid) frozen_q <= 1'b1;
-      else if (framing_end || false_alarm || power_step) frozen_q <= 1'b0;
+      else if (framing_end || false_alarm || power_step || det_dropped) frozen_q <= 1'b0;
 
       if (det_valid) begin
-        region_q       <= 1'b1;
-        header_start_q <= det_start + TIME_W'(header_offset);
-      end else if (framing_end || false_alarm || power_step || search_start) begin
+        region_q     <= 1'b1;
+        data_start_q <= det_start + TIME_W'(data_offset);
+      end else if (framing_end || false_alarm || power_step || det_dropped || search_start) begin
         region_q <= 1'b0;
       end
     end
@@ -103,14 +109,14 @@ module ks_front_end_control
   logic dc_accept;
   logic iq_accept;
 
-  assign agc_quiet = agc_state == AGC_OFF || agc_state == AGC_LISTEN;
+  assign agc_quiet = agc_state == AGC_OFF || agc_state == AGC_LISTEN || agc_held;
   assign settled   = elapsed_t'(out_stamp - settle_stamp) >= elapsed_t'(MASK_SAMPLES);
   // The DC loop does not wait for a low wake level, because an offset that is
   // not yet removed raises the level itself. The trigger keeps the training
   // out of its blocks instead.
   assign quiet     = !searching && !locked && !framing && agc_quiet && settled;
   assign idle      = quiet && !energy_wake;
-  assign data_beat = region_q && elapsed_t'(out_stamp - header_start_q) >= 0;
+  assign data_beat = region_q && elapsed_t'(out_stamp - data_start_q) >= 0;
   assign dc_accept = !frozen_q && (quiet || dc_train);
   assign iq_accept = idle || data_beat;
 

@@ -157,25 +157,43 @@ module ks_front_end_energy
   // block end, so the product is formed from the newest block before it is
   // replaced. The first window with locked high becomes the reference until
   // locked falls, so the packet's own block-to-block variation cannot end it,
-  // and the running reference returns at the next block end after that.
-  reference_t step_reference_q;
-  logic       lock_held_q;
-  logic       lock_capture;
+  // and the running reference returns at the next block end after that. The
+  // first window after a gain change's settle is held the same way for 48
+  // beats, until the blocks behind the running reference are settled too.
+  localparam int SETTLE_HOLD = 48;
+  localparam int HOLD_W = $clog2(SETTLE_HOLD + 1);
+
+  reference_t              step_reference_q;
+  logic                    lock_held_q;
+  logic                    lock_capture;
+  logic                    mask_seen_q;
+  logic       [HOLD_W-1:0] settle_hold_q;
+  logic                    settle_capture;
 
   assign lock_capture = valid_window_q && locked && !lock_held_q;
+  assign settle_capture = valid_window_q && !mask_window_q && mask_seen_q && !lock_held_q
+                        && !lock_capture;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_reference_q <= '0;
       lock_held_q      <= 1'b0;
+      mask_seen_q      <= 1'b0;
+      settle_hold_q    <= '0;
     end else begin
       if (!locked) lock_held_q <= 1'b0;
       else if (lock_capture) lock_held_q <= 1'b1;
 
-      if (lock_capture) begin
-        step_reference_q <= reference_t'(step_thresh) * reference_t'(window_q);
-      end else if (valid_window_q && block_end_q && !lock_held_q) begin
-        step_reference_q <= reference_t'(step_thresh) * reference_t'(block_recent_q);
+      if (valid_window_q && mask_window_q) mask_seen_q <= 1'b1;
+      else if (settle_capture) mask_seen_q <= 1'b0;
+
+      if (settle_capture) settle_hold_q <= HOLD_W'(SETTLE_HOLD);
+      else if (valid_window_q && settle_hold_q != '0) settle_hold_q <= settle_hold_q - 1'b1;
+
+      if (lock_capture || settle_capture) begin
+        step_reference_q <= step_thresh * window_q;
+      end else if (valid_window_q && block_end_q && !lock_held_q && settle_hold_q == '0) begin
+        step_reference_q <= step_thresh * block_recent_q;
       end
     end
   end

@@ -223,6 +223,7 @@ module ks_ofdm_rx
     .det_start   (det.start),
     .searching   (searching),
     .false_alarm (false_alarm),
+    .det_dropped (events.dropped | events.missed),
     .out_valid   (fe_valid),
     .out_beat    (fe_beat),
     .energy_wake (energy_wake),
