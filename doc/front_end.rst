@@ -543,7 +543,10 @@ drives the window power directly and compares the level readback and the
 coarse step of 1,761 measurements bit for bit with the integer model of
 Section 8, every power under 64 and random powers up to ``2^34`` among them,
 and checks that a measurement stopped by a clip step leaves the readback
-alone.
+alone. It also checks the clip rules: no step from one clipped beat, steps
+of 12, 24 and the rest of the range under lasting clipping, a settle
+between them, and a frozen word released by four clipped beats in eight but
+not by three.
 
 ``make test-front_end_loops`` runs ``tb_front_end_loops`` with the RF model
 of ``interface.rst`` Section 5.1 behind ``rf_gain`` and checks each loop
@@ -563,7 +566,8 @@ IQ apply outside an idle beat) run throughout.
        within 1 LSB
    * - DC freeze and override
      - No change while ``DC_FREEZE`` is set or after ``det_valid``, resumed
-       at the fall of ``framing`` and at ``false_alarm``, no change during a
+       at the fall of ``framing``, at ``false_alarm`` and at
+       ``det_dropped``, no change during a
        training of amplitude 1,000 with ``DC_TRAIN`` clear, the register
        value applied while disabled
    * - IQ convergence
@@ -572,24 +576,36 @@ IQ apply outside an idle beat) run throughout.
        frozen and disabled behaviour
    * - IQ with packets
      - A balanced front end, 24 packets of training, full-pilot symbol and
-       data at 27 dB over the noise, image under -38 dB and no change of the
-       applied values from the training to the end of framing
+       data at 27 dB over the noise, image under -38 dB, at least one data
+       block committed per packet, and no change of the applied values from
+       the training to the end of framing
    * - AGC steps
      - Weak and clipping packets at ``SETTLE`` 0, 1, 8 and 13, frozen by
        beat ``S + 72`` and ``2 S + 58``, at most a coarse and a fine step,
        final level within 0.7 dB of the target
    * - AGC worst cases
-     - A weak packet in the cycle of an upward release and a clipping packet
-       in the cycle of a downward release, at ``SETTLE`` 8 and 13, settled by
-       the figures of Section 8.4 and by sample 436
+     - The three cases of Section 8.4 (a weak packet in a release, a
+       packet that needs two clip steps in a release, and one that clips
+       over a frozen word) at ``SETTLE`` 8 and 11, settled by the figures
+       of Section 8.4 and by sample 436
    * - AGC release
-     - Each event of Section 8.3, no release by a fall of ``framing``
-       without a confirmation while frozen, none while ``AGC_FREEZE`` is
-       set, re-acquisition after a power step, readback and override
+     - Each event of Section 8.3: no release by a fall of ``framing``
+       without a confirmation in the freeze, release at the packet's end,
+       a step while locked with the word kept and no release by the old
+       packet's late fall of ``framing``, an unlocked step ignored, a clip
+       release by 24 dB, none while ``AGC_FREEZE`` is set, a false alarm,
+       the signal loss within 168 samples, readback and override
+   * - AGC without a packet
+     - No clip step from one clipped beat, a burst with no trigger
+       released 288 to 310 beats after it, a packet over a noise floor
+       above the wake level released by the 12 dB fall
+   * - DC with the AGC held
+     - The DC loop converges while ``AGC_FREEZE`` holds a frozen word
    * - Coarse CFO window
-     - The synchronizer behind the front end, both worst cases at
-       ``SETTLE`` 8 and 13: the coarse sum holds eight blocks, each after the
+     - The synchronizer behind the front end, the three worst cases at
+       ``SETTLE`` 8 and 11: the coarse sum holds eight blocks, each after the
        gain change that the RF model applied last and inside the training
    * - Step mask
      - No ``power_step`` in 600 beats after a change of 20 dB, one step
-       from a rise of 11 dB after the mask
+       from a rise of 11 dB after them, and one from a rise 100 samples
+       after a change

@@ -15,6 +15,7 @@ module tb_front_end_agc;
   logic                      in_valid;
   logic       [  TIME_W-1:0] in_stamp;
   logic                      clip_valid;
+  logic       [        15:0] energy_thresh;
   logic                      clip;
   logic                      window_valid;
   logic       [WINDOW_W-1:0] window_power;
@@ -30,7 +31,7 @@ module tb_front_end_agc;
     .clk          (clk),
     .rst_n        (rst_n),
     .fe_set       (fe_set),
-    .energy_thresh(16'd0),
+    .energy_thresh(energy_thresh),
     .in_valid     (in_valid),
     .in_stamp     (in_stamp),
     .clip_valid   (clip_valid),
@@ -40,6 +41,8 @@ module tb_front_end_agc;
     .power_step   (1'b0),
     .false_alarm  (1'b0),
     .framing      (1'b0),
+    .locked       (1'b0),
+    .searching    (1'b1),
     .det_valid    (1'b0),
     .gain         (gain),
     .settle_stamp (settle_stamp),
@@ -140,11 +143,9 @@ module tb_front_end_agc;
     expected    = gain_model(start, step_model(target, level_value, most));
     if (kill_it) begin
       @(negedge clk);
-      clip_valid = 1'b1;
-      clip       = 1'b1;
-      @(negedge clk);
-      clip_valid = 1'b0;
-      clip       = 1'b0;
+      clip = 1'b1;
+      repeat (2) @(negedge clk);
+      clip = 1'b0;
       repeat (4) @(negedge clk);
       check(int'(level) == old_level, "the level of a killed measurement was kept");
       check(int'(gain) == gain_model(start, -12), "clip step");
@@ -165,6 +166,97 @@ module tb_front_end_agc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Clip rules
+  // ---------------------------------------------------------------------------
+  task automatic clip_beats(int beats);
+    for (int n = 0; n < beats; n++) begin
+      clip = 1'b1;
+      @(negedge clk);
+    end
+    clip = 1'b0;
+  endtask
+
+  task automatic restart(int start);
+    @(negedge clk);
+    fe_set.agc_en = 1'b0;
+    fe_set.gain   = 6'(start);
+    @(negedge clk);
+    fe_set.agc_en = 1'b1;
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic test_clip_rules();
+    int steps[$];
+    int previous;
+
+    // Listening on a window under the wake level, so only clipping acts
+    energy_thresh         = 16'd1000;
+    window_power          = WINDOW_W'(100);
+    fe_set.agc_settle     = 8'd3;
+    fe_set.agc_clip_step  = 6'd12;
+    fe_set.agc_coarse_max = 6'd0;
+    restart(63);
+    check(state == AGC_LISTEN, "not listening");
+
+    // One clipped beat is an impulse and does nothing
+    clip_beats(1);
+    repeat (10) @(negedge clk);
+    check(gain == 6'd63 && state == AGC_LISTEN, "a single clipped beat acted");
+
+    // Lasting clipping steps by 12, 24 and then the rest of the range
+    previous = 63;
+    clip     = 1'b1;
+    for (int n = 0; n < 60 && steps.size() < 3; n++) begin
+      @(negedge clk);
+      if (int'(gain) != previous) begin
+        steps.push_back(previous - int'(gain));
+        previous = int'(gain);
+      end
+    end
+    clip = 1'b0;
+    check(steps.size() == 3 && steps[0] == 12 && steps[1] == 24 && steps[2] == 27, $sformatf(
+          "clip steps %p, want 12, 24 and 27 down to 0", steps));
+
+    // The settle of a clip step holds clipping off, so the steps are a settle
+    // apart: two clipped beats, then three settle beats and two more
+    restart(63);
+    clip = 1'b1;
+    repeat (3) @(negedge clk);
+    check(gain == 6'd51, $sformatf("first clip step gave %0d", gain));
+    repeat (3) @(negedge clk);
+    check(gain == 6'd51, "clipped during the settle of a clip step");
+    repeat (3) @(negedge clk);
+    check(gain == 6'd27, $sformatf("second clip step gave %0d", gain));
+    clip = 1'b0;
+
+    // A coarse step of zero on a window over the wake level freezes the word.
+    // Then four clipped beats in eight release it with one clip step, and
+    // three do not.
+    window_power = WINDOW_W'(100000);
+    repeat (60) @(negedge clk);
+    check(state == AGC_FROZEN, $sformatf("state %s, want frozen", state.name()));
+    previous = int'(gain);
+    for (int n = 0; n < 8; n++) begin
+      clip = n % 3 == 0;
+      @(negedge clk);
+    end
+    clip = 1'b0;
+    repeat (4) @(negedge clk);
+    check(state == AGC_FROZEN && int'(gain) == previous, "three clipped beats in eight released");
+    for (int n = 0; n < 8; n++) begin
+      clip = n % 2 == 0;
+      @(negedge clk);
+    end
+    clip = 1'b0;
+    repeat (4) @(negedge clk);
+    check(int'(gain) == (previous >= 12 ? previous - 12 : 0) && state != AGC_FROZEN,
+          "four clipped beats in eight did not release with one clip step");
+    fe_set.agc_coarse_max = 6'd63;
+    fe_set.agc_settle     = 8'd0;
+    energy_thresh         = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -180,14 +272,15 @@ module tb_front_end_agc;
     fe_set.agc_settle    = 8'd0;
     in_valid             = 1'b0;
     in_stamp             = '0;
-    clip_valid           = 1'b0;
     clip                 = 1'b0;
     window_valid         = 1'b0;
     window_power         = '0;
     repeat (3) @(negedge clk);
-    rst_n        = 1'b1;
-    in_valid     = 1'b1;
-    window_valid = 1'b1;
+    rst_n         = 1'b1;
+    in_valid      = 1'b1;
+    clip_valid    = 1'b1;
+    energy_thresh = '0;
+    window_valid  = 1'b1;
 
     // Every power with fewer than six bits, where the mantissa is filled
     for (int w = 1; w < 64; w++) begin
@@ -208,6 +301,8 @@ module tb_front_end_agc;
     // A measurement killed in flight leaves the readback alone
     measure(longint'(1) << 20, 200, 40, 63, 1'b0);
     for (int n = 0; n < 8; n++) measure(longint'(1) << (10 + 2 * n), 228, 40, 63, 1'b1);
+
+    test_clip_rules();
 
     $display("agc: %0d measurements", 4 * 63 + CASES + 9);
     if (errors == 0) $display("TEST PASSED");

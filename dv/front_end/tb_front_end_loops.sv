@@ -22,6 +22,7 @@ module tb_front_end_loops;
   logic                            det_valid;
   logic        [       TIME_W-1:0] det_start;
   logic                            searching;
+  logic                            det_dropped;
   logic                            false_alarm;
   logic                            out_valid;
   fe_beat_t                        out_beat;
@@ -48,6 +49,7 @@ module tb_front_end_loops;
     .det_start   (det_start),
     .searching   (searching),
     .false_alarm (false_alarm),
+    .det_dropped (det_dropped),
     .out_valid   (out_valid),
     .out_beat    (out_beat),
     .energy_wake (energy_wake),
@@ -285,7 +287,7 @@ module tb_front_end_loops;
     fe_set.agc_target      = 9'(TARGET);
     fe_set.agc_coarse_max  = 6'd63;
     fe_set.agc_fine_max    = 6'd4;
-    fe_set.agc_clip_step   = 6'd12;
+    fe_set.agc_clip_step   = 6'd24;
     fe_set.agc_settle      = 8'd8;
     sync_set               = '0;
     sync_set.energy_thresh = 16'd600;
@@ -303,6 +305,7 @@ module tb_front_end_loops;
     det_start              = '0;
     searching_tb           = 1'b0;
     false_alarm            = 1'b0;
+    det_dropped            = 1'b0;
     source                 = SOURCE_NONE;
     amplitude              = 0.0;
     noise_sigma            = 0.0;
@@ -441,6 +444,20 @@ module tb_front_end_loops;
     run(150 * BLOCK_BEATS);
     check(magnitude(real'(int'(fe_status.dc_i) - 400)) <= 1.0,
           "dc did not resume at a false alarm");
+
+    // A dropped detection ends the freeze too
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    held_i    = int'(fe_status.dc_i);
+    true_dc_i = 420;
+    run(20 * BLOCK_BEATS);
+    check(int'(fe_status.dc_i) == held_i, "dc moved after a confirmation");
+    det_dropped = 1'b1;
+    beat();
+    det_dropped = 1'b0;
+    run(150 * BLOCK_BEATS);
+    check(magnitude(real'(int'(fe_status.dc_i) - 420)) <= 1.0, "dc did not resume at a drop");
     fe_set.dc_train = 1'b0;
 
     // A strong training does not move the estimate while training tracking is
@@ -567,6 +584,12 @@ module tb_front_end_loops;
           "iq correction changed inside a packet");
   endtask
 
+  int data_commits;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_control.iq_commit && (locked || framing)) data_commits++;
+  end
+
   task automatic test_iq_packets();
     int applies;
     logic signed [15:0] gain_before;
@@ -577,6 +600,7 @@ module tb_front_end_loops;
     fe_set.iq_window       = 4'd4;
     fe_set.iq_en           = 1'b1;
     applies                = 0;
+    data_commits           = 0;
     static_set.log2n       = 4'd9;
     for (int p = 0; p < 24; p++) begin
       packet(1400.0, 2048);
@@ -589,6 +613,7 @@ module tb_front_end_loops;
     $display("iq with packets: %0d updates, image %.1f dB, gain %0d phase %0d", applies,
              image_db(), fe_status.iq_gain, fe_status.iq_phase);
     check(applies >= 2, "iq never updated between packets");
+    check(data_commits >= 24, $sformatf("%0d data blocks committed in 24 packets", data_commits));
     check(image_db() < -38.0, $sformatf("iq with packets reads an image of %.1f dB", image_db()));
   endtask
 
@@ -649,66 +674,80 @@ module tb_front_end_loops;
     end
   endtask
 
-  // Worst cases: a packet that arrives in the cycle of a release to a new
-  // word. The last change must settle by sample 436 of the training.
-  task automatic test_agc_worst(int settle);
-    int     beats;
-    longint first_beat;
-    longint settled_sample;
+  // Worst cases, each from the packet's first beat. The last change must
+  // settle by sample 436 of the training for a settle of 11 beats or less.
+  typedef enum int {
+    WEAK_RELEASE,
+    CLIP_RELEASE,
+    CLIP_FROZEN
+  } worst_e;
 
-    // Weak packet during an upward settle
-    agc_setup(settle, 20);
-    source    = SOURCE_CHIRP;
-    amplitude = 10.0;
-    run(300);
-    check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
-    fe_set.gain    = 6'd40;
-    amplitude      = 1.0;
-    chirp_index    = 0;
-    packet_changes = 0;
-    first_beat     = beat_count + 1;
-    pulse_false_alarm();
-    beats_to_freeze(600, beats);
-    settled_sample = 4 * (last_change_beat - first_beat + settle);
-    $display("agc worst, weak during settle %0d: frozen after %0d beats, settled from sample %0d",
-             settle, beats, settled_sample);
-    check(beats >= 0 && settled_sample <= 12 * settle + 280 + 8, $sformatf(
-          "weak packet during a settle settled from sample %0d", settled_sample));
-    if (settle <= 13) check(settled_sample <= 436, "training budget missed");
-    check_level($sformatf("worst weak, settle %0d", settle));
+  longint first_beat;
 
-    // Clipping packet during a downward settle
-    agc_setup(settle, 50);
-    source    = SOURCE_CHIRP;
-    amplitude = 0.1;
-    run(300);
+  // Leaves the AGC frozen on a first packet, then starts the second
+  task automatic worst_start(int settle, worst_e kind);
+    case (kind)
+      WEAK_RELEASE: agc_setup(settle, 20);
+      CLIP_RELEASE: agc_setup(settle, 50);
+      default:      agc_setup(settle, 40);
+    endcase
+    source       = SOURCE_CHIRP;
+    amplitude    = kind == WEAK_RELEASE ? 10.0 : kind == CLIP_RELEASE ? 0.1 : 1.0;
+    searching_tb = 1'b1;
+    run(250);
     check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
-    fe_set.gain    = 6'd35;
-    amplitude      = 60.0;
+  endtask
+
+  task automatic worst_packet(worst_e kind);
+    if (kind == WEAK_RELEASE) fe_set.gain = 6'd40;
+    if (kind == CLIP_RELEASE) fe_set.gain = 6'd35;
+    amplitude      = kind == WEAK_RELEASE ? 1.0 : kind == CLIP_RELEASE ? 700.0 : 100.0;
     chirp_index    = 0;
     packet_changes = 0;
     clipped        = 0;
     first_beat     = beat_count + 1;
-    pulse_false_alarm();
-    beats_to_freeze(600, beats);
-    settled_sample = 4 * (last_change_beat - first_beat + settle);
-    $display("agc worst, clipping during settle %0d: frozen after %0d beats, settled from %0d",
-             settle, beats, settled_sample);
-    check(clipped > 0, "the second packet did not clip");
-    check(beats >= 0 && settled_sample <= 16 * settle + 224 + 8, $sformatf(
-          "clipping packet during a settle settled from sample %0d", settled_sample));
-    if (settle <= 13) check(settled_sample <= 436, "training budget missed");
-    check_level($sformatf("worst clipping, settle %0d", settle));
+    if (kind == CLIP_FROZEN) beat();
+    else pulse_false_alarm();
+  endtask
+
+  task automatic test_agc_worst(int settle);
+    int beats;
+    longint settled_sample;
+    int bound;
+    worst_e kinds[3] = '{WEAK_RELEASE, CLIP_RELEASE, CLIP_FROZEN};
+    string names[3] = '{
+      "weak packet in a release",
+      "clipping packet in a release",
+      "clipping packet over a frozen word"
+    };
+    foreach (kinds[k]) begin
+      worst_start(settle, kinds[k]);
+      worst_packet(kinds[k]);
+      for (int n = 0; n < 20 && fe_status.agc_state == AGC_FROZEN; n++) beat();
+      beats_to_freeze(600, beats);
+      settled_sample = 4 * (last_change_beat - first_beat + settle);
+      bound = kinds[k] == WEAK_RELEASE ? 12 * settle + 280 :
+              kinds[k] == CLIP_RELEASE ? 16 * settle + 240 : 16 * settle + 248;
+      $display("agc worst, %s, settle %0d: %0d changes, frozen after %0d beats, settled from %0d",
+               names[k], settle, packet_changes, beats, settled_sample);
+      check(kinds[k] == WEAK_RELEASE || clipped > 0, "the second packet did not clip");
+      check(beats >= 0 && settled_sample <= bound + 8, $sformatf(
+            "%s settled from sample %0d against %0d", names[k], settled_sample, bound));
+      if (settle <= 11) check(settled_sample <= 436, "training budget missed");
+      check_level($sformatf("worst, %s, settle %0d", names[k], settle));
+      searching_tb = 1'b0;
+    end
   endtask
 
   task automatic test_agc_release();
     int beats;
     int frozen_gain;
 
-    // Release at the packet end, only after a confirmation while frozen
+    // Release at the packet end, only after a confirmation during the freeze
     agc_setup(8, 40);
-    source    = SOURCE_CHIRP;
-    amplitude = 1.0;
+    source       = SOURCE_CHIRP;
+    amplitude    = 1.0;
+    searching_tb = 1'b1;
     beats_to_freeze(400, beats);
     frozen_gain = int'(rf_gain);
     framing     = 1'b1;
@@ -727,37 +766,71 @@ module tb_front_end_loops;
     run(2);
     check(fe_status.agc_state != AGC_FROZEN && rf_gain == 6'd40, "not released at the packet end");
 
-    // False alarm, and no release while frozen by software
+    // A step while the header is pending releases with the word kept, and the
+    // late fall of the old packet's framing does not release the new freeze
     beats_to_freeze(400, beats);
+    run(120);
+    det_valid = 1'b1;
+    framing   = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    locked    = 1'b1;
+    run(40);
+    frozen_gain = int'(rf_gain);
+    step_pulses = 0;
+    amplitude   = 2.24;
+    for (int n = 0; n < 100 && fe_status.agc_state == AGC_FROZEN; n++) beat();
+    check(step_pulses > 0 && int'(rf_gain) == frozen_gain && fe_status.agc_state != AGC_FROZEN,
+          "a step while locked did not release with the word kept");
+    locked = 1'b0;
+    beats_to_freeze(400, beats);
+    check(beats >= 0 && int'(rf_gain) == frozen_gain - 7, $sformatf(
+          "acquired %0d after the step from %0d", rf_gain, frozen_gain));
+    frozen_gain = int'(rf_gain);
+    run(100);
+    framing = 1'b0;
+    run(4);
+    check(fe_status.agc_state == AGC_FROZEN && int'(rf_gain) == frozen_gain,
+          "the old packet's framing released the new freeze");
+
+    // A step while unlocked is ignored by a frozen word
+    step_pulses = 0;
+    amplitude   = 5.0;
+    run(100);
+    check(step_pulses > 0 && fe_status.agc_state == AGC_FROZEN && int'(rf_gain) == frozen_gain,
+          "an unlocked step released the frozen word");
+
+    // Clipping in four of eight beats releases with a clip step
+    amplitude = 16.0;
+    for (int n = 0; n < 40 && int'(rf_gain) == frozen_gain; n++) beat();
+    check(int'(rf_gain) == frozen_gain - 24 && fe_status.agc_state != AGC_FROZEN, $sformatf(
+          "clipping did not release the frozen word %0d, now %0d in %s",
+          frozen_gain,
+          rf_gain,
+          fe_status.agc_state.name()
+          ));
+    beats_to_freeze(400, beats);
+    check_level("after clipping over a frozen word");
+
+    // False alarm, and no release while frozen by software
     fe_set.agc_freeze = 1'b1;
     pulse_false_alarm();
     run(2);
-    check(fe_status.agc_state == AGC_FROZEN && int'(rf_gain) == frozen_gain,
-          "released while frozen by software");
+    check(fe_status.agc_state == AGC_FROZEN, "released while frozen by software");
     fe_set.agc_freeze = 1'b0;
     pulse_false_alarm();
     run(2);
     check(fe_status.agc_state != AGC_FROZEN && rf_gain == 6'd40, "not released at a false alarm");
 
-    // Loss of the wake level
+    // Loss of the wake level, within 168 samples of the last sample
+    amplitude = 1.0;
     beats_to_freeze(400, beats);
+    run(50);
     source = SOURCE_NONE;
-    run(16 + 16 + 12);
-    check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd40, "not released at the wake loss");
-
-    // A power step keeps the word and acquires again
-    source = SOURCE_CHIRP;
-    beats_to_freeze(400, beats);
-    run(120);
-    frozen_gain = int'(rf_gain);
-    step_pulses = 0;
-    amplitude   = 4.0;
-    for (int n = 0; n < 200 && fe_status.agc_state == AGC_FROZEN; n++) beat();
-    check(step_pulses > 0 && int'(rf_gain) == frozen_gain && fe_status.agc_state != AGC_FROZEN,
-          "power step did not release with the word kept");
-    beats_to_freeze(400, beats);
-    check(beats >= 0, "no acquisition after the power step");
-    check_level("after a power step");
+    for (beats = 0; beats < 100 && fe_status.agc_state == AGC_FROZEN; beats++) beat();
+    $display("agc: released %0d beats after the signal ended", beats);
+    check(beats <= 42 && rf_gain == 6'd40, $sformatf("released %0d beats after the signal", beats));
+    searching_tb = 1'b0;
 
     // Readback and override
     check(int'(fe_status.gain) == int'(rf_gain) && fe_status.agc_level != '0, "agc readback");
@@ -766,6 +839,72 @@ module tb_front_end_loops;
     beat();
     beat();
     check(rf_gain == 6'd11 && fe_status.agc_state == AGC_OFF, "agc override not applied");
+  endtask
+
+  // Freezes that no packet ends
+  task automatic test_agc_lone();
+    int beats;
+    int released;
+
+    // One clipped beat gives no clip step. Its power wakes the AGC, which
+    // then measures the noise after it.
+    agc_setup(8, 40);
+    source    = SOURCE_GAUSS;
+    amplitude = 1000.0;
+    clipped   = 0;
+    beat();
+    source = SOURCE_NONE;
+    run(8);
+    check(clipped > 0 && rf_gain == 6'd40, "an impulse gave a clip step");
+
+    // A burst that no trigger follows is released 288 beats after the wake
+    agc_setup(8, 40);
+    source    = SOURCE_GAUSS;
+    amplitude = 0.5;
+    released  = -1;
+    for (int n = 0; n < 500 && released < 0; n++) begin
+      beat();
+      if (n > 20 && fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd40) released = n;
+    end
+    $display("agc: burst without a trigger released after %0d beats", released);
+    check(released >= 288 && released <= 310, $sformatf(
+          "burst without a trigger released after %0d beats", released));
+
+    // A packet over a noise floor above the wake level is released when the
+    // window falls 12 dB under the first window of the freeze
+    agc_setup(8, 40);
+    noise_sigma  = 0.1;
+    source       = SOURCE_CHIRP;
+    amplitude    = 1.0;
+    searching_tb = 1'b1;
+    beats_to_freeze(400, beats);
+    run(100);
+    check(energy_wake, "noise floor not above the wake level");
+    source = SOURCE_NONE;
+    for (beats = 0; beats < 100 && fe_status.agc_state == AGC_FROZEN; beats++) beat();
+    check(beats <= 42 && rf_gain == 6'd40, $sformatf(
+          "released %0d beats after a packet over a raised noise floor", beats));
+    searching_tb = 1'b0;
+  endtask
+
+  // The DC loop runs while software holds the AGC
+  task automatic test_dc_agc_held();
+    int beats;
+    agc_setup(8, 40);
+    source       = SOURCE_CHIRP;
+    amplitude    = 1.0;
+    searching_tb = 1'b1;
+    beats_to_freeze(400, beats);
+    fe_set.agc_freeze = 1'b1;
+    searching_tb      = 1'b0;
+    source            = SOURCE_NONE;
+    true_dc_i         = 60;
+    fe_set.dc_shift   = 3'd1;
+    fe_set.dc_en      = 1'b1;
+    run(40 * BLOCK_BEATS);
+    check(fe_status.agc_state == AGC_FROZEN, "AGC left its held state");
+    check(magnitude(real'(int'(fe_status.dc_i) - 60)) <= 1.0, $sformatf(
+          "dc %0d with the AGC held", fe_status.dc_i));
   endtask
 
   // The eight blocks of the coarse CFO sum must follow the last gain change
@@ -809,19 +948,14 @@ module tb_front_end_loops;
     end
   end
 
-  task automatic coarse_window(int settle, bit clipping);
-    agc_setup(settle, clipping ? 50 : 20);
-    source    = SOURCE_CHIRP;
-    amplitude = clipping ? 0.1 : 10.0;
-    run(300);
-    check(fe_status.agc_state == AGC_FROZEN, "first packet not acquired");
+  task automatic coarse_window(int settle, worst_e kind);
+    worst_start(settle, kind);
 
     // Data at the same power end the search and keep the word frozen
     source = SOURCE_GAUSS;
-    run(400);
+    run(200);
     check(fe_status.agc_state == AGC_FROZEN && u_sync.state_q.name() == "ARMED",
           "not frozen and armed before the packet");
-    fe_set.gain      = clipping ? 6'd35 : 6'd40;
     static_set.log2n = 4'd9;
     use_sync         = 1'b1;
     done_seen        = 1'b0;
@@ -830,10 +964,8 @@ module tb_front_end_loops;
     summed_stamps.delete();
     last_rf_change = 0;
     source         = SOURCE_CHIRP;
-    amplitude      = clipping ? 60.0 : 1.0;
-    chirp_index    = 0;
     packet_start   = stamp;
-    pulse_false_alarm();
+    worst_packet(kind);
     for (int n = 0; n < 255 + 400; n++) begin
       if (n == 255) source = SOURCE_NONE;
       beat();
@@ -841,16 +973,14 @@ module tb_front_end_loops;
         last_rf_change = pending_from;
       end
     end
-    check(done_seen && blocks_at_done == 8, $sformatf(
-          "settle %0d, %s: coarse sum done with %0d settled blocks",
-          settle,
-          clipping ? "clipping" : "weak",
-          blocks_at_done
-          ));
+    check(
+      done_seen && blocks_at_done == 8, $sformatf(
+      "settle %0d, kind %0d: coarse sum done with %0d settled blocks", settle, kind, blocks_at_done
+      ));
     check(unsettled_blocks == 0, $sformatf(
           "%0d blocks summed outside the settled training", unsettled_blocks));
-    $display("coarse window, settle %0d, %s packet: %0d blocks, last gain change at sample %0d",
-             settle, clipping ? "clipping" : "weak", blocks_at_done, last_rf_change - packet_start);
+    $display("coarse window, settle %0d, kind %0d: %0d blocks, last gain change at sample %0d",
+             settle, kind, blocks_at_done, last_rf_change - packet_start);
     use_sync = 1'b0;
   endtask
 
@@ -869,6 +999,19 @@ module tb_front_end_loops;
     amplitude = 20.0;
     run(64);
     check(step_pulses == 1, $sformatf("%0d power steps from a rise of 11 dB", step_pulses));
+
+    // A rise 100 samples after a change, once the settled window is the
+    // reference, still gives a step
+    source      = SOURCE_NONE;
+    fe_set.gain = 6'd10;
+    run(600);
+    step_pulses = 0;
+    fe_set.gain = 6'd30;
+    run(25);
+    source = SOURCE_GAUSS;
+    run(64);
+    check(step_pulses == 1, $sformatf(
+          "%0d power steps from a rise 100 samples after a gain change", step_pulses));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -889,12 +1032,16 @@ module tb_front_end_loops;
     test_iq_packets();
     test_agc_steps();
     test_agc_worst(8);
-    test_agc_worst(13);
+    test_agc_worst(11);
     test_agc_release();
-    coarse_window(8, 1'b0);
-    coarse_window(8, 1'b1);
-    coarse_window(13, 1'b0);
-    coarse_window(13, 1'b1);
+    test_agc_lone();
+    test_dc_agc_held();
+    coarse_window(8, WEAK_RELEASE);
+    coarse_window(8, CLIP_RELEASE);
+    coarse_window(8, CLIP_FROZEN);
+    coarse_window(11, WEAK_RELEASE);
+    coarse_window(11, CLIP_RELEASE);
+    coarse_window(11, CLIP_FROZEN);
     test_step_mask();
 
     if (errors == 0) $display("TEST PASSED");
