@@ -431,8 +431,8 @@ ignores the events while set.
        or with ``16 W`` under ``W_hold``, the first fresh window of this
        freeze (12 dB down)
      - Listen, word set to ``FE_GAIN.GAIN``
-   * - No rise of ``searching`` since the AGC left listen, 288 beats (1,152
-       samples) after it left listen
+   * - ``searching`` not seen high since the AGC left listen, 288 beats
+       (1,152 samples) after it left listen
      - Listen, word set to ``FE_GAIN.GAIN``
 
 A power step while ``locked`` is low is ignored by a frozen AGC. Such a step
