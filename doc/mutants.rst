@@ -137,8 +137,7 @@ number killed and survived. The outcomes are given below.
 
 The target fails unless every mutant is killed, or survives and is marked
 ``equivalent`` or ``waived`` in the table. At most two rows may be waived,
-each with its reason in the table. The 38 rows run in about a minute and a
-half with two jobs.
+each with its reason in the table. The 42 rows run in about three minutes with two jobs.
 
 4. Equivalence proofs
 =====================
@@ -166,11 +165,12 @@ interpolator proof fails when the shift comparison is inverted.
 5. Results
 ==========
 
-Of the 38 rows, 30 are killed, 7 are proved equivalent and 1 is waived.
+Of the 42 rows, 34 are killed, 7 are proved equivalent and 1 is waived.
 The first draw gave three rows to each unit except the register block, which
 drew none. M32 to M39 come from a draw of eight rows from the front end
-after its loops were added. The rows are listed below, with the file under ``rtl/<unit>/`` and the test
-as the name after ``make test-``.
+after its loops were added, and M40 to M43 from a draw of four after the
+loops were changed for the review. The rows are listed below, with the file
+under ``rtl/<unit>/`` and the test as the name after ``make test-``.
 
 .. list-table:: Mutants
    :header-rows: 1
@@ -185,7 +185,7 @@ as the name after ``make test-``.
      - Result
    * - M01
      - ``front_end``
-     - ``ks_front_end.sv:69``
+     - ``ks_front_end.sv:70``
      - ``rounded = rounded_t'((value + HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``rounded = rounded_t'((value - HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``front_end``
@@ -395,49 +395,49 @@ as the name after ``make test-``.
      - equivalent
    * - M32
      - ``front_end``
-     - ``ks_front_end.sv:86``
+     - ``ks_front_end.sv:87``
      - ``valid_in_q <= 1'b0;``
      - ``valid_in_q <= 1'b1;``
      - ``front_end``
      - killed
    * - M33
      - ``front_end``
-     - ``ks_front_end.sv:171``
+     - ``ks_front_end.sv:172``
      - ``+ residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
      - ``- residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
      - ``front_end_loops``
      - killed
    * - M34
      - ``front_end``
-     - ``ks_front_end_agc.sv:109``
+     - ``ks_front_end_agc.sv:116``
      - ``return mantissa_t'({value, {MANTISSA_BITS{1'b0}}} >> position);``
      - ``return mantissa_t'({value, {MANTISSA_BITS{1'b1}}} >> position);``
      - ``front_end_agc``
      - killed
    * - M35
      - ``front_end``
-     - ``ks_front_end_agc.sv:190``
+     - ``ks_front_end_agc.sv:196``
      - ``if (level_valid_q && !kill) last_level_q <= level_q;``
      - ``if (level_valid_q || !kill) last_level_q <= level_q;``
      - ``front_end_agc``
      - killed
    * - M36
      - ``front_end``
-     - ``ks_front_end_agc.sv:222``
+     - ``ks_front_end_agc.sv:264``
      - ``assign framing_end = framing_q && !framing && owned_q;``
      - ``assign framing_end = framing_q || !framing && owned_q;``
      - ``front_end_loops``
      - killed
    * - M37
      - ``front_end``
-     - ``ks_front_end_agc.sv:295``
+     - ``ks_front_end_agc.sv:342``
      - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
      - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
      - ``front_end``
      - killed
    * - M38
      - ``front_end``
-     - ``ks_front_end_agc.sv:327``
+     - ``ks_front_end_agc.sv:372``
      - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``front_end_loops``
@@ -449,6 +449,35 @@ as the name after ``make test-``.
      - ``if (next <= ESTIMATE_MIN) return ESTIMATE_MIN;``
      - ``front_end_loops``
      - equivalent
+   * - M40
+     - ``front_end``
+     - ``ks_front_end_agc.sv:295``
+     - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));``
+     - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(clip_amount));``
+     - ``front_end_loops``
+     - killed
+   * - M41
+     - ``front_end``
+     - ``ks_front_end_agc.sv:410``
+     - ``hold_valid_q <= 1'b1;``
+     - ``hold_valid_q <= 1'b0;``
+     - ``front_end_loops``
+     - killed
+   * - M42
+     - ``front_end``
+     - ``ks_front_end_dc.sv:70``
+     - ``assign sum_q = current_q_q + (in_valid ? block_t'(residual_q) : '0);``
+     - ``assign sum_q = current_q_q - (in_valid ? block_t'(residual_q) : '0);``
+     - ``front_end_loops``
+     - killed
+   * - M43
+     - ``front_end``
+     - ``ks_front_end_energy.sv:114``
+     - ``+ SPLIT_W'(square_q_q[3]);``
+     - ``- SPLIT_W'(square_q_q[3]);``
+     - ``front_end_loops``
+     - killed
+
 
 6. Survivors
 ============
