@@ -230,7 +230,7 @@ from quiet beats and the IQ estimate from idle and data beats.
    * - Idle
      - Quiet, and ``energy_wake`` low
    * - Data
-     - The data region is open and the time stamp is at least the header
+     - The data region is open and the time stamp is at least the data
        start of the confirmed packet
 
 The short training and the full-pilot symbols are in none of these
@@ -266,10 +266,9 @@ the current block of the IQ estimate.
 The DC loop freezes at ``det_valid``. The freeze ends at the fall of
 ``framing`` (the packet's end or an abort), at ``false_alarm``, at an
 unmasked ``power_step`` and at ``det_dropped``, and while frozen the loop
-commits no block. The IQ
-estimate goes on summing the packet's header and data blocks, but it applies
-a new correction only at an idle beat, so never inside a packet. The AGC has
-its own freeze, described in Section 8.
+commits no block. The IQ estimate goes on summing the packet's header and
+data blocks, but it applies a new correction only at an idle beat, so never
+inside a packet. The AGC has its own freeze, described in Section 8.
 
 6. DC-offset loop
 =================
@@ -291,10 +290,11 @@ at the reset value (``SHIFT`` 3, a time constant of about 3,900 samples).
 offset dithers between the two integers around the true offset.
 
 The loop accepts quiet blocks. With ``DC_TRAIN`` set it accepts every block
-outside the packet freeze, so it tracks during the short training. The chirp of the training has a mean of a quarter of its amplitude,
-so with ``DC_TRAIN`` set the estimate moves towards that component, by
-``0.25 A (1 - (1 - g)^n)`` over ``n`` blocks of training at amplitude ``A``.
-The bit is therefore clear at reset.
+outside the packet freeze, so it tracks during the short training. The chirp
+of the training has a mean of a quarter of its amplitude, so with
+``DC_TRAIN`` set the estimate moves towards that component, by ``0.25 A (1 -
+(1 - g)^n)`` over ``n`` blocks of training at amplitude ``A``. The bit is
+therefore clear at reset.
 
 ``DC_FREEZE`` holds ``d``. With ``DC_EN`` clear, ``d`` follows ``FE_DC``,
 so enabling the loop starts it from the register value. ``FE_DC_EST`` reads
@@ -330,12 +330,11 @@ The update is computed at the end of a window, and the new values are
 applied at the first idle beat after it. The next window starts after the
 apply, with the held and the current block discarded. An apply can still
 fall into the first 80 samples of a training, before the wake level rises,
-where it changes the correction by one update before any AGC measurement
-or coarse CFO block of that packet. The short
-training is never summed. Its chirp has
-``|sum x^2| / sum |x|^2 = 0.354``, so at 30 dB SNR it would read as an image
-near -15 dB, and the full-pilot symbol repeats in every packet, so its
-improper part would add up across packets.
+where it changes the correction by one update before any AGC measurement or
+coarse CFO block of that packet. The short training is never summed. Its
+chirp has ``|sum x^2| / sum |x|^2 = 0.354``, so at 30 dB SNR it would read
+as an image near -15 dB, and the full-pilot symbol repeats in every packet,
+so its improper part would add up across packets.
 
 ``IQ_FREEZE`` holds the applied values and stops the sums. With ``IQ_EN``
 clear the applied values follow ``FE_IQ``, and the loop starts from them.
@@ -460,12 +459,12 @@ of two clipped beats (or the fourth of four in eight while frozen) is
 accepted, and 12 cycles after the newest beat of a measured window is
 accepted. ``settle_stamp`` is set in the cycle of every change of
 ``rf_gain``, AGC or register, to the time stamp of the next accepted beat
-plus ``4 * SETTLE``. It resets to ``-2^16`` (``0xFFFF0000``), so the first samples after a reset
-are neither masked nor held off as unsettled and give summable coarse-CFO
-blocks. ``rf_gain`` resets to 0 with ``FE_GAIN``, which is no change and
-starts no settle. While no change has happened for ``2^17`` samples,
-``settle_stamp`` follows the time stamp minus ``2^16``, so it never falls a
-wrapped distance behind.
+plus ``4 * SETTLE``. It resets to ``-2^16`` (``0xFFFF0000``), so the first
+samples after a reset are neither masked nor held off as unsettled and give
+summable coarse-CFO blocks. ``rf_gain`` resets to 0 with ``FE_GAIN``, which
+is no change and starts no settle. While no change has happened for ``2^17``
+samples, ``settle_stamp`` follows the time stamp minus ``2^16``, so it never
+falls a wrapped distance behind.
 
 The worst cases of the short training are listed below, in beats from the
 packet's first beat and with ``S = SETTLE``. A packet that clips needs at

@@ -516,9 +516,9 @@ of acquisition.
        synchronizer ignores.
    * - DC loop and IQ estimate
      - The DC loop is frozen from confirmation to the packet's end or abort,
-       a false alarm, a power step or a dropped or missed detection. Neither learns from the short
-       training or the full-pilot symbols, and the applied IQ correction
-       changes only between packets.
+       a false alarm, a power step or a dropped or missed detection.
+       Neither learns from the short training or the full-pilot symbols,
+       and the applied IQ correction changes only between packets.
 
 6. Numerical formats
 ====================
