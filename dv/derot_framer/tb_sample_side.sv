@@ -26,7 +26,7 @@ module tb_sample_side;
   sync_det_t                       det;
   logic                            false_alarm;
   logic                            searching;
-  logic [TIME_W-1:0]               settle_stamp;
+  logic        [       TIME_W-1:0] settle_stamp;
   logic                            start;
   logic        [        CTX_W-1:0] start_ctx;
   sync_det_t                       start_det;
@@ -40,10 +40,10 @@ module tb_sample_side;
   ks_front_end #(
     .CFG(CFG_NOBUF)
   ) u_front_end (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (in_valid),
-    .in_data    (in_data),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
     .fe_set      (fe_set),
     .sync_set    (sync_set),
     .static_set  (static_set),
@@ -67,15 +67,15 @@ module tb_sample_side;
   ks_sync #(
     .CFG(CFG_NOBUF)
   ) u_sync (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rx_enable  (1'b1),
-    .static_set (static_set),
-    .sync_set   (sync_set),
-    .sync_ref   (sync_ref),
-    .in_valid   (fe_valid),
-    .in_beat    (fe_beat),
-    .energy_wake(energy_wake),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_enable   (1'b1),
+    .static_set  (static_set),
+    .sync_set    (sync_set),
+    .sync_ref    (sync_ref),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .energy_wake (energy_wake),
     .power_step  (power_step),
     .settle_stamp(settle_stamp),
     .det_valid   (det_valid),

@@ -25,10 +25,10 @@ module tb_front_end;
   ks_front_end #(
     .CFG(CFG_NOBUF)
   ) u_dut (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (in_valid),
-    .in_data    (in_data),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
     .fe_set      (fe_set),
     .sync_set    (sync_set),
     .static_set  ('0),

@@ -346,16 +346,17 @@ module tb_regs;
           "fe_set.iq_window");
     check(fe_set.iq_shift == field(model_register[reg_fe_iq_loop], FE_IQ_LOOP_SHIFT_SHIFT, 3),
           "fe_set.iq_shift");
-    check(fe_set.agc_target == field(model_register[reg_fe_agc_level], FE_AGC_LEVEL_TARGET_SHIFT,
-                                     9), "fe_set.agc_target");
-    check(fe_set.agc_coarse_max == field(model_register[reg_fe_agc_step],
-                                         FE_AGC_STEP_COARSE_MAX_SHIFT, 6), "fe_set.agc_coarse_max");
-    check(fe_set.agc_fine_max == field(model_register[reg_fe_agc_step],
-                                       FE_AGC_STEP_FINE_MAX_SHIFT, 6), "fe_set.agc_fine_max");
-    check(fe_set.agc_clip_step == field(model_register[reg_fe_agc_step],
-                                        FE_AGC_STEP_CLIP_STEP_SHIFT, 6), "fe_set.agc_clip_step");
-    check(fe_set.agc_settle == field(model_register[reg_fe_agc_settle],
-                                     FE_AGC_SETTLE_SETTLE_SHIFT, 8), "fe_set.agc_settle");
+    check(fe_set.agc_target == field(model_register[reg_fe_agc_level], FE_AGC_LEVEL_TARGET_SHIFT, 9
+          ), "fe_set.agc_target");
+    check(fe_set.agc_coarse_max == field(
+          model_register[reg_fe_agc_step], FE_AGC_STEP_COARSE_MAX_SHIFT, 6),
+          "fe_set.agc_coarse_max");
+    check(fe_set.agc_fine_max == field(
+          model_register[reg_fe_agc_step], FE_AGC_STEP_FINE_MAX_SHIFT, 6), "fe_set.agc_fine_max");
+    check(fe_set.agc_clip_step == field(
+          model_register[reg_fe_agc_step], FE_AGC_STEP_CLIP_STEP_SHIFT, 6), "fe_set.agc_clip_step");
+    check(fe_set.agc_settle == field(
+          model_register[reg_fe_agc_settle], FE_AGC_SETTLE_SETTLE_SHIFT, 8), "fe_set.agc_settle");
     check(rx_enable == model_register[reg_ctrl][CTRL_RX_ENABLE_SHIFT], "rx_enable");
 
     for (int k = 0; k < NMAX; k++) begin
@@ -707,11 +708,11 @@ module tb_regs;
       expected[FE_DC_EST_DC_Q_SHIFT+:12] = fe_status.dc_q;
       read_expect(REGISTER_MAP[index_of("FE_DC_EST")].offset, expected);
       expected = '0;
-      expected[FE_IQ_EST_IQ_GAIN_SHIFT+:16]  = fe_status.iq_gain;
+      expected[FE_IQ_EST_IQ_GAIN_SHIFT+:16] = fe_status.iq_gain;
       expected[FE_IQ_EST_IQ_PHASE_SHIFT+:16] = fe_status.iq_phase;
       read_expect(REGISTER_MAP[index_of("FE_IQ_EST")].offset, expected);
       expected = '0;
-      expected[FE_AGC_EST_GAIN_SHIFT+:6]  = fe_status.gain;
+      expected[FE_AGC_EST_GAIN_SHIFT+:6] = fe_status.gain;
       expected[FE_AGC_EST_STATE_SHIFT+:3] = fe_status.agc_state;
       expected[FE_AGC_EST_LEVEL_SHIFT+:9] = fe_status.agc_level;
       read_expect(REGISTER_MAP[index_of("FE_AGC_EST")].offset, expected);
@@ -722,33 +723,33 @@ module tb_regs;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    errors          = 0;
-    rst_n_raw       = 1'b0;
-    psel            = 1'b0;
-    psel_buf        = 1'b0;
-    penable         = 1'b0;
-    pwrite          = 1'b0;
-    paddr           = '0;
-    pwdata          = '0;
-    rx_idle         = 1'b1;
-    events          = '0;
-    access_pulse    = '0;
-    back_needed     = 1'b0;
-    est_needed      = 1'b0;
-    reg_ctrl        = index_of("CTRL");
-    reg_status      = index_of("STATUS");
-    reg_build       = index_of("BUILD");
-    reg_irq_status  = index_of("IRQ_STATUS");
-    reg_irq_enable  = index_of("IRQ_ENABLE");
-    reg_frame       = index_of("FRAME");
-    reg_timeout     = index_of("TIMEOUT");
-    reg_packet      = index_of("PACKET");
-    reg_sync_energy = index_of("SYNC_ENERGY");
-    reg_sync_detect = index_of("SYNC_DETECT");
-    reg_sync_search = index_of("SYNC_SEARCH");
-    reg_fe_dc       = index_of("FE_DC");
-    reg_fe_iq       = index_of("FE_IQ");
-    reg_fe_gain     = index_of("FE_GAIN");
+    errors            = 0;
+    rst_n_raw         = 1'b0;
+    psel              = 1'b0;
+    psel_buf          = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    rx_idle           = 1'b1;
+    events            = '0;
+    access_pulse      = '0;
+    back_needed       = 1'b0;
+    est_needed        = 1'b0;
+    reg_ctrl          = index_of("CTRL");
+    reg_status        = index_of("STATUS");
+    reg_build         = index_of("BUILD");
+    reg_irq_status    = index_of("IRQ_STATUS");
+    reg_irq_enable    = index_of("IRQ_ENABLE");
+    reg_frame         = index_of("FRAME");
+    reg_timeout       = index_of("TIMEOUT");
+    reg_packet        = index_of("PACKET");
+    reg_sync_energy   = index_of("SYNC_ENERGY");
+    reg_sync_detect   = index_of("SYNC_DETECT");
+    reg_sync_search   = index_of("SYNC_SEARCH");
+    reg_fe_dc         = index_of("FE_DC");
+    reg_fe_iq         = index_of("FE_IQ");
+    reg_fe_gain       = index_of("FE_GAIN");
     reg_fe_loop       = index_of("FE_LOOP");
     reg_fe_dc_loop    = index_of("FE_DC_LOOP");
     reg_fe_iq_loop    = index_of("FE_IQ_LOOP");

@@ -32,15 +32,15 @@ module tb_sync;
   sync_det_t                       det;
   logic                            false_alarm;
   logic                            searching;
-  logic [TIME_W-1:0]               settle_stamp;
+  logic        [       TIME_W-1:0] settle_stamp;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
   ) u_front_end (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (in_valid),
-    .in_data    (in_data),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
     .fe_set      (fe_set),
     .sync_set    (sync_set),
     .static_set  (static_set),
@@ -64,15 +64,15 @@ module tb_sync;
   ks_sync #(
     .CFG(CFG_NOBUF)
   ) u_dut (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rx_enable  (rx_enable),
-    .static_set (static_set),
-    .sync_set   (sync_set),
-    .sync_ref   (sync_ref),
-    .in_valid   (fe_valid),
-    .in_beat    (fe_beat),
-    .energy_wake(energy_wake),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_enable   (rx_enable),
+    .static_set  (static_set),
+    .sync_set    (sync_set),
+    .sync_ref    (sync_ref),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .energy_wake (energy_wake),
     .power_step  (power_step),
     .settle_stamp(settle_stamp),
     .det_valid   (det_valid),
