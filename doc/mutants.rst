@@ -94,6 +94,10 @@ it applies.
      - ``!``, ``~``
      - removed
 
+A unit whose RTL grows after the first draw gets rows of its own with
+``draw.py --unit <unit> --count <n>``, which draws only from that unit,
+lifts the cap and splits the new rows evenly between control and data.
+
 When RTL above a row changes, ``draw.py --relocate`` moves the row to the
 one line of its file that still holds the old text, and drops the row if no
 line or more than one line does.
@@ -133,7 +137,7 @@ number killed and survived. The outcomes are given below.
 
 The target fails unless every mutant is killed, or survives and is marked
 ``equivalent`` or ``waived`` in the table. At most two rows may be waived,
-each with its reason in the table. The 30 rows run in about a minute.
+each with its reason in the table. The 42 rows run in about three minutes with two jobs.
 
 4. Equivalence proofs
 =====================
@@ -161,10 +165,12 @@ interpolator proof fails when the shift comparison is inverted.
 5. Results
 ==========
 
-Of the 30 rows, 23 are killed, 6 are proved equivalent and 1 is waived.
-The draw gave three rows to each unit except the register block, which drew
-none. The rows are listed below, with the file under ``rtl/<unit>/`` and the test
-as the name after ``make test-``.
+Of the 42 rows, 34 are killed, 7 are proved equivalent and 1 is waived.
+The first draw gave three rows to each unit except the register block, which
+drew none. M32 to M39 come from a draw of eight rows from the front end
+after its loops were added, and M40 to M43 from a draw of four after the
+loops were changed for the review. The rows are listed below, with the file
+under ``rtl/<unit>/`` and the test as the name after ``make test-``.
 
 .. list-table:: Mutants
    :header-rows: 1
@@ -179,42 +185,42 @@ as the name after ``make test-``.
      - Result
    * - M01
      - ``front_end``
-     - ``ks_front_end.sv:53``
+     - ``ks_front_end.sv:70``
      - ``rounded = rounded_t'((value + HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``rounded = rounded_t'((value - HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``front_end``
      - killed
    * - M02
      - ``front_end``
-     - ``ks_front_end_energy.sv:88``
+     - ``ks_front_end_energy.sv:109``
      - ``+ half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``- half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``front_end``
      - killed
    * - M03
      - ``front_end``
-     - ``ks_front_end_energy.sv:118``
+     - ``ks_front_end_energy.sv:146``
      - ``block_beat_q <= block_beat_q + 1'b1;``
      - ``block_beat_q <= block_beat_q - 1'b1;``
      - ``front_end``
      - killed
    * - M04
      - ``sync``
-     - ``ks_sync.sv:102``
+     - ``ks_sync.sv:104``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
      - ``sync``
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:394``
+     - ``ks_sync.sv:414``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:417``
+     - ``ks_sync.sv:437``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
@@ -387,6 +393,91 @@ as the name after ``make test-``.
      - ``nsym_taken_q  <= 1'b1;``
      - ``derot_framer``
      - equivalent
+   * - M32
+     - ``front_end``
+     - ``ks_front_end.sv:87``
+     - ``valid_in_q <= 1'b0;``
+     - ``valid_in_q <= 1'b1;``
+     - ``front_end``
+     - killed
+   * - M33
+     - ``front_end``
+     - ``ks_front_end.sv:172``
+     - ``+ residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
+     - ``- residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
+     - ``front_end_loops``
+     - killed
+   * - M34
+     - ``front_end``
+     - ``ks_front_end_agc.sv:116``
+     - ``return mantissa_t'({value, {MANTISSA_BITS{1'b0}}} >> position);``
+     - ``return mantissa_t'({value, {MANTISSA_BITS{1'b1}}} >> position);``
+     - ``front_end_agc``
+     - killed
+   * - M35
+     - ``front_end``
+     - ``ks_front_end_agc.sv:196``
+     - ``if (level_valid_q && !kill) last_level_q <= level_q;``
+     - ``if (level_valid_q || !kill) last_level_q <= level_q;``
+     - ``front_end_agc``
+     - killed
+   * - M36
+     - ``front_end``
+     - ``ks_front_end_agc.sv:264``
+     - ``assign framing_end = framing_q && !framing && owned_q;``
+     - ``assign framing_end = framing_q || !framing && owned_q;``
+     - ``front_end_loops``
+     - killed
+   * - M37
+     - ``front_end``
+     - ``ks_front_end_agc.sv:342``
+     - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
+     - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
+     - ``front_end``
+     - killed
+   * - M38
+     - ``front_end``
+     - ``ks_front_end_agc.sv:372``
+     - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
+     - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
+     - ``front_end_loops``
+     - killed
+   * - M39
+     - ``front_end``
+     - ``ks_front_end_dc.sv:47``
+     - ``if (next < ESTIMATE_MIN) return ESTIMATE_MIN;``
+     - ``if (next <= ESTIMATE_MIN) return ESTIMATE_MIN;``
+     - ``front_end_loops``
+     - equivalent
+   * - M40
+     - ``front_end``
+     - ``ks_front_end_agc.sv:295``
+     - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));``
+     - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(clip_amount));``
+     - ``front_end_loops``
+     - killed
+   * - M41
+     - ``front_end``
+     - ``ks_front_end_agc.sv:410``
+     - ``hold_valid_q <= 1'b1;``
+     - ``hold_valid_q <= 1'b0;``
+     - ``front_end_loops``
+     - killed
+   * - M42
+     - ``front_end``
+     - ``ks_front_end_dc.sv:70``
+     - ``assign sum_q = current_q_q + (in_valid ? block_t'(residual_q) : '0);``
+     - ``assign sum_q = current_q_q - (in_valid ? block_t'(residual_q) : '0);``
+     - ``front_end_loops``
+     - killed
+   * - M43
+     - ``front_end``
+     - ``ks_front_end_energy.sv:114``
+     - ``+ SPLIT_W'(square_q_q[3]);``
+     - ``- SPLIT_W'(square_q_q[3]);``
+     - ``front_end_loops``
+     - killed
+
 
 6. Survivors
 ============
@@ -445,3 +536,12 @@ The first run of the 30 drawn rows killed 20. Nine mutants survived and one
 M31 was drawn after the first run and survived. It is proved equivalent,
 because a count pending from reset is taken while the framer is idle, and
 every start clears it.
+
+Of the front-end rows M32 to M39, M34, M35 and M39 survived their first run.
+M34 fills the mantissa of a window power under 32 with ones and M35 keeps the
+level of a measurement that a clip step stopped. Both were killed by
+``tb_front_end_agc``, which compares the level and the step of 1,761
+measurements bit for bit with the integer model, every power under 64
+among them, and stops measurements in flight. M39 is proved equivalent,
+because the clamp returns ``ESTIMATE_MIN`` either way when the sum equals
+it. Its proof fails when the clamp returns one more.
