@@ -77,6 +77,7 @@ module tb_front_end_loops;
     .static_set  (static_set),
     .sync_set    (sync_set),
     .sync_ref    ('0),
+    .chan_len    (CHAN_LEN_W'(1)),
     .in_valid    (out_valid),
     .in_beat     (out_beat),
     .energy_wake (energy_wake),
