@@ -26,7 +26,7 @@ class ks_tb_source;
   // Per air sample, once sent
   cplx_t           adc[$];
   longint unsigned taken[$];
-  int              gain_used[$];
+  real             gain_used[$];
 
   // Cycles of every rf_gain change
   longint unsigned gain_cycle[$];
@@ -39,6 +39,7 @@ class ks_tb_source;
     this.noise_rms       = noise_rms;
     this.rng             = rng;
     this.rf              = new();
+    this.rf.rng          = rng;
     this.gap_probability = 0.0;
     this.position        = 0;
     this.reset_base      = 0;
@@ -107,22 +108,24 @@ class ks_tb_source;
         if (!vif.rst_n) base_pending = 1'b1;
         offered = 1'b0;
         if (rng.uniform() >= gap_probability) begin
-          logic [LANES*2*ADC_W-1:0] data;
-          int gain = $isunknown(vif.rf_gain) ? GAIN_NOMINAL : int'(vif.rf_gain);
-          for (int l = 0; l < LANES; l++) begin
-            int i_code, q_code;
-            rf.convert(air_sample(position + l), gain, i_code, q_code);
-            data[2*ADC_W*l +: ADC_W]         = i_code;
-            data[2*ADC_W*l + ADC_W +: ADC_W] = q_code;
-            adc.push_back(cx(i_code, q_code));
-            taken.push_back(0);
-            gain_used.push_back(gain);
-          end
-          vif.s_axis_tvalid <= 1'b1;
-          vif.s_axis_tdata  <= data;
+          cplx_t air[LANES];
+          for (int l = 0; l < LANES; l++) air[l] = air_sample(position + l);
           offered    = 1'b1;
           offered_at = position;
           position  += LANES;
+
+          // The beat of this cycle already sees a word that changed at this
+          // edge, so it is converted just after the edge. A separate process
+          // does it, so that this one keeps its place among the processes
+          // that draw at the edge, and a seed keeps its stimulus.
+          fork
+            begin
+              automatic int first = offered_at;
+              automatic cplx_t lanes[LANES] = air;
+              #1;
+              drive(lanes, first);
+            end
+          join_none
         end else begin
           vif.s_axis_tvalid <= 1'b0;
         end
@@ -130,12 +133,34 @@ class ks_tb_source;
     join_none
   endtask
 
+  function void drive(cplx_t lanes[LANES], int first);
+    logic [LANES*2*ADC_W-1:0] data;
+    if (!$isunknown(vif.rf_gain) && (rf.changes.size() == 0 || int'(vif.rf_gain) != rf.word)) begin
+      rf.set_word(int'(vif.rf_gain), first);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      int i_code, q_code;
+      real gain = rf.gain_db_at(first + l);
+      rf.convert(lanes[l], gain, i_code, q_code);
+      data[2*ADC_W*l +: ADC_W]         = i_code;
+      data[2*ADC_W*l + ADC_W +: ADC_W] = q_code;
+      adc.push_back(cx(i_code, q_code));
+      taken.push_back(0);
+      gain_used.push_back(gain);
+    end
+    vif.s_axis_tvalid <= 1'b1;
+    vif.s_axis_tdata  <= data;
+  endfunction
+
   // Front-end output of the samples sent from first on, for the reference
   // receiver. A negative count takes every sample to the end.
   function cplx_array_t samples(int first = 0, int count = -1);
     int last = count < 0 || first + count > adc.size() ? adc.size() : first + count;
     cplx_t result[] = new[last > first ? last - first : 0];
-    foreach (result[i]) result[i] = rf.corrected(adc[first + i]);
+    foreach (result[i]) begin
+      rf.use_words_at(first + i);
+      result[i] = rf.corrected(adc[first + i]);
+    end
     return result;
   endfunction
 

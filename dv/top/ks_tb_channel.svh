@@ -130,24 +130,64 @@ endclass
 // =============================================================================
 // RF front end behind the gain word
 // =============================================================================
+typedef enum int {
+  SETTLE_STEP,
+  SETTLE_RAMP
+} settle_shape_e;
+
+// A change of rf_gain, from the first sample accepted in or after its cycle
+typedef struct {
+  int  first;
+  int  effective;
+  int  word;
+  real from_db;
+} gain_change_t;
+
+// Correction words read back from the design, from an air index on
+typedef struct {
+  int index;
+  int dc_i;
+  int dc_q;
+  int iq_gain;
+  int iq_phase;
+} correction_t;
+
 class ks_tb_rf;
 
-  real iq_gain;
-  real iq_phase;
-  real dc_i;
-  real dc_q;
+  // Q = (1 + iq_gain)(Q0 cos iq_phase + I0 sin iq_phase), then the DC offset
+  real           iq_gain;
+  real           iq_phase;
+  real           dc_i;
+  real           dc_q;
 
-  // Front-end correction words as programmed
-  int  dc_i_word;
-  int  dc_q_word;
-  int  iq_gain_word;
-  int  iq_phase_word;
+  // A new word takes effect settle_delay samples after the first sample of
+  // its change, or a delay drawn from 0 to settle_max when settle_delay is
+  // negative. With SETTLE_RAMP the samples in between move in dB from the old
+  // word to the new one, never past it.
+  int            settle_max;
+  int            settle_delay;
+  settle_shape_e settle_shape;
+  ks_rng         rng;
+  int            word;
+  gain_change_t  changes[$];
+
+  // Front-end correction words as programmed, or as read back per air index
+  int            dc_i_word;
+  int            dc_q_word;
+  int            iq_gain_word;
+  int            iq_phase_word;
+  correction_t   corrections[$];
 
   function new();
     iq_gain       = 0.0;
     iq_phase      = 0.0;
     dc_i          = 0.0;
     dc_q          = 0.0;
+    settle_max    = 0;
+    settle_delay  = 0;
+    settle_shape  = SETTLE_STEP;
+    rng           = null;
+    word          = GAIN_NOMINAL;
     dc_i_word     = 0;
     dc_q_word     = 0;
     iq_gain_word  = 16384;
@@ -170,6 +210,32 @@ class ks_tb_rf;
     return cx(sat14(i_value), sat14(numerator < 0 ? -rounded : rounded));
   endfunction
 
+  // Correction words in force at an air index, once any were read back
+  function void track(int index, int dc_i, int dc_q, int iq_gain, int iq_phase);
+    correction_t entry;
+    entry.index    = index;
+    entry.dc_i     = dc_i;
+    entry.dc_q     = dc_q;
+    entry.iq_gain  = iq_gain;
+    entry.iq_phase = iq_phase;
+    corrections.push_back(entry);
+  endfunction
+
+  function void use_words_at(int index);
+    int low = 0;
+    int high = corrections.size() - 1;
+    if (corrections.size() == 0 || index < corrections[0].index) return;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (corrections[middle].index <= index) low = middle;
+      else high = middle - 1;
+    end
+    dc_i_word     = corrections[low].dc_i;
+    dc_q_word     = corrections[low].dc_q;
+    iq_gain_word  = corrections[low].iq_gain;
+    iq_phase_word = corrections[low].iq_phase;
+  endfunction
+
   static function int clip12(real value);
     int rounded = round_int(value);
     if (rounded > SAMPLE_PEAK) return SAMPLE_PEAK;
@@ -177,15 +243,48 @@ class ks_tb_rf;
     return rounded;
   endfunction
 
-  static function real gain_factor(int gain_word);
-    return from_db20(gain_word - GAIN_NOMINAL);
+  static function real gain_factor(real gain_db);
+    return from_db20(gain_db - GAIN_NOMINAL);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gain and settle
+  // ---------------------------------------------------------------------------
+  function void set_word(int new_word, int first);
+    gain_change_t change;
+    int delay = settle_delay;
+    if (delay < 0) delay = rng != null ? rng.integer_in(0, settle_max) : settle_max;
+    change.first     = first;
+    change.effective = first + delay;
+    change.word      = new_word;
+    change.from_db   = gain_db_at(first);
+    changes.push_back(change);
+    word = new_word;
+  endfunction
+
+  function real gain_db_at(int index);
+    for (int c = changes.size() - 1; c >= 0; c--) begin
+      gain_change_t change = changes[c];
+      if (index < change.first) continue;
+      if (index >= change.effective) return change.word;
+      if (settle_shape == SETTLE_STEP) return change.from_db;
+      return change.from_db + (change.word - change.from_db) * (index - change.first + 1)
+             / (change.effective - change.first + 1);
+    end
+    return GAIN_NOMINAL;
+  endfunction
+
+  // Last change whose first sample is at or before an air index
+  function int change_before(int index);
+    for (int c = changes.size() - 1; c >= 0; c--) if (changes[c].first <= index) return c;
+    return -1;
   endfunction
 
   // ADC codes with the front-end impairments
-  function void convert(cplx_t sample, int gain_word, output int i_code, output int q_code);
-    cplx_t scaled = cscale(sample, gain_factor(gain_word));
-    real i_value = (1.0 + iq_gain / 2.0) * scaled.re + dc_i;
-    real q_value = (1.0 - iq_gain / 2.0) * (scaled.im * $cos(iq_phase) - scaled.re * $sin(iq_phase))
+  function void convert(cplx_t sample, real gain_db, output int i_code, output int q_code);
+    cplx_t scaled = cscale(sample, gain_factor(gain_db));
+    real i_value = scaled.re + dc_i;
+    real q_value = (1.0 + iq_gain) * (scaled.im * $cos(iq_phase) + scaled.re * $sin(iq_phase))
                  + dc_q;
     i_code = clip12(i_value);
     q_code = clip12(q_value);

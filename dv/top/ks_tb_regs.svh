@@ -6,27 +6,36 @@
 // -----------------------------------------------------------------------------
 // Register map
 // -----------------------------------------------------------------------------
-localparam int REG_CTRL        = 'h0000;
-localparam int REG_STATUS      = 'h0004;
-localparam int REG_BUILD       = 'h0008;
-localparam int REG_IRQ_STATUS  = 'h0010;
-localparam int REG_IRQ_ENABLE  = 'h0014;
-localparam int REG_FRAME       = 'h0020;
-localparam int REG_TIMEOUT     = 'h0024;
-localparam int REG_PACKET      = 'h0030;
-localparam int REG_SYNC_ENERGY = 'h0040;
-localparam int REG_SYNC_DETECT = 'h0044;
-localparam int REG_SYNC_SEARCH = 'h0048;
-localparam int REG_FE_DC       = 'h0050;
-localparam int REG_FE_IQ       = 'h0054;
-localparam int REG_FE_GAIN     = 'h0058;
-localparam int REG_COUNTERS    = 'h0080;
-localparam int TABLE_OCC       = 'h1000;
-localparam int TABLE_FP        = 'h1200;
-localparam int TABLE_PILOT     = 'h1400;
-localparam int TABLE_SYNC_REF  = 'h1600;
+localparam int REG_CTRL          = 'h0000;
+localparam int REG_STATUS        = 'h0004;
+localparam int REG_BUILD         = 'h0008;
+localparam int REG_IRQ_STATUS    = 'h0010;
+localparam int REG_IRQ_ENABLE    = 'h0014;
+localparam int REG_FRAME         = 'h0020;
+localparam int REG_TIMEOUT       = 'h0024;
+localparam int REG_PACKET        = 'h0030;
+localparam int REG_SYNC_ENERGY   = 'h0040;
+localparam int REG_SYNC_DETECT   = 'h0044;
+localparam int REG_SYNC_SEARCH   = 'h0048;
+localparam int REG_FE_DC         = 'h0050;
+localparam int REG_FE_IQ         = 'h0054;
+localparam int REG_FE_GAIN       = 'h0058;
+localparam int REG_FE_LOOP       = 'h005C;
+localparam int REG_FE_DC_LOOP    = 'h0060;
+localparam int REG_FE_IQ_LOOP    = 'h0064;
+localparam int REG_FE_AGC_LEVEL  = 'h0068;
+localparam int REG_FE_AGC_STEP   = 'h006C;
+localparam int REG_FE_AGC_SETTLE = 'h0070;
+localparam int REG_FE_DC_EST     = 'h0074;
+localparam int REG_FE_IQ_EST     = 'h0078;
+localparam int REG_FE_AGC_EST    = 'h007C;
+localparam int REG_COUNTERS      = 'h0080;
+localparam int TABLE_OCC         = 'h1000;
+localparam int TABLE_FP          = 'h1200;
+localparam int TABLE_PILOT       = 'h1400;
+localparam int TABLE_SYNC_REF    = 'h1600;
 
-localparam int BUILD_ID        = 'h4B53;
+localparam int BUILD_ID          = 'h4B53;
 
 typedef enum int {
   COUNT_PACKETS,
@@ -126,8 +135,12 @@ class ks_tb_programmer;
   bit [31:0] sync_detect;
   bit [31:0] sync_search;
 
+  // FE_GAIN written with the static settings
+  int        gain_word;
+
   function new(ks_tb_apb apb);
     this.apb = apb;
+    gain_word = GAIN_NOMINAL;
     sync_energy = {16'd1024, 16'd600};
     sync_detect = {16'd10486, 16'd16384};
     sync_search = 32'd2048;
@@ -171,10 +184,10 @@ class ks_tb_programmer;
   endtask
 
   // Static settings and tables, while disabled and idle
-  task automatic configure(ks_tb_static_cfg cfg, int gain = GAIN_NOMINAL);
+  task automatic configure(ks_tb_static_cfg cfg);
     apb.write(REG_FRAME, frame_word(cfg));
     apb.write(REG_TIMEOUT, cfg.timeout);
-    apb.write(REG_FE_GAIN, gain);
+    apb.write(REG_FE_GAIN, gain_word);
     apb.write(REG_SYNC_ENERGY, sync_energy);
     apb.write(REG_SYNC_DETECT, sync_detect);
     apb.write(REG_SYNC_SEARCH, sync_search);
@@ -222,16 +235,22 @@ class ks_tb_programmer;
     end
   endtask
 
-  // Front-end correction that undoes the RF model's DC offset and IQ imbalance,
-  // leaving a common gain of 1 + a/2
+  // Front-end correction that undoes the RF model's DC offset and IQ imbalance
+  static function int ideal_iq_gain(ks_tb_rf rf);
+    return round_int(16384.0 / ((1.0 + rf.iq_gain) * $cos(rf.iq_phase)));
+  endfunction
+
+  static function int ideal_iq_phase(ks_tb_rf rf);
+    return round_int(-$tan(rf.iq_phase) * 32768.0);
+  endfunction
+
   task automatic correct_front_end(ks_tb_rf rf);
-    real gain = (1.0 + rf.iq_gain / 2.0) / ((1.0 - rf.iq_gain / 2.0) * $cos(rf.iq_phase));
     bit [31:0] dc = '0;
     bit [31:0] iq = '0;
     rf.dc_i_word     = round_int(rf.dc_i);
     rf.dc_q_word     = round_int(rf.dc_q);
-    rf.iq_phase_word = round_int($tan(rf.iq_phase) * 32768.0);
-    rf.iq_gain_word  = round_int(gain * 16384.0);
+    rf.iq_phase_word = ideal_iq_phase(rf);
+    rf.iq_gain_word  = ideal_iq_gain(rf);
     dc[27:16] = rf.dc_q_word;
     dc[11:0]  = rf.dc_i_word;
     iq[31:16] = rf.iq_phase_word;
