@@ -95,19 +95,31 @@ the training chirp without a full-pilot symbol.
 2.3 RF model and source
 -----------------------
 
-Each beat takes the ``rf_gain`` value of its cycle and scales the air
-samples by ``10^((gain - 32)/20)``. IQ imbalance ``a``, ``phi`` and DC
-offsets are applied as ``I' = (1 + a/2) I + dc_I`` and
-``Q' = (1 - a/2)(Q cos phi - I sin phi) + dc_Q``. Values are rounded and
-clipped to the 12-bit range. The source offers a beat every cycle, or skips
-cycles with a set probability. A beat offered in reset is lost, because the
-ADC cannot be held. The accepted-sample count since reset gives the
-expected ``timing`` field.
+The RF model is that of ``interface.rst`` Section 5.1. Each sample is
+scaled by ``10^((g - 32)/20)`` for the gain ``g`` in force, so the channel's
+units are ADC LSBs at word 32. IQ imbalance ``eps``, ``phi`` and the DC
+offsets are applied as ``I' = I + dc_I`` and
+``Q' = (1 + eps)(Q cos phi + I sin phi) + dc_Q``, and the values are rounded
+and clipped to the 12-bit range.
+
+A change of ``rf_gain`` is seen by the beat of the cycle in which the word
+changed. The new word takes effect ``D`` samples after the first sample of
+the first beat offered in or after that cycle, with ``D`` fixed or drawn
+from 0 to ``4 SETTLE`` at every change. With a step settle the old word
+holds until then. With a ramp settle the samples in between move in dB from
+the old word to the new one and never pass it. A change that comes before
+the previous one has taken effect replaces it.
+
+The source offers a beat every cycle, or skips cycles with a set
+probability. A beat offered in reset is lost, because the ADC cannot be
+held. The accepted-sample count since reset gives the expected ``timing``
+field.
 
 2.4 Settings
 ------------
 
-Every test programs ``FE_GAIN`` to the nominal word of 32. The synchronizer
+Every test other than the loop tests of Section 9 programs ``FE_GAIN`` to the
+nominal word of 32 with every loop disabled. The synchronizer
 settings are listed below, and the plusargs ``+sync_energy``,
 ``+sync_detect`` and ``+sync_search`` (hexadecimal words) override them.
 
@@ -137,7 +149,9 @@ sidelobes in the prefix seldom reach 0.12.
 The reference receiver implements ``algorithm.rst`` in double precision,
 with the FFT scaling and block exponent of Section 1.1. It takes the
 front-end output of the recorded ADC codes, computed in the integer
-arithmetic that ``registers.rst`` gives for ``FE_DC`` and ``FE_IQ``. For the
+arithmetic that ``registers.rst`` gives for ``FE_DC`` and ``FE_IQ``. In the
+loop tests it uses the applied values that ``FE_DC_EST`` and ``FE_IQ_EST``
+read at each sample (Section 9). For the
 LLR and status
 checks it uses the design's reported timing and CFO when the timing is
 within tolerance, so that both receivers transform the same windows. For
@@ -278,8 +292,8 @@ simulator exits cleanly with the pass line. The tests are listed below.
        samples), an unsaturated 15 dB QPSK packet and a drifting packet whose
        CPE crosses ``+-pi``. Random ready on both outputs, input gaps on the
        second setting. In the third setting the RF model adds a DC offset of
-       (17, -9) LSB and an IQ imbalance of ``a`` = 0.05 and ``phi`` = 3 degrees,
-       and ``FE_DC`` and ``FE_IQ`` are programmed to remove them.
+       (17, -9) LSB and an IQ imbalance of ``eps`` = 0.05 and ``phi`` = 3
+       degrees, and ``FE_DC`` and ``FE_IQ`` are programmed to remove them.
    * - ``test-top-random-wide``
      - no-buffer
      - One static setting at each ``N`` of 128, 256 and 512 (either prefix,
@@ -412,10 +426,78 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-accuracy-short``
      - no-buffer
      - Five packets at the accuracy settings of Section 6.
+   * - ``test-top-loops-iq-balanced``
+     - no-buffer
+     - Balanced IQ, a drawn DC offset of up to 8 LSB, 24 random packets at
+       30 to 45 dB over the idle noise in three batches, each after 16,384
+       samples of noise. Loop checks, and every ``FE_IQ_EST`` read from the
+       start within the IQ limits of the identity.
+   * - ``test-top-loops-iq-converge``
+     - no-buffer
+     - A drawn imbalance of 0.3 to 1 dB and 2 to 5 degrees, 131,072 samples
+       of noise, then 16 random packets in four batches. Loop checks, and
+       every ``FE_IQ_EST`` read during the last batch within the IQ limits
+       of the RF model's correction.
+   * - ``test-top-loops-settle``
+     - no-buffer
+     - ``SETTLE`` 11 and ``D`` = 44 with a ramp. A packet starts one beat
+       after a release returns ``rf_gain`` to ``FE_GAIN``: a weak 16-QAM
+       packet and a clipping QPSK packet (72 dB) after a noise burst over
+       the clip level (step up), and a clipping packet after a 10 dB
+       training burst (step down, false alarm). Then a clipping packet cuts
+       off a long 10 dB training burst 64 cycles after the AGC froze for it.
+       Settled from samples ``12 S + 280``, ``16 S + 240``, ``16 S + 240``
+       and ``16 S + 248``.
+   * - ``test-top-loops-gain-range``
+     - no-buffer
+     - ``FE_GAIN`` 63 with the noise 33 dB under the target there, a drawn
+       DC offset of up to 10 LSB and IQ imbalance of up to 0.5 dB and 3
+       degrees. Eight packets that need the words 63, 54, ..., 0, and a
+       BPSK packet at the ADC limit at word 0.
+   * - ``test-top-loops-level-step``
+     - no-buffer
+     - Weak, 30 dB stronger, weak and 30 dB stronger packets at the minimum
+       gap, the weak ones 30 to 34 dB over the idle noise, once at
+       ``SETTLE`` 8 and once at a drawn ``SETTLE``. Each packet's word
+       returns to ``FE_GAIN`` within 168 samples of its last sample, the
+       figure of ``front_end.rst`` Section 8.3.
+   * - ``test-top-loops-idle``
+     - no-buffer
+     - 400,000 samples of noise 3.8 dB under the wake level with a drawn
+       DC offset and IQ imbalance. No record, ``CNT_PACKETS`` and
+       ``CNT_FALSE_ALARMS`` zero, ``rf_gain`` at ``FE_GAIN`` throughout,
+       the AGC listening, ``FE_DC_EST`` within 1 LSB of the offset, and
+       ``FE_IQ_EST`` within the IQ limits over the second half.
+   * - ``test-top-loops-idle-wake``
+     - no-buffer
+     - As above, once with ``FE_GAIN`` at the highest word whose noise floor
+       is under the wake level (53, 0.8 dB under), once with a DC offset of
+       (40, -40) LSB, which lifts the windowed power over the wake level
+       before the DC loop has removed it. Noise windows may wake the AGC.
+       No record, no false alarm, ``FE_DC_EST`` within 1 LSB of the offset
+       and ``FE_IQ_EST`` within the IQ limits over the second half. The
+       share of time at ``FE_GAIN`` is printed.
+   * - ``test-top-loops-reset``
+     - no-buffer
+     - Reset one beat after the AGC's first step on a clipping packet. The
+       first APB access after reset reads ``FE_AGC_EST`` as zero,
+       ``rf_gain`` is 0 in reset and after it, ``FE_LOOP``, ``FE_GAIN``,
+       ``FE_DC_EST``, ``FE_IQ_EST`` and ``FE_AGC_SETTLE`` read their reset
+       values, no record for the lost packet, then two packets with loop
+       checks.
+   * - ``test-top-loops-accuracy-short``
+     - no-buffer
+     - Ten packets at the accuracy settings of Section 6 with the loops
+       enabled (Section 9). Every ``FE_IQ_EST`` read during the packets
+       lies within the IQ limits.
+   * - ``test-top-loops-accuracy-short-buf``
+     - buffered
+     - As above.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
 (``nobuf`` or ``buf``) change its packet count and build.
+``ACCURACY_LOOPS=1`` runs it with the loops enabled.
 
 The Verilator builds are made by ``make top-verilator``. The design
 testbench binary takes the test name as ``+test=NAME``.
@@ -503,3 +585,78 @@ listed below.
        buffered short packets, back-off and accuracy
    * - ``modulation_q``
      - Cross of modulation and ``Q``
+
+9. Front-end loops
+==================
+
+The loop tests enable the DC loop, the IQ estimate and the AGC together
+(``FE_LOOP`` = 0x111) with ``WINDOW`` 4 (16,384 samples) and the reset
+values of the other loop settings. Unless a test says otherwise,
+``FE_GAIN`` is 50 and the idle noise 24 dB over 1 LSB^2 at that word, 3.8 dB
+under the wake level of ``ENERGY_THRESH`` = 600. A packet is given by the
+power of its training at the ADC at ``FE_GAIN``, and its SNR is that power
+over the idle noise. ``SETTLE`` (0 to 11, the limit of ``registers.rst``),
+the RF model's ``D`` and settle shape, the DC offset and the IQ imbalance
+are drawn per run by ``randomize()`` within the test's limits, and the draw
+is printed on the log's third line. The accuracy runs with the loops use
+the same settings, a drawn DC offset of up to 8 LSB, an imbalance of up to
+0.5 dB and 3 degrees, and 131,072 samples of noise before the first packet.
+
+A monitor reads ``FE_DC_EST`` and ``FE_IQ_EST`` every 16 cycles. Each
+change of the applied values is handed to the reference receiver from the
+sample at which it was read.
+
+Each received packet gets the checks below in addition to those of
+Section 4.
+
+.. list-table:: Loop checks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Rule
+   * - ``gain``
+     - Exact. Every sample from the first full-pilot prefix to the packet's
+       end was received at the record's word.
+   * - Settle
+     - The first sample after the settle of the last change of ``rf_gain``
+       before the first full-pilot prefix, ``4 SETTLE`` after the first
+       sample of its change, lies at training sample 436 or earlier. The
+       settle test uses the lower limits of its rows.
+   * - Level
+     - The mean power of the corrected training samples after that settle
+       lies within 0.7 dB of ``TARGET``, for a word between 1 and 62 and a
+       packet 30 dB or more over the noise.
+   * - DC and IQ
+     - Every ``FE_DC_EST`` and ``FE_IQ_EST`` read from training sample 256
+       to the packet's end is the same.
+
+The IQ limits are 512 in ``IQ_GAIN`` and 1024 in ``IQ_PHASE`` around the
+correction that removes the RF model's imbalance exactly
+(``16384 / ((1 + eps) cos phi)`` and ``-32768 tan phi``). They are four
+times the statistics' noise of ``1 / sqrt(M)`` that ``front_end.rst``
+Section 7 gives for a window of ``M`` samples.
+
+The accuracy with the loops enabled was measured over 200 packets with the
+results below. Every packet was received, and ``FE_IQ_EST`` stayed within
+the IQ limits throughout.
+
+.. list-table:: Accuracy with the loops enabled
+   :header-rows: 1
+   :widths: 16 16 16 18 34
+
+   * - Build
+     - Design
+     - Reference
+     - Difference
+     - Make target
+   * - No-buffer
+     - 14.08 dB
+     - 14.08 dB
+     - 0.00 dB
+     - ``make top-accuracy ACCURACY_LOOPS=1``
+   * - Buffered
+     - 14.72 dB
+     - 14.72 dB
+     - 0.00 dB
+     - ``make top-accuracy ACCURACY_LOOPS=1 ACCURACY_BUILD=buf``

@@ -8,6 +8,7 @@ package ks_tb_pkg;
   import ks_tb_model_pkg::*;
 
   typedef class ks_tb_corner_tests;
+  typedef class ks_tb_loop_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -15,5 +16,6 @@ package ks_tb_pkg;
   `include "ks_tb_env.svh"
   `include "ks_tb_tests.svh"
   `include "ks_tb_tests_corner.svh"
+  `include "ks_tb_tests_loops.svh"
 
 endpackage

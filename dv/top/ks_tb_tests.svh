@@ -32,8 +32,13 @@ class ks_tb_tests;
       "accuracy_short": accuracy(5);
       default: begin
         ks_tb_corner_tests corner = new(env);
+        ks_tb_loop_tests loops;
         bit known;
         corner.run_corner(name, known);
+        if (!known) begin
+          loops = new(env);
+          loops.run_loops(name, known);
+        end
         if (!known) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -38,6 +38,19 @@ TOP_RUNS += \
   top-first-path:top_nobuf:first_path:46 \
   top-evm:top_nobuf:evm:47
 
+# Front-end loops
+TOP_RUNS += \
+  top-loops-iq-balanced:top_nobuf:loops_iq_balanced:60 \
+  top-loops-iq-converge:top_nobuf:loops_iq_converge:61 \
+  top-loops-settle:top_nobuf:loops_settle:62 \
+  top-loops-gain-range:top_nobuf:loops_gain_range:63 \
+  top-loops-level-step:top_nobuf:loops_level_step:64 \
+  top-loops-idle:top_nobuf:loops_idle:65 \
+  top-loops-idle-wake:top_nobuf:loops_idle_wake:66 \
+  top-loops-reset:top_nobuf:loops_reset:67 \
+  top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
+  top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
 top_arg   = $(if $(filter-out -,$(call top_field,$(1),3)),+test=$(call top_field,$(1),3))
@@ -52,15 +65,18 @@ $(addprefix test-,$(TOP_TESTS)): test-%:
 # -----------------------------------------------------------------------------
 # Accuracy over many packets, not part of make test
 # -----------------------------------------------------------------------------
-# ACCURACY_PACKETS sets the packet count and ACCURACY_BUILD the build
+# ACCURACY_PACKETS sets the packet count, ACCURACY_BUILD the build, and
+# ACCURACY_LOOPS=1 runs with the front-end loops and their impairments
 ACCURACY_PACKETS ?= 200
 ACCURACY_BUILD   ?= nobuf
+ACCURACY_LOOPS   ?= 0
+ACCURACY_TEST    := $(if $(filter 1,$(ACCURACY_LOOPS)),loops_accuracy,accuracy)
 
 .PHONY: top-accuracy
 
 top-accuracy: BUILD := $(TOP_BUILD)
 top-accuracy:
-	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=accuracy +packets=$(ACCURACY_PACKETS))
+	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=$(ACCURACY_TEST) +packets=$(ACCURACY_PACKETS))
 
 # -----------------------------------------------------------------------------
 # Verilator builds of the same testbenches, for coverage
