@@ -435,7 +435,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // a. Balanced front end: the IQ estimate stays at the identity
+  // Balanced front end: the IQ estimate stays at the identity
   // ---------------------------------------------------------------------------
   task automatic iq_balanced();
     int start;
@@ -457,7 +457,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // a. Known imbalance: the IQ estimate converges to its correction
+  // Known imbalance: the IQ estimate converges to its correction
   // ---------------------------------------------------------------------------
   // Eight windows of idle noise and packets come before the readback is checked
   task automatic iq_converge();
@@ -484,7 +484,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // b. Packets during an idle settle at SETTLE 11 and D = 44
+  // Packets during an idle settle at SETTLE 11 and D = 44
   // ---------------------------------------------------------------------------
   // A burst moves the gain, and the packet starts in the beat after the
   // release returns rf_gain to FE_GAIN. A noise burst over the clip level
@@ -565,7 +565,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // c. The whole gain range with DC offset and IQ imbalance
+  // The whole gain range with DC offset and IQ imbalance
   // ---------------------------------------------------------------------------
   // FE_GAIN is 63, the noise 33 dB under the target there. The packets need
   // every ninth word from 63 down to 0, and the last one reaches the ADC limit
@@ -586,11 +586,11 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // d. A 30 dB level step between two packets at the minimum gap
+  // A 30 dB level step between two packets at the minimum gap
   // ---------------------------------------------------------------------------
   // Weak to strong and strong to weak, at SETTLE 8 and at a drawn SETTLE.
-  // Each packet's word must return to FE_GAIN within the 168 samples that
-  // front_end.rst Section 8.3 gives for the signal-loss release.
+  // Each packet's word must return to FE_GAIN within 168 samples of its last
+  // sample, by the signal-loss release.
   task automatic level_step();
     for (int run = 0; run < 2; run++) begin
       ks_tb_rf_draw rf_draw = new_draw(8, 50, 300);
@@ -610,7 +610,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // e. Idle listening with the loops running
+  // Idle listening with the loops running
   // ---------------------------------------------------------------------------
   // Without wake, the noise is 3.8 dB under the wake level and the DC offset
   // small, and the AGC must never leave listen. With wake, FE_GAIN is the
@@ -672,7 +672,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // f. Reset during AGC convergence
+  // Reset during AGC convergence
   // ---------------------------------------------------------------------------
   // The reset comes one beat after the AGC's first step on a clipping
   // packet. The first APB access after reset reads FE_AGC_EST.
