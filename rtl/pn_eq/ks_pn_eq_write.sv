@@ -68,8 +68,9 @@ module ks_pn_eq_write
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  logic      in_valid_q;
-  fft_beat_t in_beat_q;
+  logic                            in_valid_q;
+  fft_beat_t                       in_beat_q;
+  logic      [LANES-1:0][SC_W-1:0] in_bin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
@@ -77,7 +78,12 @@ module ks_pn_eq_write
   end
 
   always_ff @(posedge clk) begin
-    if (fft_valid) in_beat_q <= fft_beat;
+    if (fft_valid) begin
+      in_beat_q <= fft_beat;
+      for (int l = 0; l < LANES; l++) begin
+        in_bin_q[l] <= bitrev(SC_W'({fft_beat.beat, 2'(l)}), log2n);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -187,9 +193,7 @@ module ks_pn_eq_write
       kept_base_q  <= in_beat_q.sop ? write_base : symbol_base;
       kept_entry_q <= in_beat_q.sop ? write_entry : symbol_entry;
       kept_data_q  <= in_beat_q.lane;
-      for (int l = 0; l < LANES; l++) begin
-        kept_bin_q[l] <= bitrev(SC_W'({in_beat_q.beat, 2'(l)}), log2n);
-      end
+      kept_bin_q   <= in_bin_q;
     end
   end
 
@@ -206,21 +210,27 @@ module ks_pn_eq_write
   // its last beat. The copy frees the gathering flops for the next symbol.
   bin_t       [PILOT_MAX-1:0] gather;
   bin_t       [PILOT_MAX-1:0] drain;
-  occ_entry_t [    LANES-1:0] lane_occ;
+  occ_entry_t [    LANES-1:0] lane_occ_q;
   logic                       copy_q;
   logic                       draining;
   logic       [  GROUP_W-1:0] drain_group;
   logic       [  ENTRY_W-1:0] drain_entry;
   logic                       stored;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) lane_occ[l] = occ_table[kept_bin_q[l]];
+  // The table is read from the input stage's bin positions, in step with
+  // the kept beat, so that the slot decode below starts from a register.
+  // Read in the same cycle as the decode, the lookup missed 96 MHz after
+  // layout.
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      for (int l = 0; l < LANES; l++) lane_occ_q[l] <= occ_table[in_bin_q[l]];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (kept_q) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_occ[l].kind == SC_PILOT) gather[lane_occ[l].pilot] <= kept_data_q[l];
+        if (lane_occ_q[l].kind == SC_PILOT) gather[lane_occ_q[l].pilot] <= kept_data_q[l];
       end
     end
     if (copy_q) drain <= gather;
