@@ -18,38 +18,39 @@ module tb_pn_eq;
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic                      clk;
-  logic                      rst_n;
-  static_set_t               static_set;
-  ctx_array_t                ctx_state;
-  occ_table_t                occ_table;
-  logic                      fft_valid;
-  fft_beat_t                 fft_beat;
-  logic                      coef_valid;
-  coef_wr_t                  coef_wr;
-  logic                      inv_valid;
-  inv_wr_t                   inv_wr;
-  logic                      avail_valid;
-  logic                      avail_ready;
-  sym_avail_t                avail;
-  logic                      pilot_req_valid;
-  pilot_req_t                pilot_req;
-  logic                      pilot_rsp_valid;
-  pilot_rsp_t                pilot_rsp;
-  logic                      release_valid;
-  logic        [ENTRY_W-1:0] release_entry;
-  logic                      traj_valid;
-  logic                      traj_ready;
-  traj_t                     traj;
-  logic                      out_valid;
-  logic                      out_ready;
-  eq_beat_t                  out_beat;
-  logic                      overflow_valid;
-  logic        [  CTX_W-1:0] overflow_ctx;
-  logic                      quality_valid;
-  sym_desc_t                 quality_desc;
-  quality_t                  quality;
-  logic                      busy;
+  logic                       clk;
+  logic                       rst_n;
+  static_set_t                static_set;
+  ctx_array_t                 ctx_state;
+  occ_table_t                 occ_table;
+  pilot_table_t               pilot_table;
+  logic                       fft_valid;
+  fft_beat_t                  fft_beat;
+  logic                       coef_valid;
+  coef_wr_t                   coef_wr;
+  logic                       inv_valid;
+  inv_wr_t                    inv_wr;
+  logic                       avail_valid;
+  logic                       avail_ready;
+  sym_avail_t                 avail;
+  logic                       pilot_req_valid;
+  pilot_req_t                 pilot_req;
+  logic                       pilot_rsp_valid;
+  pilot_rsp_t                 pilot_rsp;
+  logic                       release_valid;
+  logic         [ENTRY_W-1:0] release_entry;
+  logic                       traj_valid;
+  logic                       traj_ready;
+  traj_t                      traj;
+  logic                       out_valid;
+  logic                       out_ready;
+  eq_beat_t                   out_beat;
+  logic                       overflow_valid;
+  logic         [  CTX_W-1:0] overflow_ctx;
+  logic                       quality_valid;
+  sym_desc_t                  quality_desc;
+  quality_t                   quality;
+  logic                       busy;
 
   ks_pn_eq #(
     .CFG(CFG_NOBUF)
@@ -59,6 +60,7 @@ module tb_pn_eq;
     .static_set     (static_set),
     .ctx_state      (ctx_state),
     .occ_table      (occ_table),
+    .pilot_table    (pilot_table),
     .fft_valid      (fft_valid),
     .fft_beat       (fft_beat),
     .coef_valid     (coef_valid),
@@ -122,6 +124,9 @@ module tb_pn_eq;
   real         worst_z;
   real         worst_snr;
   int          worst_evm;
+  real         evm_sum_design;
+  real         evm_sum_model;
+  real         evm_sum_nearest;
   bit          cpe_hold;
   int          ready_percent;
   int          slots_peak;
@@ -129,6 +134,7 @@ module tb_pn_eq;
   typedef struct {
     sym_desc_t desc;
     real       evm;
+    real       nearest;
   } quality_expect_t;
 
   quality_expect_t quality_queue[$];
@@ -178,6 +184,20 @@ module tb_pn_eq;
     z_q = (d_i * real'(c.inv.mant.q) + d_q * real'(c.inv.mant.i)) * scale;
     tol = 0.5 + (absolute(real'(c.inv.mant.i)) + absolute(real'(c.inv.mant.q))) * scale /
       (2.0 ** (DECONV_FRAC + 1)) + 1.0e-6;
+  endfunction
+
+  // Sent value of pilot p, from its QPSK code in the pilot table
+  function automatic void pilot_point(int p, output real x_i, output real x_q);
+    x_i = pilot_table[p].value[0] ? -$sqrt(0.5) : $sqrt(0.5);
+    x_q = pilot_table[p].value[1] ? -$sqrt(0.5) : $sqrt(0.5);
+  endfunction
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967296.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
   endfunction
 
   function automatic bit beat_occupied(int j);
@@ -438,8 +458,9 @@ module tb_pn_eq;
   int     expect_beat;
   int     pilot_count_seen;
   real    pilot_error_sum;
+  real    nearest_error_sum;
   longint first_out_cycle;
-  longint pass_cycles      [$];
+  longint pass_cycles       [$];
 
   always @(posedge clk) begin
     if (rst_n) out_ready <= int'($urandom_range(99)) < ready_percent;
@@ -461,10 +482,11 @@ module tb_pn_eq;
         s     = symbols[stored_ids[out_next]];
         beats = sent_beats(s);
         if (expect_beat < 0) begin
-          expect_beat      = next_occupied(0, beats);
-          pilot_count_seen = 0;
-          pilot_error_sum  = 0.0;
-          first_out_cycle  = cycle;
+          expect_beat       = next_occupied(0, beats);
+          pilot_count_seen  = 0;
+          pilot_error_sum   = 0.0;
+          nearest_error_sum = 0.0;
+          first_out_cycle   = cycle;
         end
         if (out_beat.desc != s.desc) begin
           $error("beat of ctx %0d index %0d, want index %0d", out_beat.desc.ctx,
@@ -507,21 +529,27 @@ module tb_pn_eq;
           end
           if (err - tol + 0.5 > worst_z) worst_z = err - tol + 0.5;
           if (out_beat.lane[l].kind == SC_PILOT) begin
-            real e_i;
-            real e_q;
-            e_i = real'(out_beat.lane[l].z.i) / 4096.0;
-            e_q = real'(out_beat.lane[l].z.q) / 4096.0;
-            e_i = e_i < 0.0 ? e_i + $sqrt(0.5) : e_i - $sqrt(0.5);
-            e_q = e_q < 0.0 ? e_q + $sqrt(0.5) : e_q - $sqrt(0.5);
-            pilot_error_sum += e_i * e_i + e_q * e_q;
+            real y_i;
+            real y_q;
+            real x_i;
+            real x_q;
+            real n_i;
+            real n_q;
+            y_i = real'(out_beat.lane[l].z.i) / 4096.0;
+            y_q = real'(out_beat.lane[l].z.q) / 4096.0;
+            pilot_point(int'(occ_table[k].pilot), x_i, x_q);
+            n_i = y_i < 0.0 ? y_i + $sqrt(0.5) : y_i - $sqrt(0.5);
+            n_q = y_q < 0.0 ? y_q + $sqrt(0.5) : y_q - $sqrt(0.5);
+            pilot_error_sum += (y_i - x_i) ** 2 + (y_q - x_q) ** 2;
+            nearest_error_sum += n_i * n_i + n_q * n_q;
             pilot_count_seen++;
           end
         end
         beats_checked++;
         expect_beat = next_occupied(expect_beat + 1, beats);
         if (expect_beat < 0) begin
-          quality_queue.push_back('{desc: s.desc, evm: pilot_error_sum / real'(pilot_count_seen)
-                                  });
+          quality_queue.push_back('{desc: s.desc, evm: pilot_error_sum / real'(pilot_count_seen),
+                                  nearest: nearest_error_sum / real'(pilot_count_seen)});
           pass_cycles.push_back(cycle - first_out_cycle);
           out_next++;
           symbols_checked++;
@@ -557,6 +585,9 @@ module tb_pn_eq;
           errors++;
         end
         if (snr_err > worst_snr) worst_snr = snr_err;
+        evm_sum_design += real'(quality.evm) / 65536.0;
+        evm_sum_model += q.evm;
+        evm_sum_nearest += q.nearest;
         qualities++;
       end
     end
@@ -586,11 +617,14 @@ module tb_pn_eq;
       if (!guarded) usable.push_back(k);
     end
     foreach (usable[i]) occ_table[usable[i]].kind = SC_DATA;
+    for (int p = 0; p < PILOT_MAX; p++)
+      pilot_table[p] = '{position: '0, value: 2'($urandom_range(3))};
     for (int p = 0; p < pilots; p++) begin
       int k;
       k = usable[(p*usable.size())/pilots+1];
       occ_table[k].kind = SC_PILOT;
       occ_table[k].pilot = PILOT_W'(p);
+      pilot_table[p].position = SC_W'(k);
     end
     static_set.log2n       = 4'(log2n);
     static_set.pilot_count = 6'(pilots);
@@ -642,9 +676,11 @@ module tb_pn_eq;
   endfunction
 
   // Symbol values: values near unit constellation points through the
-  // channel, or plain random values
+  // channel, or plain random values. Pilots carry their table values. A
+  // noise power of zero or more adds complex Gaussian noise of that power
+  // instead of the small uniform spread.
   function automatic symbol_t make_symbol(int ctx, int index, int log2n, int exponent, int q_half,
-                                          bit clean);
+                                          bit clean, real noise_power = -1.0);
     symbol_t s;
     s.desc.ctx     = CTX_W'(ctx);
     s.desc.kind    = index == 0 ? SYM_HEADER : SYM_DATA;
@@ -676,8 +712,14 @@ module tb_pn_eq;
         h_q = -real'(c.inv.mant.q) / (2.0 ** (14 + c.inv.shift)) / m;
         x_i = $urandom_range(1) ? $sqrt(0.5) : -$sqrt(0.5);
         x_q = $urandom_range(1) ? $sqrt(0.5) : -$sqrt(0.5);
-        x_i += (real'($urandom_range(1000)) - 500.0) / 10000.0;
-        x_q += (real'($urandom_range(1000)) - 500.0) / 10000.0;
+        if (occ_table[k].kind == SC_PILOT) pilot_point(int'(occ_table[k].pilot), x_i, x_q);
+        if (noise_power >= 0.0) begin
+          x_i += gaussian() * $sqrt(noise_power / 2.0);
+          x_q += gaussian() * $sqrt(noise_power / 2.0);
+        end else begin
+          x_i += (real'($urandom_range(1000)) - 500.0) / 10000.0;
+          x_q += (real'($urandom_range(1000)) - 500.0) / 10000.0;
+        end
         s.values[k].i = 16'(longint'((h_i * x_i - h_q * x_q) * 2.0 ** (exponent - fp_model[ctx])));
         s.values[k].q = 16'(longint'((h_i * x_q + h_q * x_i) * 2.0 ** (exponent - fp_model[ctx])));
       end else begin
@@ -1015,6 +1057,47 @@ module tb_pn_eq;
     ready_percent = 70;
   endtask
 
+  // Pilot EVM at 5, 10 and 30 dB SNR, over 40 symbols of 32 pilots each.
+  // Every result is checked against the delivered pilots above. The mean
+  // must also land within EVM_MEAN_DB of the noise power that was added,
+  // which the nearest-point error misses at 5 dB.
+  localparam real EVM_MEAN_DB = 0.5;
+
+  task automatic scenario_evm();
+    real snr_db[3] = '{5.0, 10.0, 30.0};
+    foreach (snr_db[i]) begin
+      real noise_power;
+      real measured;
+      real model;
+      real nearest;
+      int  first;
+      noise_power     = 10.0 ** (-snr_db[i] / 10.0);
+      evm_sum_design  = 0.0;
+      evm_sum_model   = 0.0;
+      evm_sum_nearest = 0.0;
+      first           = qualities;
+      set_table(7, 2, 32);
+      open_context(0, 0, 1'b0);
+      make_channel(0, 7, -1, -1);
+      send_full_pilot(0, 7, 0);
+      write_channel(0, 7, 1);
+      for (int m = 0; m < 40; m++) send(make_symbol(0, m, 7, 0, 0, 1'b1, noise_power), 2);
+      wait_idle();
+      measured = evm_sum_design / real'(qualities - first);
+      model = evm_sum_model / real'(qualities - first);
+      nearest = evm_sum_nearest / real'(qualities - first);
+      $display("evm: %0.0f dB, mean EVM %0.2f dB, model %0.2f dB, nearest point %0.2f dB",
+               snr_db[i], 10.0 * $log10(measured), 10.0 * $log10(model), 10.0 * $log10(nearest));
+      if (qualities - first != 40 || absolute(
+          10.0 * $log10(measured / noise_power)
+        ) > EVM_MEAN_DB) begin
+        $error("evm at %0.0f dB: %0d results, mean %0.2f dB", snr_db[i], qualities - first,
+               10.0 * $log10(measured));
+        errors++;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1042,6 +1125,10 @@ module tb_pn_eq;
     ready_percent = 70;
     slots_peak    = 0;
     for (int c = 0; c < CONTEXTS; c++) fp_model[c] = 0;
+    pilot_table            = '0;
+    evm_sum_design         = 0.0;
+    evm_sum_model          = 0.0;
+    evm_sum_nearest        = 0.0;
     static_set.log2n       = 4'd6;
     static_set.pilot_count = 6'd8;
     repeat (4) @(posedge clk);
@@ -1053,6 +1140,7 @@ module tb_pn_eq;
       scenario_exponent();
     end
     if (name == "all" || name == "fade") scenario_fade();
+    if (name == "all" || name == "evm") scenario_evm();
     if (name == "all" || name == "wrap") scenario_wrap();
     if (name == "all" || name == "overflow") scenario_overflow();
     if (name == "all" || name == "half") scenario_half();

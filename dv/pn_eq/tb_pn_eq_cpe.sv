@@ -19,39 +19,40 @@ module tb_pn_eq_cpe;
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic                      clk;
-  logic                      rst_n;
-  static_set_t               static_set;
-  ctx_array_t                ctx_state;
-  occ_table_t                occ_table;
-  logic                      fft_valid;
-  fft_beat_t                 fft_beat;
-  logic                      coef_valid;
-  coef_wr_t                  coef_wr;
-  logic                      inv_valid;
-  inv_wr_t                   inv_wr;
-  logic                      avail_valid;
-  logic                      avail_ready;
-  sym_avail_t                avail;
-  logic                      pilot_req_valid;
-  pilot_req_t                pilot_req;
-  logic                      pilot_rsp_valid;
-  pilot_rsp_t                pilot_rsp;
-  logic                      release_valid;
-  logic        [ENTRY_W-1:0] release_entry;
-  logic                      traj_valid;
-  logic                      traj_ready;
-  traj_t                     traj;
-  logic                      out_valid;
-  logic                      out_ready;
-  eq_beat_t                  out_beat;
-  logic                      overflow_valid;
-  logic        [  CTX_W-1:0] overflow_ctx;
-  logic                      quality_valid;
-  sym_desc_t                 quality_desc;
-  quality_t                  quality;
-  logic                      eq_busy;
-  logic                      cpe_busy;
+  logic                       clk;
+  logic                       rst_n;
+  static_set_t                static_set;
+  ctx_array_t                 ctx_state;
+  occ_table_t                 occ_table;
+  pilot_table_t               pilot_table;
+  logic                       fft_valid;
+  fft_beat_t                  fft_beat;
+  logic                       coef_valid;
+  coef_wr_t                   coef_wr;
+  logic                       inv_valid;
+  inv_wr_t                    inv_wr;
+  logic                       avail_valid;
+  logic                       avail_ready;
+  sym_avail_t                 avail;
+  logic                       pilot_req_valid;
+  pilot_req_t                 pilot_req;
+  logic                       pilot_rsp_valid;
+  pilot_rsp_t                 pilot_rsp;
+  logic                       release_valid;
+  logic         [ENTRY_W-1:0] release_entry;
+  logic                       traj_valid;
+  logic                       traj_ready;
+  traj_t                      traj;
+  logic                       out_valid;
+  logic                       out_ready;
+  eq_beat_t                   out_beat;
+  logic                       overflow_valid;
+  logic         [  CTX_W-1:0] overflow_ctx;
+  logic                       quality_valid;
+  sym_desc_t                  quality_desc;
+  quality_t                   quality;
+  logic                       eq_busy;
+  logic                       cpe_busy;
 
   ks_cpe_interp #(
     .CFG(CFG)
@@ -83,6 +84,7 @@ module tb_pn_eq_cpe;
     .static_set     (static_set),
     .ctx_state      (ctx_state),
     .occ_table      (occ_table),
+    .pilot_table    (pilot_table),
     .fft_valid      (fft_valid),
     .fft_beat       (fft_beat),
     .coef_valid     (coef_valid),
@@ -176,6 +178,13 @@ module tb_pn_eq_cpe;
       h_q[k]    = magnitude * $sin(angle);
       xp_i[k]   = qpsk();
       xp_q[k]   = qpsk();
+    end
+    pilot_table = '0;
+    for (int k = 0; k < size; k++) begin
+      if (occ_table[k].kind == SC_PILOT) begin
+        pilot_table[occ_table[k].pilot].position = SC_W'(k);
+        pilot_table[occ_table[k].pilot].value    = {xp_q[k] < 0.0, xp_i[k] < 0.0};
+      end
     end
   endtask
 
@@ -331,6 +340,7 @@ module tb_pn_eq_cpe;
     static_set       = '0;
     ctx_state        = '0;
     occ_table        = '0;
+    pilot_table      = '0;
     fft_valid        = 1'b0;
     fft_beat         = '0;
     coef_valid       = 1'b0;

@@ -5,17 +5,22 @@
 module ks_pn_eq_quality
   import ks_pkg::*;
 (
-  input  logic      clk,
-  input  logic      rst_n,
-  input  logic      beat_valid,
-  // Beat positions are not needed here
+  input  logic         clk,
+  input  logic         rst_n,
+  // Only the pilot indices and the pilot values are read here
   // verilator lint_off UNUSEDSIGNAL
-  input  eq_beat_t  beat,
+  input  occ_table_t   occ_table,
+  input  pilot_table_t pilot_table,
   // verilator lint_on UNUSEDSIGNAL
-  output logic      quality_valid,
-  output sym_desc_t quality_desc,
-  output quality_t  quality,
-  output logic      busy
+  input  logic         beat_valid,
+  // The CSI and the frame flags are not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  input  eq_beat_t     beat,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic         quality_valid,
+  output sym_desc_t    quality_desc,
+  output quality_t     quality,
+  output logic         busy
 );
 
   // ---------------------------------------------------------------------------
@@ -82,15 +87,27 @@ module ks_pn_eq_quality
   end
 
   // ---------------------------------------------------------------------------
-  // Pilot errors against the nearest QPSK point
+  // Pilot errors against the sent pilot values
   // ---------------------------------------------------------------------------
-  // The pilot value is not known here. At the SNRs where the estimate is
-  // meaningful the decision is the pilot sent.
-  function automatic err_t to_error(logic signed [BIN_W-1:0] value);
+  // Both signs of the error are formed while the sent value is looked up, so
+  // the table reads and the adders run side by side.
+  function automatic err_t to_error(logic signed [BIN_W-1:0] value, logic negative);
     err_t wide;
-    wide = ERR_W'(value) <<< 2;
-    return value < 0 ? wide + QPSK_LEVEL : wide - QPSK_LEVEL;
+    err_t above;
+    err_t below;
+    wide  = ERR_W'(value) <<< 2;
+    above = wide + QPSK_LEVEL;
+    below = wide - QPSK_LEVEL;
+    return negative ? above : below;
   endfunction
+
+  qpsk_t [LANES-1:0] sent;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      sent[l] = pilot_table[occ_table[{beat.beat, 2'(l)}].pilot].value;
+    end
+  end
 
   logic                  taken_q;
   logic                  eop_q;
@@ -123,8 +140,8 @@ module ks_pn_eq_quality
       desc_q <= beat.desc;
       for (int l = 0; l < LANES; l++) begin
         pilot_q[l] <= beat.lane[l].kind == SC_PILOT;
-        err_i_q[l] <= to_error(beat.lane[l].z.i);
-        err_q_q[l] <= to_error(beat.lane[l].z.q);
+        err_i_q[l] <= to_error(beat.lane[l].z.i, sent[l][0]);
+        err_q_q[l] <= to_error(beat.lane[l].z.q, sent[l][1]);
       end
     end
     if (taken_q) begin

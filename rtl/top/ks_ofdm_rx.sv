@@ -340,6 +340,7 @@ module ks_ofdm_rx
     .static_set      (static_set),
     .ctx_state       (ctx_state),
     .occ_table       (occ_table),
+    .pilot_table     (pilot_table),
     .fft_valid       (fft_valid),
     .fft_beat        (fft_beat),
     .coef_valid      (coef_valid),
