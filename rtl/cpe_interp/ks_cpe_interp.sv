@@ -5,7 +5,9 @@
 module ks_cpe_interp
   import ks_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_NOBUF
+  parameter cfg_t CFG         = CFG_NOBUF,
+  parameter type  PILOT_REQ_T = pilot_req_t,
+  parameter type  PILOT_RSP_T = pilot_rsp_t
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -18,9 +20,9 @@ module ks_cpe_interp
   output logic                      avail_ready,
   input  sym_avail_t                avail,
   output logic                      pilot_req_valid,
-  output pilot_req_t                pilot_req,
+  output PILOT_REQ_T                pilot_req,
   input  logic                      pilot_rsp_valid,
-  input  pilot_rsp_t                pilot_rsp,
+  input  PILOT_RSP_T                pilot_rsp,
   output logic                      release_valid,
   output logic        [ENTRY_W-1:0] release_entry,
   output logic                      traj_valid,
@@ -51,8 +53,10 @@ module ks_cpe_interp
   // Pilot correlation and angle
   // ---------------------------------------------------------------------------
   ks_cpe_interp_front #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .DEPTH      (DEPTH),
+    .COUNT_W    (COUNT_W),
+    .PILOT_REQ_T(PILOT_REQ_T),
+    .PILOT_RSP_T(PILOT_RSP_T)
   ) u_front (
     .clk            (clk),
     .rst_n          (rst_n),

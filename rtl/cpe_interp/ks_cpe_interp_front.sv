@@ -5,8 +5,10 @@
 module ks_cpe_interp_front
   import ks_pkg::*;
 #(
-  parameter int DEPTH   = 4,
-  parameter int COUNT_W = $clog2(DEPTH + 1)
+  parameter int  DEPTH       = 4,
+  parameter int  COUNT_W     = $clog2(DEPTH + 1),
+  parameter type PILOT_REQ_T = pilot_req_t,
+  parameter type PILOT_RSP_T = pilot_rsp_t
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -16,9 +18,9 @@ module ks_cpe_interp_front
   output logic                     avail_ready,
   input  sym_avail_t               avail,
   output logic                     pilot_req_valid,
-  output pilot_req_t               pilot_req,
+  output PILOT_REQ_T               pilot_req,
   input  logic                     pilot_rsp_valid,
-  input  pilot_rsp_t               pilot_rsp,
+  input  PILOT_RSP_T               pilot_rsp,
   output logic                     release_valid,
   output logic       [ENTRY_W-1:0] release_entry,
   input  logic       [COUNT_W-1:0] queued,

@@ -8,8 +8,12 @@ module ks_pn_eq
 #(
   // The equalizer is the same in both builds
   // verilator lint_off UNUSEDPARAM
-  parameter cfg_t CFG = CFG_NOBUF
+  parameter cfg_t CFG         = CFG_NOBUF,
   // verilator lint_on UNUSEDPARAM
+  parameter type  PILOT_REQ_T = pilot_req_t,
+  parameter type  PILOT_RSP_T = pilot_rsp_t,
+  parameter type  COEF_WR_T   = coef_wr_t,
+  parameter type  INV_WR_T    = inv_wr_t
 ) (
   input  logic                       clk,
   input  logic                       rst_n,
@@ -23,16 +27,16 @@ module ks_pn_eq
   input  logic                       fft_valid,
   input  fft_beat_t                  fft_beat,
   input  logic                       coef_valid,
-  input  coef_wr_t                   coef_wr,
+  input  COEF_WR_T                   coef_wr,
   input  logic                       inv_valid,
-  input  inv_wr_t                    inv_wr,
+  input  INV_WR_T                    inv_wr,
   output logic                       avail_valid,
   input  logic                       avail_ready,
   output sym_avail_t                 avail,
   input  logic                       pilot_req_valid,
-  input  pilot_req_t                 pilot_req,
+  input  PILOT_REQ_T                 pilot_req,
   output logic                       pilot_rsp_valid,
-  output pilot_rsp_t                 pilot_rsp,
+  output PILOT_RSP_T                 pilot_rsp,
   input  logic                       release_valid,
   input  logic         [ENTRY_W-1:0] release_entry,
   input  logic                       traj_valid,
@@ -157,7 +161,11 @@ module ks_pn_eq
     .read_data  (store_read_data)
   );
 
-  ks_pn_eq_pilot u_pilot (
+  ks_pn_eq_pilot #(
+    .PILOT_REQ_T(PILOT_REQ_T),
+    .PILOT_RSP_T(PILOT_RSP_T),
+    .COEF_WR_T  (COEF_WR_T)
+  ) u_pilot (
     .clk            (clk),
     .rst_n          (rst_n),
     .write_valid    (pilot_write_valid),
@@ -172,7 +180,9 @@ module ks_pn_eq
     .pilot_rsp      (pilot_rsp)
   );
 
-  ks_pn_eq_chan u_chan (
+  ks_pn_eq_chan #(
+    .INV_WR_T(INV_WR_T)
+  ) u_chan (
     .clk       (clk),
     .rst_n     (rst_n),
     .coef_valid(coef_valid),

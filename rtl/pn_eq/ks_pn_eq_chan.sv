@@ -5,7 +5,9 @@
 module ks_pn_eq_chan
   import ks_pkg::*;
   import ks_pn_eq_pkg::*;
-(
+#(
+  parameter type INV_WR_T = inv_wr_t
+) (
   input  logic                                 clk,
   input  logic                                 rst_n,
   input  logic                                 coef_valid,
@@ -13,7 +15,7 @@ module ks_pn_eq_chan
   input  logic                                 inv_valid,
   // The last flag is for the sequencer
   // verilator lint_off UNUSEDSIGNAL
-  input  inv_wr_t                              inv_wr,
+  input  INV_WR_T                              inv_wr,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                                 read_valid,
   input  logic        [   CTX_W-1:0]           read_ctx,

@@ -5,7 +5,11 @@
 module ks_pn_eq_pilot
   import ks_pkg::*;
   import ks_pn_eq_pkg::*;
-(
+#(
+  parameter type PILOT_REQ_T = pilot_req_t,
+  parameter type PILOT_RSP_T = pilot_rsp_t,
+  parameter type COEF_WR_T   = coef_wr_t
+) (
   input  logic                     clk,
   input  logic                     rst_n,
   input  logic                     write_valid,
@@ -15,12 +19,12 @@ module ks_pn_eq_pilot
   input  logic                     coef_valid,
   // The last flag is for the sequencer
   // verilator lint_off UNUSEDSIGNAL
-  input  coef_wr_t                 coef_wr,
+  input  COEF_WR_T                 coef_wr,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                     pilot_req_valid,
-  input  pilot_req_t               pilot_req,
+  input  PILOT_REQ_T               pilot_req,
   output logic                     pilot_rsp_valid,
-  output pilot_rsp_t               pilot_rsp
+  output PILOT_RSP_T               pilot_rsp
 );
 
   localparam int ADDR_W = ENTRY_W + GROUP_W;

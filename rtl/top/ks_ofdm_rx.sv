@@ -308,7 +308,9 @@ module ks_ofdm_rx
   // CPE and interpolator
   // ---------------------------------------------------------------------------
   ks_cpe_interp #(
-    .CFG (CFG)
+    .CFG         (CFG),
+    .PILOT_REQ_T (pilot_req_t),
+    .PILOT_RSP_T (pilot_rsp_t)
   ) u_cpe_interp (
     .clk             (clk_back),
     .rst_n           (rst_sync_n),
@@ -333,7 +335,11 @@ module ks_ofdm_rx
   // Phase-noise equalizer
   // ---------------------------------------------------------------------------
   ks_pn_eq #(
-    .CFG (CFG)
+    .CFG         (CFG),
+    .PILOT_REQ_T (pilot_req_t),
+    .PILOT_RSP_T (pilot_rsp_t),
+    .COEF_WR_T   (coef_wr_t),
+    .INV_WR_T    (inv_wr_t)
   ) u_pn_eq (
     .clk             (clk_back),
     .rst_n           (rst_sync_n),
