@@ -581,11 +581,38 @@ def sinr_buffered_db(settings):
     return 10.0 * np.log10(9.0 / (spread * phase_noise_load(settings)))
 
 
+def interpolation_residual(n, prefix, variance):
+    """Mean squared interpolation error over the N + C samples between two midpoints.
+
+    Window-mean CPEs, linear interpolation between the midpoints, Wiener
+    phase noise of the given variance per sample, continuous limit.
+    """
+    return variance * (37 * n ** 3 + 104 * n ** 2 * prefix + 112 * n * prefix ** 2
+                       + 48 * prefix ** 3) / (288 * (n + prefix) ** 2)
+
+
+def interpolation_residual_discrete(n, prefix, variance):
+    """The same mean over the samples of two windows and the prefix between them."""
+    period = n + prefix
+    times = np.arange(2 * period)
+    covariance = variance * np.minimum.outer(times, times).astype(float)
+    region = np.arange(n // 2, n // 2 + period)
+    ahead = (region - n / 2) / period
+    residual = np.zeros((period, 2 * period))
+    residual[np.arange(period), region] = 1.0
+    residual[:, :n] -= (1.0 - ahead)[:, None] / n
+    residual[:, period:period + n] -= ahead[:, None] / n
+    return np.trace(residual @ covariance @ residual.T) / period
+
+
 def sinr_second_order_db(settings, mode):
     """Exact second-order residual of the linear trajectory under Wiener noise.
 
     Each CPE is taken as the mean phase of its window plus the pilot error of
-    equation (39). Serves as a cross-check of the simulated receivers.
+    equation (39). Serves as a cross-check of the simulated receivers. Over
+    the paper's interpolation region the same calculation gives the closed
+    form of interpolation_residual(), about 2.27 times the interpolation term
+    of equation (38) at C = N/8 (algorithm.rst Section 6.1).
     """
     n = settings.n
     period = settings.period

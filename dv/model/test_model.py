@@ -19,6 +19,10 @@ TOLERANCE = 1e-9
 ASYMPTOTIC_MARGIN_DB = 1.0
 SECOND_ORDER_MARGIN_DB = 0.5
 
+# The closed form is the continuous limit of the sample sums, which it meets
+# to O(1/N^2)
+CLOSED_FORM_TOLERANCE = 1e-3
+
 # Test A: flat channel and full occupancy, so that the ICI of every data
 # subcarrier matches the paper's analysis, SNR far above the phase-noise limit,
 # and Q=4 because the expressions assume that no trajectory component is dropped
@@ -249,6 +253,22 @@ def test_asymptotic(checker, buffered_only=False):
                       f"{measured[mode]:.2f} dB against {expected:.2f} dB ({difference:+.2f} dB)")
 
 
+def test_interpolation_closed_form(checker):
+    variance = 2.0 * np.pi * ASYMPTOTIC.pn_bandwidth / model.SAMPLE_RATE
+    worst = 0.0
+    for n in (64, 128, 256, 512):
+        for prefix in (n // 8, n // 4):
+            closed = model.interpolation_residual(n, prefix, variance)
+            discrete = model.interpolation_residual_discrete(n, prefix, variance)
+            worst = max(worst, abs(discrete / closed - 1.0))
+    ratio = (model.interpolation_residual(512, 64, variance)
+             / (np.pi * ASYMPTOTIC.pn_bandwidth * 576 / model.SAMPLE_RATE / 9.0))
+    print(f"     closed form at N=512 C=64 is {ratio:.3f} times the term of (38)")
+    checker.check("A closed-form interpolation residual against the sample sums",
+                  worst < CLOSED_FORM_TOLERANCE,
+                  f"worst relative difference {worst:.1e} over N=64 to 512, C=N/8 and N/4")
+
+
 # -----------------------------------------------------------------------------
 # Test C: accuracy-target settings
 # -----------------------------------------------------------------------------
@@ -323,6 +343,7 @@ def main():
 
         print("---- test A: asymptotic SINR")
         guarded(test_asymptotic)
+        guarded(test_interpolation_closed_form)
 
         print("---- test C: accuracy-target settings")
         means = guarded(target_run, TARGET_SEEDS, f"{len(TARGET_SEEDS)} packets") or {}
