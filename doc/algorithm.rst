@@ -369,13 +369,49 @@ The parameters are listed below.
    * - ``|P|``
      - Number of scattered pilots
 
-Note that (22) overstates the gain of interpolation. Under Wiener phase
-noise, the exact second-order residual of the linear trajectory through
-window-mean CPEs is about twice the interpolation term of equation (38).
-For the settings checked (``N`` from 64 to 512, both prefixes, 4 to 32
-pilots), that exact figure lies 2.6 to 3.1 dB below (22), and the model's
-buffered build agrees with it rather than with (22). The no-buffer build and
-a CPE-only receiver land within a few tenths of a dB of (18).
+The model is checked against (18) by ``make test-model`` and against (22)
+by ``make test-model-buffered-asymptotic``, within 1 dB each. The CPE-only
+receiver, which is the receiver that (18) describes, and the no-buffer build
+land within a few tenths of a dB of (18). The buffered build lands about
+3.3 dB below (22), for the reason given in Section 6.1. The figure (22)
+remains the target, and the gap is a listed known issue.
+
+6.1 Interpolation residual
+--------------------------
+
+Appendix III of the paper splits the residual phase noise of the buffered
+receiver (36) into an interpolation term and a CPE estimation term, and
+(38) gives the interpolation term as ``pi beta (N + C) Ts / 9``. Recomputing
+that term does not reproduce it.
+
+The phase is taken as a Wiener process whose increment per sample has
+variance ``sigma^2 = 2 pi beta Ts``. Each CPE is the mean phase over its
+symbol's window, and the trajectory is the straight line through two
+consecutive CPEs placed at the window midpoints, ``N + C`` samples apart.
+The mean squared difference between the phase and the line, over the
+``N + C`` samples from one midpoint to the next (the region of (36)), is in
+the limit of large ``N``::
+
+    e_int = sigma^2 (37 N^3 + 104 N^2 C + 112 N C^2 + 48 C^3) / (288 (N + C)^2)
+
+The term of (38) is ``sigma^2 (N + C) / 18``. The exact residual is 553/243
+(2.276) times that term at ``C = N/8`` and 283/125 (2.264) times at
+``C = N/4``. The paper's own approximations do not lead to (38) either.
+With the inverse autocorrelation (30), the cross-correlations (32) and (34)
+and the linear interpolator ``G_L`` of (35), each sample at a distance ``x``
+from the first midpoint contributes ``sigma^2 x (N + C - x) / (N + C)`` to
+(37). The mean over the region is ``sigma^2 (N + C) / 6``, which is
+``pi beta (N + C) Ts / 3`` and three times the term of (38).
+
+``make test-model`` evaluates ``e_int`` against the same mean formed from
+the covariance of the sampled Wiener process, at every ``N`` and both
+prefixes, and requires a relative difference below ``10^-3``. The model's
+second-order SINR for each build uses the same covariance over the window
+samples of the symbol, with the pilot error of (39) added, and the
+simulated receivers must lie within 0.5 dB of it.
+
+6.2 Measured SINR
+-----------------
 
 The post-equalizer SINR of a packet is measured over the data subcarriers of
 its data symbols, with every subcarrier weighted by its CSI weight::
