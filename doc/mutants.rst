@@ -277,14 +277,14 @@ as the name after ``make test-``.
      - equivalent
    * - M16
      - ``cpe_interp``
-     - ``ks_cpe_interp_front.sv:79``
+     - ``ks_cpe_interp_front.sv:81``
      - ``assign held        = {1'b0, in_flight} + {1'b0, queued};``
      - ``assign held        = {1'b0, in_flight} - {1'b0, queued};``
      - ``cpe_interp_nobuf``
      - killed
    * - M17
      - ``cpe_interp``
-     - ``ks_cpe_interp_front.sv:284``
+     - ``ks_cpe_interp_front.sv:286``
      - ``shift_q  <= leading > POS_W'(VEC_TOP) ? leading - POS_W'(VEC_TOP) : '0;``
      - ``shift_q  <= leading >= POS_W'(VEC_TOP) ? leading - POS_W'(VEC_TOP) : '0;``
      - ``cpe_interp_nobuf``
