@@ -208,29 +208,50 @@ module ks_pn_eq_write
   // Up to four pilots of any index arrive in one beat, so a symbol's pilots
   // are gathered in flops and written to the buffer a group per cycle after
   // its last beat. The copy frees the gathering flops for the next symbol.
-  bin_t       [PILOT_MAX-1:0] gather;
-  bin_t       [PILOT_MAX-1:0] drain;
-  occ_entry_t [    LANES-1:0] lane_occ_q;
-  logic                       copy_q;
-  logic                       draining;
-  logic       [  GROUP_W-1:0] drain_group;
-  logic       [  ENTRY_W-1:0] drain_entry;
-  logic                       stored;
+  localparam int ROW_BINS = 16;
+  localparam int ROW_SEL_W = $clog2(ROW_BINS);
 
-  // The table is read from the input stage's bin positions, in step with
-  // the kept beat, so that the slot decode below starts from a register.
-  // Read in the same cycle as the decode, the lookup missed 96 MHz after
-  // layout.
+  typedef struct packed {
+    logic               pilot;
+    logic [PILOT_W-1:0] index;
+  } slot_t;
+
+  bin_t  [PILOT_MAX-1:0]               gather;
+  bin_t  [PILOT_MAX-1:0]               drain;
+  slot_t [    LANES-1:0][ROW_BINS-1:0] lane_row_q;
+  slot_t [    LANES-1:0]               lane_slot;
+  logic                                copy_q;
+  logic                                draining;
+  logic  [  GROUP_W-1:0]               drain_group;
+  logic  [  ENTRY_W-1:0]               drain_entry;
+  logic                                stored;
+
+  // The table is read in two steps. The input stage's bin position picks
+  // the row of 16 entries that holds the bin, beside the kept beat, and the
+  // kept bin picks the entry for the slot decode. A lookup that runs from
+  // the table's ports into the decode in one cycle misses 96 MHz after
+  // layout, because the hold repair at the ports puts its delay cells on the
+  // shared gates.
   always_ff @(posedge clk) begin
     if (in_valid_q) begin
-      for (int l = 0; l < LANES; l++) lane_occ_q[l] <= occ_table[in_bin_q[l]];
+      for (int l = 0; l < LANES; l++) begin
+        for (int b = 0; b < ROW_BINS; b++) begin
+          lane_row_q[l][b].pilot <=
+            occ_table[{in_bin_q[l][SC_W-1:ROW_SEL_W], ROW_SEL_W'(b)}].kind == SC_PILOT;
+          lane_row_q[l][b].index <= occ_table[{in_bin_q[l][SC_W-1:ROW_SEL_W], ROW_SEL_W'(b)}].pilot;
+        end
+      end
     end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) lane_slot[l] = lane_row_q[l][kept_bin_q[l][ROW_SEL_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
     if (kept_q) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_occ_q[l].kind == SC_PILOT) gather[lane_occ_q[l].pilot] <= kept_data_q[l];
+        if (lane_slot[l].pilot) gather[lane_slot[l].index] <= kept_data_q[l];
       end
     end
     if (copy_q) drain <= gather;
