@@ -1059,8 +1059,8 @@ module tb_pn_eq;
 
   // Pilot EVM at 5, 10 and 30 dB SNR, over 40 symbols of 32 pilots each.
   // Every result is checked against the delivered pilots above. The mean
-  // must also land within EVM_MEAN_DB of the noise power that was added,
-  // which the nearest-point error misses at 5 dB.
+  // must also land within EVM_MEAN_DB of the noise power that was added.
+  // The error against the nearest QPSK point is printed beside it.
   localparam real EVM_MEAN_DB = 0.5;
 
   task automatic scenario_evm();
