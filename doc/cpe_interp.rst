@@ -83,6 +83,27 @@ below. The package types are defined in ``ks_pkg``.
      - out
      - High while a symbol is anywhere in the unit
 
+The pilot request and response are type parameters, so that the unit and
+the equalizer can be built with other structs of the same fields. The
+parameters are listed below.
+
+.. list-table:: ks_cpe_interp parameters
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Parameter
+     - Default
+     - Fields read or written
+   * - ``CFG``
+     - ``CFG_NOBUF``
+     - ``buffered`` selects the trajectory rule
+   * - ``PILOT_REQ_T``
+     - ``ks_pkg::pilot_req_t``
+     - ``ctx``, ``entry``, ``group``
+   * - ``PILOT_RSP_T``
+     - ``ks_pkg::pilot_rsp_t``
+     - ``pilot`` and ``coef``, four ``bin_t`` each
+
 3. Operation
 ============
 

@@ -517,9 +517,9 @@ The record layout is given below.
      - ``-10 log10(evm)`` before saturation of ``evm``, Q8.8 dB
    * - 130:115
      - ``evm``
-     - Pilot error power over pilot power, Q0.16, saturating, the mean of
-       the per-symbol values over the packet's header and data symbols up
-       to ``nsym``
+     - Power of the error against the sent pilot values over pilot power,
+       Q0.16, saturating, the mean of the per-symbol values over the
+       packet's header and data symbols up to ``nsym``
    * - 159:131
      - reserved
      - zero

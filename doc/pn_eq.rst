@@ -45,12 +45,43 @@ The source files are listed below.
    * - ``ks_pn_eq_datapath``
      - Window, de-convolution, equalizer and output register
    * - ``ks_pn_eq_quality``
-     - Pilot EVM and SNR estimate per symbol
+     - Pilot EVM against the pilot table and SNR estimate per symbol
 
 The ports are those of the unit's instance in ``ks_ofdm_rx``. Only
 ``log2n`` of ``static_set`` is read, and it must not change while ``busy``
-is high. The pilots are found through ``occ_table``. ``busy`` is high while any symbol is being
-written, is stored, or is in the pass or its quality sums.
+is high. The pilots are found through ``occ_table``, and their sent values
+are read from the ``value`` fields of ``pilot_table``. ``busy`` is high
+while any symbol is being written, is stored, or is in the pass or its
+quality sums.
+
+The structs of the CPE's pilot port and of the estimator's writes are type
+parameters, listed below with the fields that the unit uses.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Parameter
+     - Default
+     - Fields read or written
+   * - ``CFG``
+     - ``CFG_NOBUF``
+     - None, the unit is the same in both builds
+   * - ``PILOT_REQ_T``
+     - ``ks_pkg::pilot_req_t``
+     - ``ctx``, ``entry``, ``group``
+   * - ``PILOT_RSP_T``
+     - ``ks_pkg::pilot_rsp_t``
+     - ``pilot`` and ``coef``, four ``bin_t`` each
+   * - ``COEF_WR_T``
+     - ``ks_pkg::coef_wr_t``
+     - ``ctx``, ``pilot``, ``coef``
+   * - ``INV_WR_T``
+     - ``ks_pkg::inv_wr_t``
+     - ``ctx``, ``beat``, four ``chan_entry_t`` in ``entry``
+
+The ``last`` fields of both writes are for the sequencer and are not read
+here.
 
 2. Memories
 ===========
@@ -129,10 +160,15 @@ the CPE releases them.
 
 The pilots of a symbol are found through ``occ_table`` as the FFT beats are
 written, and gathered in flops by pilot index, because a bit-reversed beat
-may carry up to four pilots of any index. After the last beat the gathered
-pilots are copied and written to the pilot buffer as eight rows, one per
-cycle. The symbol is then offered on ``avail``, 12 cycles after its last FFT
-beat.
+may carry up to four pilots of any index. The table is read in two
+register steps. The bin positions are registered with the input beat and
+pick the row of 16 table entries that holds each bin, which is registered
+beside the kept beat. The kept bin then picks the entry, and the pilot slot
+is decoded from it. The paths from the table's ports therefore end at a
+register after a 32-to-1 selection, which leaves room for the delay cells
+of the hold repair. After the last beat the gathered pilots are copied and
+written to the pilot buffer as eight rows, one per cycle. The symbol is then offered on
+``avail``, 12 cycles after its last FFT beat.
 
 A pilot request of cycle ``c`` is answered in cycle ``c + 2`` with the four
 pilots of the group and the four coefficients of the same pilot indices from
@@ -239,24 +275,26 @@ from ``occ_table`` go with each subcarrier unchanged.
 
 Each sent symbol gives one ``quality_valid`` pulse with its descriptor,
 seven cycles after its last beat is taken by the demapper. The pilot error
-is taken against the nearest QPSK point ``(+-1 +-j)/sqrt(2)``, because the
-pilot values are not at the unit's ports. Above about 10 dB SNR the decision
-is the pilot sent. The measures are::
+is taken against the value ``x_k = (+-1 +-j)/sqrt(2)`` that was sent on the
+pilot. Its QPSK code is read from ``pilot_table`` at the pilot index that
+``occ_table`` gives for the subcarrier. The measures are::
 
-    evm = sum |z_k - xhat_k|^2 / P           Q0.16, saturated at 0xffff
+    evm = sum |z_k - x_k|^2 / P              Q0.16, saturated at 0xffff
     snr = -10 log10(evm)                     Q8.8 dB, signed, 0x7fff at zero error
 
-``P`` is the number of pilots in the symbol. The errors are squared in
-Q8.28 with the QPSK level in Q4.14. The SNR comes from a leading-one
-detector, a 64-entry table of ``log2`` over the six bits below the leading
-one, and a multiply by ``10 log10(2)``. It is within about 0.035 dB of the
-exact value of the sums.
+``P`` is the number of pilots delivered in the symbol (the lower half of
+the band for a header from N = 256). Both signs of the error are formed
+while the tables are read, and the sent code selects one. The errors are
+squared in Q8.28 with the QPSK level in Q4.14. The SNR comes from a
+leading-one detector, a 64-entry table of ``log2`` over the six bits below
+the leading one, and a multiply by ``10 log10(2)``. It is within about
+0.035 dB of the exact value of the sums.
 
 6. Timing
 =========
 
-The latencies below were measured at N = 512 with Q = 2 and the demapper
-always ready.
+The latencies below were measured by ``test-pn_eq_skip`` at N = 512 with
+Q = 2 and the demapper always ready.
 
 .. list-table:: Latency
    :header-rows: 1
@@ -275,10 +313,16 @@ always ready.
    * - Last output beat taken, ``quality_valid``
      - 7
 
-Synthesis at 96 MHz on the slow corner estimates 0.15 ns of slack after
-layout. The longest path is a de-convolution multiplier. The unit is about
-195,000 cells, of which 12,000 are registers, and 19 SRAM macros. The
-de-convolution takes 80 of its multipliers.
+Synthesis at 96 MHz on the slow corner (``make synth-pn_eq``) estimates
+0.23 ns of slack after layout. The longest path is a de-convolution
+multiplier. The unit is about 200,000 cells, of which 12,512 are
+registers, and 19 SRAM macros. The de-convolution takes 80 of its
+multipliers.
+
+After layout (``make pnr-pn_eq``) the unit meets 96 MHz at both corners
+with 0.83 ns of setup slack and 0.10 ns of hold slack. It holds 248,189
+cells after layout, with no DRC violation and no wiring fault. The longest
+path runs from a symbol-store macro to the datapath.
 
 7. Verification
 ===============
@@ -290,7 +334,7 @@ for the demapper with random backpressure. Each output value is checked
 against a real-valued model of Section 4 within 0.5 LSB plus the bound that
 the rounding of ``d_k`` gives through ``M_k``. The quality results are checked
 against the EVM and SNR of the delivered pilots computed with real
-arithmetic, within 4 LSB and 0.1 dB.
+arithmetic against the sent pilot values, within 4 LSB and 0.1 dB.
 
 The tests are listed below.
 
@@ -304,6 +348,10 @@ The tests are listed below.
      - Random bins and components at N = 64 and 512, Q = 0, 2 and 4, both
        contexts, one and two full-pilot symbols, random exponents, and every
        pair of exponents on clean QPSK
+   * - ``test-pn_eq_evm``
+     - 40 symbols at N = 128 with 32 pilots at each of 5, 10 and 30 dB SNR
+       (complex Gaussian noise on the sent values, unit components). The
+       mean EVM must be within 0.5 dB of the noise power that was added.
    * - ``test-pn_eq_fade``
      - Zero channel at a pilot and at a data subcarrier, where the saturated
        ``1/H`` must give saturated outputs
