@@ -8,44 +8,49 @@ module ks_pn_eq
 #(
   // The equalizer is the same in both builds
   // verilator lint_off UNUSEDPARAM
-  parameter cfg_t CFG = CFG_NOBUF
+  parameter cfg_t CFG         = CFG_NOBUF,
   // verilator lint_on UNUSEDPARAM
+  parameter type  PILOT_REQ_T = pilot_req_t,
+  parameter type  PILOT_RSP_T = pilot_rsp_t,
+  parameter type  COEF_WR_T   = coef_wr_t,
+  parameter type  INV_WR_T    = inv_wr_t
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
+  input  logic                       clk,
+  input  logic                       rst_n,
   // Only the symbol size is read here
   // verilator lint_off UNUSEDSIGNAL
-  input  static_set_t               static_set,
+  input  static_set_t                static_set,
   // verilator lint_on UNUSEDSIGNAL
-  input  ctx_array_t                ctx_state,
-  input  occ_table_t                occ_table,
-  input  logic                      fft_valid,
-  input  fft_beat_t                 fft_beat,
-  input  logic                      coef_valid,
-  input  coef_wr_t                  coef_wr,
-  input  logic                      inv_valid,
-  input  inv_wr_t                   inv_wr,
-  output logic                      avail_valid,
-  input  logic                      avail_ready,
-  output sym_avail_t                avail,
-  input  logic                      pilot_req_valid,
-  input  pilot_req_t                pilot_req,
-  output logic                      pilot_rsp_valid,
-  output pilot_rsp_t                pilot_rsp,
-  input  logic                      release_valid,
-  input  logic        [ENTRY_W-1:0] release_entry,
-  input  logic                      traj_valid,
-  output logic                      traj_ready,
-  input  traj_t                     traj,
-  output logic                      out_valid,
-  input  logic                      out_ready,
-  output eq_beat_t                  out_beat,
-  output logic                      overflow_valid,
-  output logic        [  CTX_W-1:0] overflow_ctx,
-  output logic                      quality_valid,
-  output sym_desc_t                 quality_desc,
-  output quality_t                  quality,
-  output logic                      busy
+  input  ctx_array_t                 ctx_state,
+  input  occ_table_t                 occ_table,
+  input  pilot_table_t               pilot_table,
+  input  logic                       fft_valid,
+  input  fft_beat_t                  fft_beat,
+  input  logic                       coef_valid,
+  input  COEF_WR_T                   coef_wr,
+  input  logic                       inv_valid,
+  input  INV_WR_T                    inv_wr,
+  output logic                       avail_valid,
+  input  logic                       avail_ready,
+  output sym_avail_t                 avail,
+  input  logic                       pilot_req_valid,
+  input  PILOT_REQ_T                 pilot_req,
+  output logic                       pilot_rsp_valid,
+  output PILOT_RSP_T                 pilot_rsp,
+  input  logic                       release_valid,
+  input  logic         [ENTRY_W-1:0] release_entry,
+  input  logic                       traj_valid,
+  output logic                       traj_ready,
+  input  traj_t                      traj,
+  output logic                       out_valid,
+  input  logic                       out_ready,
+  output eq_beat_t                   out_beat,
+  output logic                       overflow_valid,
+  output logic         [  CTX_W-1:0] overflow_ctx,
+  output logic                       quality_valid,
+  output sym_desc_t                  quality_desc,
+  output quality_t                   quality,
+  output logic                       busy
 );
 
   // ---------------------------------------------------------------------------
@@ -156,7 +161,11 @@ module ks_pn_eq
     .read_data  (store_read_data)
   );
 
-  ks_pn_eq_pilot u_pilot (
+  ks_pn_eq_pilot #(
+    .PILOT_REQ_T(PILOT_REQ_T),
+    .PILOT_RSP_T(PILOT_RSP_T),
+    .COEF_WR_T  (COEF_WR_T)
+  ) u_pilot (
     .clk            (clk),
     .rst_n          (rst_n),
     .write_valid    (pilot_write_valid),
@@ -171,7 +180,9 @@ module ks_pn_eq
     .pilot_rsp      (pilot_rsp)
   );
 
-  ks_pn_eq_chan u_chan (
+  ks_pn_eq_chan #(
+    .INV_WR_T(INV_WR_T)
+  ) u_chan (
     .clk       (clk),
     .rst_n     (rst_n),
     .coef_valid(coef_valid),
@@ -245,6 +256,8 @@ module ks_pn_eq
   ks_pn_eq_quality u_quality (
     .clk          (clk),
     .rst_n        (rst_n),
+    .occ_table    (occ_table),
+    .pilot_table  (pilot_table),
     .beat_valid   (out_valid && out_ready),
     .beat         (out_beat),
     .quality_valid(quality_valid),

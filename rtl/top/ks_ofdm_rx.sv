@@ -325,7 +325,9 @@ module ks_ofdm_rx
   // CPE and interpolator
   // ---------------------------------------------------------------------------
   ks_cpe_interp #(
-    .CFG (CFG)
+    .CFG         (CFG),
+    .PILOT_REQ_T (pilot_req_t),
+    .PILOT_RSP_T (pilot_rsp_t)
   ) u_cpe_interp (
     .clk             (clk_back),
     .rst_n           (rst_sync_n),
@@ -350,13 +352,18 @@ module ks_ofdm_rx
   // Phase-noise equalizer
   // ---------------------------------------------------------------------------
   ks_pn_eq #(
-    .CFG (CFG)
+    .CFG         (CFG),
+    .PILOT_REQ_T (pilot_req_t),
+    .PILOT_RSP_T (pilot_rsp_t),
+    .COEF_WR_T   (coef_wr_t),
+    .INV_WR_T    (inv_wr_t)
   ) u_pn_eq (
     .clk             (clk_back),
     .rst_n           (rst_sync_n),
     .static_set      (static_set),
     .ctx_state       (ctx_state),
     .occ_table       (occ_table),
+    .pilot_table     (pilot_table),
     .fft_valid       (fft_valid),
     .fft_beat        (fft_beat),
     .coef_valid      (coef_valid),
