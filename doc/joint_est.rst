@@ -235,7 +235,13 @@ Q4.12 and saturates at 65535.
 5. Structure
 ============
 
-The unit has the submodules listed below.
+5.1 Submodules
+--------------
+
+The datapath is 16 lanes wide from the bin reads to the channel write-back,
+twice the width of the first implementation, because the projections at
+``Q = 4`` and ``N = 512`` need ``(Q + 1) N / 16`` engine cycles to keep up
+with the capture. The submodules are listed below.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -244,175 +250,481 @@ The unit has the submodules listed below.
    * - Module
      - Function
    * - ``ks_joint_est_power``
-     - Power profile, 4 lanes, 32 real multiplies of the power by a twiddle
+     - Power profile, 4 lanes, 32 real products of the power by a twiddle
        and 8 squares per cycle
    * - ``ks_joint_est_feed``
-     - Projection jobs, bin reads and pilot rotation
+     - Projection jobs, 16 bin reads per cycle and the pilot rotation
    * - ``ks_joint_est_engine``
-     - Eight-lane ``W``-point inverse transform: an eight-point transform
-       across the lanes, 7 twiddle multipliers, then radix-2
-       delay-feedback stages of span 1 to 8 in each lane (constant
-       multipliers only)
+     - 16-lane ``W``-point inverse transform: a 16-point transform across
+       the lanes with constant multipliers, 15 twiddle multipliers, then
+       radix-2 delay-feedback stages of span 1, 2 and 4 in each lane
    * - ``ks_joint_est_sdf``
-     - One delay-feedback stage
+     - One delay-feedback stage on 16 lanes
    * - ``ks_joint_est_combine``
-     - 8 class-twiddle multipliers, projection sums, channel write-back and
-       pilot coefficients
+     - 16 complex multipliers for the class twiddles, shared with the Gram
+       path, projection sums, channel write-back and pilot coefficients
    * - ``ks_joint_est_gram``
-     - 8 shared complex multipliers for the Gram sums, the taps and the
-       channel pass input, and the tap energy
+     - Operands and sums of the Gram entries, the taps, the channel pass
+       input and the tap energy, on the multipliers of the combining
    * - ``ks_joint_est_solve``
-     - Matrix formation and an in-order ``LDL^H`` micro-sequence on one
-       complex multiply-add and one ``ks_recip``
+     - Matrix formation and the ``LDL^H`` solve on two complex
+       multiply-adds and one ``ks_recip``
    * - ``ks_joint_est_writer``
-     - Coefficient store and drain, 4-lane reciprocal and CSI stream with
-       4 ``ks_recip``
+     - Coefficient store and drain, 4-lane reciprocal and CSI stream
    * - ``ks_joint_est_banks``
-     - Eight banks of ``ks_ram_2p`` with lane crossbars
+     - 16 banks of two-port SRAM macros with the lane-to-bank networks
    * - ``ks_joint_est_cmul``
-     - Complex multiplier of three real products, each taken in two halves
-       of its second operand, latency 4
+     - Complex multiplier of three real products at their operands'
+       widths, latency ``CMUL_LATENCY`` of ``ks_joint_est_pkg``
 
-Both workspaces have 8 banks, and the bank of an index is the XOR of its
-3-bit digits. Any 8 indices that differ only in 3 consecutive bits then fall
-in 8 different banks. This covers the capture (4 consecutive indices), the
-projection reads (8 consecutive), the channel write-back (8 indices ``D``
-apart) and the reciprocal reads (4 consecutive) in the bin workspace, and
-the projection sums (8 consecutive) and the channel pass reads (8 taps
-``W/8`` apart) in the projection workspace. The two workspaces are listed
-below.
+The lane count is ``ENGINE_LANES`` of ``ks_joint_est_pkg``. A job of the
+engine is one ``W``-point transform of one residue class for one component.
+It enters as ``W/16`` consecutive steps of 16 elements, and lane ``l`` of
+step ``s`` holds sequence position ``16 s + l`` of the class. The output
+holds tap ``t = l + 16 s'`` in lane ``l`` of output step ``s'``.
+
+5.2 Workspaces
+--------------
+
+Both workspaces have 16 banks, and the bank of a 9-bit index is the XOR of
+its 4-bit digits (bits 3 to 0, bits 7 to 4 and bit 8). Any 16 indices that
+differ only in 4 consecutive bits then fall in 16 different banks. This
+covers every access of the unit, which are listed below.
+
+.. list-table:: Workspace accesses per cycle
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Access
+     - Lanes
+     - Indices
+   * - Capture
+     - 4
+     - Consecutive sequence positions
+   * - Projection reads
+     - 16
+     - Consecutive sequence positions of one class
+   * - Projection sums, tap writes
+     - 16
+     - Consecutive taps of one component
+   * - Gram and tap reads
+     - 16
+     - Consecutive taps of one component
+   * - Channel pass reads
+     - 16
+     - Taps ``W/16`` apart (bit-reversed step order)
+   * - Channel write-back
+     - 16
+     - Bins ``D`` apart, ``D = N / W``
+   * - Reciprocal reads
+     - 4
+     - Consecutive bins
+
+The word address within a bank is the index without its low 4 bits. The
+projection workspace is addressed by component slot and tap as
+``{slot, t[6:4]}``. Every bank is one column of two ``RM_IHPSG13_2P_64x22``
+macros (one write and one read port, 64 words of 22 bits), instantiated
+through ``ks_ram_2p_macro``, because the flop form of ``ks_ram_2p`` is
+chosen for every bank below 4,096 bits. The workspaces are given in the
+following table.
 
 .. list-table:: Workspaces
    :header-rows: 1
+   :widths: 16 34 20 30
 
    * - Workspace
-     - Size
      - Content
+     - Words used
+     - Macros
    * - Bins
-     - 8 banks of 64 words of 42 bits
-     - Captured bins, then ``H'``
+     - Captured bins, then ``H'`` (42 bits)
+     - 16 banks of 32
+     - 32 of 64 x 22
    * - Projections
-     - 8 banks of 80 words of 36 bits
-     - ``V''`` of up to 5 components for ``t < 128``. The taps overwrite
-       the centre component.
+     - ``V''`` of up to 5 components for ``t < 128``, the taps
+       overwrite the centre component (36 bits)
+     - 16 banks of 40
+     - 32 of 64 x 22
 
-A projection sum reads and writes the same word ``(Q + 1) W / 8`` cycles
-apart. The read-to-write distance of the sum is 2 cycles, so ``W`` is at
-least 32.
+A bank macro of 64 x 22 has 39,384 um2 of area. The same 32 words of 42
+bits in flops take about 1,344 flops of 49 um2 with their write enables and
+read multiplexers, about 110,000 um2, so the macros are smaller as well as
+far fewer cells. Each lane reaches its bank through a network of 4 stages
+of 2-way selectors (64 selectors a bit for 16 lanes), because the bank of
+lane ``l`` is always ``P(l) XOR c`` for a bit permutation ``P`` that is
+fixed by the access and a constant ``c`` of the cycle. This replaces the
+full crossbars of the first implementation.
+
+A projection sum reads a word and writes it back 2 cycles later. The next
+read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
+(at least 6 cycles for ``Q`` of 2 and 4) or, at ``Q = 0``, with the next
+class, which is complete no sooner than ``W/4`` beats after the previous
+one. Every reader registers the read data before any arithmetic, because
+the read access of the macro takes about 5.1 ns of the 10.4 ns period at
+the slow corner.
+
+5.3 Table reads
+---------------
+
+The occupied table is read by 16 lanes in the channel write-back. Lane
+``l`` of the channel pass only ever reads bins whose bits
+``log2 D + 3`` to ``log2 D`` equal ``l``, so each lane selects among the
+32 entries of each of the 4 possible values of ``log2 D`` instead of all
+512. The full-pilot table read of the feed is offset by the component and
+keeps a full 512-way read per lane.
+
+5.4 Solve interface
+-------------------
+
+``ks_joint_est_solve`` keeps the ports listed below. The Gram entries and
+the lags are stable from ``start`` until ``done``. ``pbar`` is held from
+``done`` until the next ``start``.
+
+.. list-table:: Solve ports
+   :header-rows: 1
+   :widths: 18 8 28 46
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``start``
+     - in
+     - 1
+     - One-cycle start, only while ``busy`` is low
+   * - ``qhalf``
+     - in
+     - 2
+     - ``Q / 2`` (1 or 2), stable through the solve
+   * - ``gram``
+     - in
+     - ``t_cplx_t [14]``
+     - Gram sums, lower triangle of the off-centre block in row order
+       (entries 0 to 9), then the centre column (10 to 13). ``Q = 2``
+       uses entries 0, 1, 2, 10 and 11.
+   * - ``lag``
+     - in
+     - ``g_cplx_t [5]``
+     - Power-profile lags ``G(0)`` to ``G(4)``
+   * - ``lag_shift``
+     - in
+     - 6, signed
+     - Shift that brings the lags to the scale of the Gram sums
+   * - ``pbar``
+     - out
+     - ``pbar_t [5]``
+     - Components, slot 2 is the centre and is 1
+   * - ``done``
+     - out
+     - 1
+     - One cycle, ``pbar`` valid
+   * - ``busy``
+     - out
+     - 1
+     - From ``start`` to ``done``
+
+The solve must take at most 50 cycles from ``start`` to ``done`` at
+``Q = 4`` and 24 at ``Q = 2``, which is what the schedule of Section 6
+allows.
+
+5.5 Writer interface
+--------------------
+
+``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
+coefficient input takes up to 16 coefficients per cycle. Its read port
+stays in the form of the 8-bank layout (``bank_of`` of the bin and bits 8
+to 3 of the bin) on lanes 0 to 3, and the top recovers the bin from the
+two fields and maps it to the 16 banks. The read data arrive one cycle
+after the read, as before, and the writer must register them before its
+squares (Section 5.2).
+
+5.6 Complex multiplier
+----------------------
+
+``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
+Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``, and every user
+delays its side information by that constant.
 
 6. Latency
 ==========
 
-The cycle counts below were measured by the unit testbench, from the last
-FFT bin of the symbol to the last pilot coefficient and to the last
-reciprocal beat. The budgets are those of the architecture for the last
-coefficient.
+The schedule below counts cycles from the last FFT bin of the symbol. With
+``S = Q + 1`` slots, ``D = N / W`` classes and ``G = ceil(L'/16)`` tap
+groups, the steps take the times given in the following table.
 
-.. list-table:: Measured cycles
+.. list-table:: Step times
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Step
+     - Cycles after the previous step
+     - Basis
+   * - Projections
+     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the pipeline
+     - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
+       take ``S W/16`` cycles. The pipeline (feed 2, engine 22 to 34,
+       combining 10) is 36 at ``W = 32``, 40 at 64 and 48 at 128.
+   * - Gram sums
+     - ``S + G E + 10``
+     - ``E`` = 14 entries at ``Q = 4`` and 5 at ``Q = 2``. A group of 16
+       taps is loaded in ``S`` cycles while the previous group is
+       multiplied.
+   * - Solve
+     - 50 at ``Q = 4``, 24 at ``Q = 2``
+     - Limit of Section 5.4
+   * - Taps
+     - ``G S + 13``
+     - One slot per cycle, then rounding, the write and the energy sum
+   * - Channel pass
+     - ``N/16 + 7`` plus the engine, 5 and the drain
+     - The drain is the pilots of the last class that are still queued,
+       one per cycle
+   * - Hand-offs
+     - 8
+     - Start pulses between the steps
+
+The resulting counts to the last pilot coefficient are given below. The
+first data symbol of a packet can afford about 360 cycles at ``N = 512``,
+``C = 64``, ``Q = 4`` and ``L' = 64``, which sizes the unit. The other
+rows keep the budgets of the first implementation.
+
+.. list-table:: Planned cycles to the last coefficient
    :header-rows: 1
 
-   * - ``N``
-     - ``L'``
-     - ``Q``
-     - Last coefficient
-     - Budget
-     - Last reciprocal
-   * - 512
-     - 64
-     - 2
-     - 360
-     - 320
-     - 503
-   * - 512
-     - 128
-     - 4
-     - 828
-     - 750
-     - 971
-   * - 64
-     - 16
-     - 4
-     - 273
-     - 200
-     - 304
-
-All three rows miss their budget, by 13 %, 10 % and 37 %. The time of each
-step after the last bin is given below for the same rows.
-
-.. list-table:: Steps after the last bin, cycles
-   :header-rows: 1
-
-   * - ``N``, ``Q``
+   * - ``N``, ``Q``, ``L'``
      - Projections
      - Gram sums
      - Solve
      - Taps
      - Channel pass
-   * - 512, 2
+     - Total
+     - Budget
+   * - 512, 4, 64
+     - 88
+     - 71
+     - 50
+     - 33
+     - 74
+     - 324
+     - 360
+   * - 512, 2, 64
+     - 52
+     - 33
+     - 24
+     - 25
+     - 74
+     - 216
+     - 320
+   * - 512, 4, 128
+     - 112
+     - 127
+     - 50
+     - 53
+     - 86
+     - 436
+     - 750
+   * - 64, 4, 16
+     - 48
+     - 29
+     - 50
+     - 18
+     - 42
+     - 195
+     - 200
+
+The last reciprocal follows the last coefficient by ``N/4`` beats and the
+17-cycle pipeline of the writer. At ``N = 64`` the solve is a quarter of the
+total and sets the margin, which is 5 cycles. With 32 pilots at ``N = 64``
+all coefficients become ready within the 4 cycles of the channel pass, and
+the drain of one per cycle adds up to 28 cycles to that row.
+
+The cycle counts that the first implementation measured are kept for
+comparison in the following table.
+
+.. list-table:: Measured cycles of the first implementation
+   :header-rows: 1
+
+   * - ``N``, ``Q``, ``L'``
+     - Projections
+     - Gram sums
+     - Solve
+     - Taps
+     - Channel pass
+     - Last coefficient
+   * - 512, 2, 64
      - 119
      - 54
      - 45
      - 38
      - 104
-   * - 512, 4
+     - 360
+   * - 512, 4, 128
      - 276
      - 240
      - 99
      - 94
      - 117
-   * - 64, 4
+     - 828
+   * - 64, 4, 16
      - 63
      - 44
      - 99
      - 24
      - 40
-
-At ``N = 512`` the projections are limited by the engine, which needs
-``(Q + 1) N / 8`` cycles, and the Gram sums by the 8 shared multipliers. At
-``N = 64`` the solve dominates. Its steps depend on each other through four
-reciprocals of 6 cycles, each followed by a scaling and an update of 6
-cycles.
+     - 273
 
 7. Resources
 ============
 
-The multipliers are listed below. The general complex multipliers take
-three real products, each in two halves, so that none is wider than about
-22 by 11 bits.
+7.1 First implementation
+------------------------
 
-.. list-table:: Multipliers
+7.1 First implementation
+------------------------
+
+The first implementation was synthesized alone with every module kept
+(``make synth-joint_est SYNTH_KEEP=all``), which gives the cells of each
+module. Its cells are given in the following table, with the multipliers,
+delay-feedback stages, reciprocals and RAM wrappers counted in the module
+that holds them.
+
+.. list-table:: Cells of the first implementation by module
    :header-rows: 1
 
-   * - Place
-     - General complex
-     - Other
-   * - Engine
-     - 7
-     - Constant factors ``1/sqrt(2)``, ``cos(pi/8)``, ``sin(pi/8)`` in the
-       lane transform and the stages of span 4 and 8
-   * - Class combining
-     - 8
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - Workspace RAMs (flops)
+     - 16 ``ks_ram_2p``
+     - 200,216
+     - 45,168
+   * - ``ks_joint_est_engine``
+     - 7 ``cmul``, 4 ``sdf``
+     - 145,735
+     - 20,546
+   * - ``ks_joint_est_gram``
+     - 8 ``cmul``
+     - 118,599
+     - 11,176
+   * - ``ks_joint_est_combine``
+     - 8 ``cmul``
+     - 113,692
+     - 6,664
+   * - ``ks_joint_est_power``
      -
-   * - Gram sums, taps, channel pass input
-     - 8
-     - 16 squares for the tap energy
-   * - Solve
-     - 1
-     - 1 reciprocal
-   * - Power profile
+     - 81,533
+     - 4,251
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 72,009
+     - 5,839
+   * - ``ks_joint_est_solve``
+     - 1 ``cmul``, 1 ``ks_recip``
+     - 55,572
+     - 4,437
+   * - ``ks_joint_est_feed``
      -
-     - 32 real products by a twiddle, 8 squares
-   * - Reciprocal stream
+     - 14,960
+     - 344
+   * - ``ks_joint_est_banks`` (crossbars)
+     - 2
+     - 13,407
+     - 48
+   * - ``ks_joint_est`` (top)
      -
-     - 4 reciprocals and 1 for the energy, 8 squares, 16 real products, 4
-       of them by a constant
+     - 4,244
+     - 70
+   * - Total
+     -
+     - 819,967
+     - 98,603
 
-The workspaces hold about 44 kbit in flops, because every bank is below the
-size at which ``ks_ram_2p`` maps to SRAM macros. Synthesized alone at the
-slow corner, the unit has about 830,000 cells, of which 99,000 are
-registers, and 11.7 mm2 of cell area. The 96 MHz clock is missed by 0.03 ns,
-which is inside the accuracy of the pre-layout estimate. The latest path is
-a half product of a class-combining multiplier.
+The flat run of ``make synth-joint_est`` gives 826,517 cells and 98,915
+registers. A complex multiplier of 23 by 18 bits takes 7,506 cells in the
+first implementation's form, with or without the operands cast to the
+product width, so the casts cost no cells in synthesis. The same
+multiplier as three products without the split into halves takes 5,843
+cells and meets the clock. The workspace flops are a quarter of the unit,
+and the 24 general complex multipliers a fifth.
+
+7.2 Redesign
+------------
+
+The redesign needs about 31 general complex multipliers for the
+throughput of Section 6: 15 lane twiddles in the engine and 16 class
+twiddles in the combining. The Gram sums, the taps, the channel pass input
+and the tap energy run on the 16 combining multipliers, which are idle
+once the projections are complete, so ``ks_joint_est_gram`` holds no
+multiplier. The tap energy is formed after the channel pass has taken its
+last input from the multipliers, while the engine still works on the last
+class, so it adds no cycles to the coefficients. The planned cells are
+given in the following table.
+
+.. list-table:: Planned cells by module
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Module
+     - Cells
+     - Basis
+   * - ``ks_joint_est_engine``
+     - 150,000
+     - 15 multipliers of 23 by 18 bits at 5,800, the 16-point lane
+       transform with 28 constant products, 15 twiddle tables and 3
+       delay-feedback stages of 7 steps on 16 lanes
+   * - ``ks_joint_est_combine``
+     - 125,000
+     - 16 shared multipliers of 21 by 19 bits at 5,600, 16 twiddle tables,
+       the scale shifters and the lane-restricted table reads
+   * - ``ks_joint_est_gram``
+     - 30,000
+     - Double group buffer of 2 x 5 x 16 words, 14 accumulators, adder
+       trees
+   * - ``ks_joint_est_feed``
+     - 20,000
+     - 16 full-pilot table reads
+   * - ``ks_joint_est_banks``
+     - 15,000
+     - Lane networks, and 64 macros of one cell each
+   * - ``ks_joint_est`` (top)
+     - 5,000
+     -
+   * - ``ks_joint_est_power``
+     - 81,500
+     - As measured, no change planned
+   * - ``ks_joint_est_solve``
+     - 55,000
+     - Two complex multiply-adds in place of one
+   * - ``ks_joint_est_writer``
+     - 72,000
+     - As measured, no change planned
+   * - Total
+     - 553,500
+     -
+
+The estimate exceeds the cap of 400,000 cells by about 150,000. The
+following steps reduce it, in order of their gain. They are taken only as
+far as synthesis shows them to be needed, because each one moves the
+numerics or the schedule.
+
+.. list-table:: Sizing steps beyond the plan
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Step
+     - Cells saved
+     - Cost
+   * - Lane and class twiddles in 14 bits (Q2.12)
+     - 35,000
+     - Twiddle error near -78 dB, against a channel limit of 50 dB
+   * - Lane networks in place of crossbars, group buffers read in place
+     - 15,000
+     - None
+
+The rest of the gap lies in the power profile, the writer and the solve,
+which hold about 210,000 cells between them for work that runs once per
+packet.
 
 8. Verification
 ===============
@@ -451,7 +763,8 @@ following table.
    * - Channel of exactly ``L`` taps, ``b > 0``, no noise
      - Channel 50 dB below the true one
    * - Cycles to the last coefficient
-     - Reported against the budget, fails above twice the budget
+     - Reported against the budget, fails above twice the budget. The
+       budget rows are those of Section 6.
 
 The integer window samples and the 16-bit bins leave off-centre components
 near 2e-4 in the flat invariant case, in the model as in the unit. The unit
