@@ -12,6 +12,7 @@ set settings [dict create \
   out         "" \
   threads     1 \
   port_buffer "" \
+  keep        "" \
   tie_high    "" \
   tie_low     "" \
   liberty     {} \
@@ -107,6 +108,13 @@ set_design_rules -same_polarity
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
+# Kept modules give the cells of each module in cells.txt, for a breakdown
+if {[dict get $settings keep] eq "all"} {
+  set_keep_hierarchy -all
+} elseif {[dict get $settings keep] ne ""} {
+  set_keep_hierarchy [dict get $settings keep]
+}
+
 set read_options [list -top $top]
 foreach module [dict get $settings blackbox] {
   lappend read_options -blackbox $module

@@ -37,6 +37,9 @@ run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
 # gives the verdict.
 SYNTH_THREADS ?= $(shell nproc)
 
+# SYNTH_KEEP=all keeps every module for a breakdown by module
+SYNTH_KEEP ?=
+
 run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
   $(SYNTH) --run-record $(5)/record.json tools/synth.tcl \
     -top $(2) -sdc $(4) -out $(5) -threads $(SYNTH_THREADS) \
@@ -46,7 +49,7 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
     $(foreach box,$(KIT_MACROS),-blackbox $(box)) \
     $(foreach cell,$(KIT_DONT_USE),-dont_use $(cell)) \
     -tie_high "$(KIT_TIE_HIGH)" -tie_low "$(KIT_TIE_LOW)" \
-    -port_buffer $(KIT_PORT_BUFFER) > $(5)/synth.log 2>&1; \
+    -port_buffer $(KIT_PORT_BUFFER) $(if $(SYNTH_KEEP),-keep "$(SYNTH_KEEP)") > $(5)/synth.log 2>&1; \
   rc=$$?; grep -E '^(ERROR|Warning)' $(5)/synth.log | head -n 20; \
   python3 tools/synth_summary.py $(5) $$rc $(1)
 
