@@ -34,9 +34,6 @@ module ks_joint_est
     $error("ks_joint_est: built for N up to %0d and Q up to %0d", NMAX, QMAX);
   end
 
-  localparam int H_DEPTH = NMAX / BANKS;
-  localparam int V_DEPTH = V_SLOTS * (TAP_MAX / BANKS);
-
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,
     S_INPUT   = 3'd1,
@@ -230,27 +227,26 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Workspaces
   // ---------------------------------------------------------------------------
-  logic     [ENGINE_LANES-1:0]             h_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] h_wr_bank;
-  logic     [ENGINE_LANES-1:0][       5:0] h_wr_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]             h_wr_data;
-  logic     [ENGINE_LANES-1:0]             h_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] h_rd_bank;
-  logic     [ENGINE_LANES-1:0][       5:0] h_rd_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]             h_rd_data;
+  logic     [ENGINE_LANES-1:0]                h_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_wr_addr;
+  h_cplx_t  [ENGINE_LANES-1:0]                h_wr_data;
+  logic     [ENGINE_LANES-1:0]                h_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_rd_addr;
+  h_cplx_t  [ENGINE_LANES-1:0]                h_rd_data;
 
-  logic     [ENGINE_LANES-1:0]             v_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_wr_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] v_wr_addr;
-  v_lanes_t                                v_wr_data;
-  logic     [ENGINE_LANES-1:0]             v_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_rd_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] v_rd_addr;
-  v_lanes_t                                v_rd_data;
+  logic     [ENGINE_LANES-1:0]                v_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_wr_addr;
+  v_lanes_t                                   v_wr_data;
+  logic     [ENGINE_LANES-1:0]                v_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_rd_addr;
+  v_lanes_t                                   v_rd_data;
 
   ks_joint_est_banks #(
-    .WIDTH($bits(h_cplx_t)),
-    .DEPTH(H_DEPTH)
+    .WIDTH($bits(h_cplx_t))
   ) u_bins (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -265,8 +261,7 @@ module ks_joint_est
   );
 
   ks_joint_est_banks #(
-    .WIDTH($bits(v_cplx_t)),
-    .DEPTH(V_DEPTH)
+    .WIDTH($bits(v_cplx_t))
   ) u_projections (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -284,9 +279,9 @@ module ks_joint_est
   // Projection feed and engine
   // ---------------------------------------------------------------------------
   logic                                     feed_busy;
-  logic      [ENGINE_LANES-1:0]             feed_rd_en;
-  logic      [ENGINE_LANES-1:0][BANK_W-1:0] feed_rd_bank;
-  logic      [ENGINE_LANES-1:0][       5:0] feed_rd_addr;
+  logic      [ENGINE_LANES-1:0]                feed_rd_en;
+  logic      [ENGINE_LANES-1:0][WS_BANK_W-1:0] feed_rd_bank;
+  logic      [ENGINE_LANES-1:0][WS_ADDR_W-1:0] feed_rd_addr;
   logic                                     feed_valid;
   job_tag_t                                 feed_tag;
   in_lanes_t                                feed_data;
@@ -339,16 +334,16 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Combining and channel write-back
   // ---------------------------------------------------------------------------
-  logic     [ENGINE_LANES-1:0]              combine_v_wr_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_v_wr_bank;
-  logic     [ENGINE_LANES-1:0][        6:0] combine_v_wr_addr;
-  v_lanes_t                                 combine_v_wr_data;
-  logic     [ENGINE_LANES-1:0]              combine_v_rd_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_v_rd_bank;
-  logic     [ENGINE_LANES-1:0][        6:0] combine_v_rd_addr;
-  logic     [ENGINE_LANES-1:0]              combine_h_wr_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_h_wr_bank;
-  logic     [ENGINE_LANES-1:0][        5:0] combine_h_wr_addr;
+  logic     [ENGINE_LANES-1:0]                combine_v_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_wr_addr;
+  v_lanes_t                                   combine_v_wr_data;
+  logic     [ENGINE_LANES-1:0]                combine_v_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_rd_addr;
+  logic     [ENGINE_LANES-1:0]                combine_h_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_h_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_h_wr_addr;
   h_cplx_t  [ENGINE_LANES-1:0]              combine_h_wr_data;
   logic     [ENGINE_LANES-1:0]              coef_en;
   logic     [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot;
@@ -395,12 +390,12 @@ module ks_joint_est
   logic                                    start_taps;
   logic                                    start_channel;
   pbar_t    [      SLOT_W+1:0]             pbar;
-  logic     [ENGINE_LANES-1:0]             gram_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] gram_rd_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] gram_rd_addr;
-  logic     [ENGINE_LANES-1:0]             gram_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] gram_wr_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] gram_wr_addr;
+  logic     [ENGINE_LANES-1:0]                gram_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_rd_addr;
+  logic     [ENGINE_LANES-1:0]                gram_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_wr_addr;
   v_lanes_t                                gram_wr_data;
   t_cplx_t  [GRAM_ENTRIES-1:0]             gram;
   logic     [         E_W-1:0]             energy;
@@ -510,17 +505,33 @@ module ks_joint_est
       h_wr_en = '0;
       for (int l = 0; l < LANES; l++) begin
         h_wr_en[l]      = 1'b1;
-        h_wr_bank[l]    = bank_of({fft_beat.beat, 2'(l)});
-        h_wr_addr[l]    = 6'({fft_beat.beat, 2'(l)} >> 3);
+        h_wr_bank[l]    = ws_bank_of({fft_beat.beat, 2'(l)});
+        h_wr_addr[l]    = WS_ADDR_W'({fft_beat.beat, 2'(l)} >> LANE_BITS);
         h_wr_data[l].re = H_W'(fft_beat.lane[l].i);
         h_wr_data[l].im = H_W'(fft_beat.lane[l].q);
       end
     end
   end
 
-  assign h_rd_en   = state == S_INVERSE ? writer_rd_en : feed_rd_en;
-  assign h_rd_bank = state == S_INVERSE ? writer_rd_bank : feed_rd_bank;
-  assign h_rd_addr = state == S_INVERSE ? writer_rd_addr : feed_rd_addr;
+  // The writer addresses a bin in the eight-bank form
+  logic [ENGINE_LANES-1:0][8:0] writer_bin;
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++) writer_bin[l] = bin_of(writer_rd_bank[l], writer_rd_addr[l]);
+  end
+
+  always_comb begin
+    h_rd_en   = feed_rd_en;
+    h_rd_bank = feed_rd_bank;
+    h_rd_addr = feed_rd_addr;
+    if (state == S_INVERSE) begin
+      h_rd_en = writer_rd_en;
+      for (int l = 0; l < ENGINE_LANES; l++) begin
+        h_rd_bank[l] = ws_bank_of(writer_bin[l]);
+        h_rd_addr[l] = WS_ADDR_W'(writer_bin[l][8:LANE_BITS]);
+      end
+    end
+  end
 
   assign v_wr_en   = state == S_INPUT ? combine_v_wr_en : gram_wr_en;
   assign v_wr_bank = state == S_INPUT ? combine_v_wr_bank : gram_wr_bank;

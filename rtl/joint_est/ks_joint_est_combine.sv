@@ -20,20 +20,20 @@ module ks_joint_est_combine
   input out_lanes_t in_data,
 
   // Projection workspace
-  output logic     [ENGINE_LANES-1:0]             v_wr_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_wr_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] v_wr_addr,
-  output v_lanes_t                                v_wr_data,
-  output logic     [ENGINE_LANES-1:0]             v_rd_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_rd_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] v_rd_addr,
-  input  v_lanes_t                                v_rd_data,
+  output logic     [ENGINE_LANES-1:0]                v_wr_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_wr_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_wr_addr,
+  output v_lanes_t                                   v_wr_data,
+  output logic     [ENGINE_LANES-1:0]                v_rd_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_rd_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_rd_addr,
+  input  v_lanes_t                                   v_rd_data,
 
   // Channel workspace
-  output logic    [ENGINE_LANES-1:0]             h_wr_en,
-  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] h_wr_bank,
-  output logic    [ENGINE_LANES-1:0][       5:0] h_wr_addr,
-  output h_cplx_t [ENGINE_LANES-1:0]             h_wr_data,
+  output logic    [ENGINE_LANES-1:0]                h_wr_en,
+  output logic    [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_wr_bank,
+  output logic    [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_wr_addr,
+  output h_cplx_t [ENGINE_LANES-1:0]                h_wr_data,
 
   // Pilot coefficients
   output logic [ENGINE_LANES-1:0]              coef_en,
@@ -70,7 +70,7 @@ module ks_joint_est_combine
   logic       [STEP_W-1:0] last_step;
 
   assign class_step = 9'(in_tag.cls) - 9'(in_tag.slot) + 9'd2;
-  assign last_step  = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step  = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
@@ -113,7 +113,7 @@ module ks_joint_est_combine
       in_tag_q  <= in_tag;
       in_data_q <= in_data;
       for (int l = 0; l < L; l++) begin
-        angle_q[l] <= 9'((class_step * {2'b0, in_tag.step, 3'(l)}) << (4'd9 - log2n));
+        angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
       end
     end
   end
@@ -144,8 +144,8 @@ module ks_joint_est_combine
   logic signed [    PROD_W-1:0]             prod_im   [         L];
   v_lanes_t                                 scaled_q;
   v_lanes_t                                 sum_q;
-  logic        [         L-1:0][BANK_W-1:0] lane_bank [ACC_STAGES];
-  logic        [         L-1:0][       6:0] lane_addr [ACC_STAGES];
+  logic        [         L-1:0][WS_BANK_W-1:0] lane_bank [ACC_STAGES];
+  logic        [         L-1:0][WS_ADDR_W-1:0] lane_addr [ACC_STAGES];
 
   assign project_q = class_valid_q;
 
@@ -176,8 +176,8 @@ module ks_joint_est_combine
     acc_tag[0] <= class_tag_q;
     for (int s = 1; s < ACC_STAGES; s++) acc_tag[s] <= acc_tag[s-1];
     for (int l = 0; l < L; l++) begin
-      lane_bank[0][l] <= bank_of({2'b0, class_tag_q.step, 3'(l)});
-      lane_addr[0][l] <= {class_tag_q.slot, class_tag_q.step};
+      lane_bank[0][l] <= ws_bank_of({1'b0, class_tag_q.step, 4'(l)});
+      lane_addr[0][l] <= {class_tag_q.slot, class_tag_q.step[2:0]};
     end
     for (int s = 1; s < ACC_STAGES; s++) begin
       lane_bank[s] <= lane_bank[s-1];
@@ -259,8 +259,8 @@ module ks_joint_est_combine
     end
   end
 
-  logic [L-1:0][BANK_W-1:0] write_bank_q;
-  logic [L-1:0][       6:0] write_addr_q;
+  logic [L-1:0][WS_BANK_W-1:0] write_bank_q;
+  logic [L-1:0][WS_ADDR_W-1:0] write_addr_q;
 
   always_ff @(posedge clk) begin
     if (acc_valid[ADD_STAGE]) begin
@@ -315,7 +315,7 @@ module ks_joint_est_combine
     for (int l = 0; l < L; l++) begin
       wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
       wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
-      channel_bin[l] = 9'(in_tag_q.cls) + 9'({2'b0, in_tag_q.step, 3'(l)} << class_bits);
+      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step, 4'(l)} << class_bits);
     end
   end
 
@@ -344,8 +344,8 @@ module ks_joint_est_combine
   always_comb begin
     for (int l = 0; l < L; l++) begin
       h_wr_en[l]   = store_q;
-      h_wr_bank[l] = bank_of(channel_bin_q[l]);
-      h_wr_addr[l] = channel_bin_q[l][8:3];
+      h_wr_bank[l] = ws_bank_of(channel_bin_q[l]);
+      h_wr_addr[l] = WS_ADDR_W'(channel_bin_q[l][8:LANE_BITS]);
       h_wr_data[l] = channel_value_q[l];
     end
   end

@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_engine.sv
-// Eight-lane W-point inverse transform, bit-reversed input
+// Sixteen-lane W-point inverse transform, bit-reversed input
 // =============================================================================
 module ks_joint_est_engine
   import ks_joint_est_pkg::*;
@@ -21,17 +21,19 @@ module ks_joint_est_engine
   localparam int W2 = IN_W + 2;
   localparam int W3 = IN_W + 3;
   localparam int W4 = IN_W + 4;
-  localparam int S1_W = W4 + 1;
-  localparam int S2_W = W4 + 2;
-  localparam int S3_W = W4 + 3;
-  localparam int S4_W = W4 + 4;
-  localparam int ROOT_W = 17;
+  localparam int W5 = LANE_W;
+  localparam int S1_W = W5 + 1;
+  localparam int S2_W = W5 + 2;
+  localparam int S3_W = W5 + 3;
+  localparam int ROOT_W = 18;
   localparam int ROOT_FRAC = 16;
   localparam int TW_ROUND = 1 << (TW_FRAC - 1);
   localparam int ROOT_ROUND = 1 << (ROOT_FRAC - 1);
 
-  // round(2^16 / sqrt(2))
-  localparam logic signed [ROOT_W:0] ROOT_HALF = 18'sd46341;
+  // round(2^16 / sqrt(2)), round(2^16 cos(pi/8)), round(2^16 sin(pi/8))
+  localparam logic signed [ROOT_W-1:0] ROOT_HALF = 18'sd46341;
+  localparam logic signed [ROOT_W-1:0] COS_EIGHTH = 18'sd60547;
+  localparam logic signed [ROOT_W-1:0] SIN_EIGHTH = 18'sd25080;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -55,11 +57,11 @@ module ks_joint_est_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Lane transform, stage 1
+  // Lane transform, stages 1 and 2
   // ---------------------------------------------------------------------------
-  // Lane l holds point bitrev3(l) of the eight-point transform, so the three
+  // Lane l holds point bitrev4(l) of the 16-point transform, so the four
   // stages are in decimation-in-time order and the result is in lane order.
-  localparam int LANE_STAGES = 6;
+  localparam int LANE_STAGES = 9;
 
   logic     [LANE_STAGES-1:0] lane_valid;
   job_tag_t                   lane_tag   [LANE_STAGES];
@@ -76,6 +78,8 @@ module ks_joint_est_engine
 
   logic signed [W1-1:0] a_re[L];
   logic signed [W1-1:0] a_im[L];
+  logic signed [W2-1:0] b_re[L];
+  logic signed [W2-1:0] b_im[L];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < L; i += 2) begin
@@ -85,12 +89,6 @@ module ks_joint_est_engine
       a_im[i+1] <= W1'(x_im[i]) - W1'(x_im[i+1]);
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Lane transform, stage 2
-  // ---------------------------------------------------------------------------
-  logic signed [W2-1:0] b_re[L];
-  logic signed [W2-1:0] b_im[L];
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < L; g += 4) begin
@@ -106,61 +104,151 @@ module ks_joint_est_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Lane transform, stage 3 twiddles
+  // Lane transform, stage 3
   // ---------------------------------------------------------------------------
-  // Lanes 4 to 7 take exp(+j pi i / 4), i = 0..3, before the butterflies
-  logic signed [W3-1:0] c_re[L];
-  logic signed [W3-1:0] c_im[L];
-  logic signed [W3+ROOT_W:0] root_re[2];
-  logic signed [W3+ROOT_W:0] root_im[2];
-  logic signed [W3-1:0] d_re[L];
-  logic signed [W3-1:0] d_im[L];
-  logic signed [W3-1:0] t_re[L];
-  logic signed [W3-1:0] t_im[L];
+  // The upper half of each group of eight takes exp(+j pi k / 4), k = 0..3
+  logic signed [       W3-1:0] c_re   [L];
+  logic signed [       W3-1:0] c_im   [L];
+  logic signed [       W3-1:0] d_re   [L];
+  logic signed [       W3-1:0] d_im   [L];
+  logic signed [W3+ROOT_W-1:0] root_re[L];
+  logic signed [W3+ROOT_W-1:0] root_im[L];
+  logic signed [       W3-1:0] t_re   [L];
+  logic signed [       W3-1:0] t_im   [L];
+  logic signed [       W4-1:0] e_re   [L];
+  logic signed [       W4-1:0] e_im   [L];
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
-      c_re[l] <= W3'(b_re[l]);
-      c_im[l] <= W3'(b_im[l]);
+      case (l % 8)
+        5: begin
+          c_re[l] <= W3'(b_re[l]) - W3'(b_im[l]);
+          c_im[l] <= W3'(b_re[l]) + W3'(b_im[l]);
+        end
+        6: begin
+          c_re[l] <= -W3'(b_im[l]);
+          c_im[l] <= W3'(b_re[l]);
+        end
+        7: begin
+          c_re[l] <= -W3'(b_re[l]) - W3'(b_im[l]);
+          c_im[l] <= W3'(b_re[l]) - W3'(b_im[l]);
+        end
+        default: begin
+          c_re[l] <= W3'(b_re[l]);
+          c_im[l] <= W3'(b_im[l]);
+        end
+      endcase
     end
-    c_re[5] <= W3'(b_re[5]) - W3'(b_im[5]);
-    c_im[5] <= W3'(b_re[5]) + W3'(b_im[5]);
-    c_re[6] <= -W3'(b_im[6]);
-    c_im[6] <= W3'(b_re[6]);
-    c_re[7] <= -W3'(b_re[7]) - W3'(b_im[7]);
-    c_im[7] <= W3'(b_re[7]) - W3'(b_im[7]);
   end
 
   always_ff @(posedge clk) begin
     d_re <= c_re;
     d_im <= c_im;
-    root_re[0] <= (W3 + ROOT_W + 1)'(c_re[5]) * (W3 + ROOT_W + 1)'(ROOT_HALF);
-    root_im[0] <= (W3 + ROOT_W + 1)'(c_im[5]) * (W3 + ROOT_W + 1)'(ROOT_HALF);
-    root_re[1] <= (W3 + ROOT_W + 1)'(c_re[7]) * (W3 + ROOT_W + 1)'(ROOT_HALF);
-    root_im[1] <= (W3 + ROOT_W + 1)'(c_im[7]) * (W3 + ROOT_W + 1)'(ROOT_HALF);
+    for (int l = 0; l < L; l++) begin
+      if (l % 8 == 5 || l % 8 == 7) begin
+        root_re[l] <= c_re[l] * ROOT_HALF;
+        root_im[l] <= c_im[l] * ROOT_HALF;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    t_re <= d_re;
-    t_im <= d_im;
-    t_re[5] <= W3'((root_re[0] + (W3 + ROOT_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
-    t_im[5] <= W3'((root_im[0] + (W3 + ROOT_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
-    t_re[7] <= W3'((root_re[1] + (W3 + ROOT_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
-    t_im[7] <= W3'((root_im[1] + (W3 + ROOT_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
+    for (int l = 0; l < L; l++) begin
+      if (l % 8 == 5 || l % 8 == 7) begin
+        t_re[l] <= W3'((root_re[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        t_im[l] <= W3'((root_im[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+      end else begin
+        t_re[l] <= d_re[l];
+        t_im[l] <= d_im[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < L; g += 8) begin
+      for (int i = 0; i < 4; i++) begin
+        e_re[g+i]   <= W4'(t_re[g+i]) + W4'(t_re[g+i+4]);
+        e_im[g+i]   <= W4'(t_im[g+i]) + W4'(t_im[g+i+4]);
+        e_re[g+i+4] <= W4'(t_re[g+i]) - W4'(t_re[g+i+4]);
+        e_im[g+i+4] <= W4'(t_im[g+i]) - W4'(t_im[g+i+4]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Lane transform, stage 3
+  // Lane transform, stage 4
   // ---------------------------------------------------------------------------
-  logic signed [W4-1:0] e_re[L];
-  logic signed [W4-1:0] e_im[L];
+  // Lane 8 + k takes exp(+j pi k / 8). Lanes 9, 11, 13 and 15 need the
+  // products by cos(pi/8) and sin(pi/8), lanes 10 and 14 by 1/sqrt(2).
+  localparam int C8_W = W4 + ROOT_W;
+
+  logic signed [W4-1:0] f_hold_re[L];
+  logic signed [W4-1:0] f_hold_im[L];
+  logic signed [C8_W-1:0] f_ac[L];
+  logic signed [C8_W-1:0] f_as[L];
+  logic signed [C8_W-1:0] f_bc[L];
+  logic signed [C8_W-1:0] f_bs[L];
+  logic signed [W4-1:0] g_re[L];
+  logic signed [W4-1:0] g_im[L];
+  logic signed [W5-1:0] h_re[L];
+  logic signed [W5-1:0] h_im[L];
+
+  // cos and sin of pi k / 8 for k = 1, 3, 5, 7 come from the two constants
+  function automatic logic signed [ROOT_W-1:0] eighth_cos(input int k);
+    case (k)
+      1:       return COS_EIGHTH;
+      2:       return ROOT_HALF;
+      3:       return SIN_EIGHTH;
+      5:       return -SIN_EIGHTH;
+      6:       return -ROOT_HALF;
+      7:       return -COS_EIGHTH;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic signed [ROOT_W-1:0] eighth_sin(input int k);
+    case (k)
+      1, 7:    return SIN_EIGHTH;
+      2, 6:    return ROOT_HALF;
+      default: return COS_EIGHTH;
+    endcase
+  endfunction
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
-      e_re[i]   <= W4'(t_re[i]) + W4'(t_re[i+4]);
-      e_im[i]   <= W4'(t_im[i]) + W4'(t_im[i+4]);
-      e_re[i+4] <= W4'(t_re[i]) - W4'(t_re[i+4]);
-      e_im[i+4] <= W4'(t_im[i]) - W4'(t_im[i+4]);
+    for (int l = 0; l < L; l++) begin
+      f_hold_re[l] <= e_re[l];
+      f_hold_im[l] <= e_im[l];
+      if (l > 8 && l != 12) begin
+        f_ac[l] <= e_re[l] * eighth_cos(l - 8);
+        f_as[l] <= e_re[l] * eighth_sin(l - 8);
+        f_bc[l] <= e_im[l] * eighth_cos(l - 8);
+        f_bs[l] <= e_im[l] * eighth_sin(l - 8);
+      end
+    end
+  end
+
+  // (a + jb)(c + js) = (ac - bs) + j(as + bc), rounded back to Q.0
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      if (l == 12) begin
+        g_re[l] <= -f_hold_im[l];
+        g_im[l] <= f_hold_re[l];
+      end else if (l > 8) begin
+        g_re[l] <= W4'((f_ac[l] - f_bs[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        g_im[l] <= W4'((f_as[l] + f_bc[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+      end else begin
+        g_re[l] <= f_hold_re[l];
+        g_im[l] <= f_hold_im[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 8; i++) begin
+      h_re[i]   <= W5'(g_re[i]) + W5'(g_re[i+8]);
+      h_im[i]   <= W5'(g_im[i]) + W5'(g_im[i+8]);
+      h_re[i+8] <= W5'(g_re[i]) - W5'(g_re[i+8]);
+      h_im[i+8] <= W5'(g_im[i]) - W5'(g_im[i+8]);
     end
   end
 
@@ -172,18 +260,18 @@ module ks_joint_est_engine
 
   logic        [SPIN_STAGES-1:0] spin_valid;
   job_tag_t                      spin_tag    [ SPIN_STAGES];
-  logic signed [         W4-1:0] spin_re     [           L];
-  logic signed [         W4-1:0] spin_im     [           L];
+  logic signed [         W5-1:0] spin_re     [           L];
+  logic signed [         W5-1:0] spin_im     [           L];
   twiddle_t                      spin_factor [           L];
   logic        [            8:0] spin_point;
-  logic signed [      W4+TW_W:0] spin_prod_re[           L];
-  logic signed [      W4+TW_W:0] spin_prod_im[           L];
-  logic signed [         W4-1:0] spin_hold_re[CMUL_LATENCY];
-  logic signed [         W4-1:0] spin_hold_im[CMUL_LATENCY];
-  logic signed [         W4-1:0] f_re        [           L];
-  logic signed [         W4-1:0] f_im        [           L];
+  logic signed [      W5+TW_W:0] spin_prod_re[           L];
+  logic signed [      W5+TW_W:0] spin_prod_im[           L];
+  logic signed [         W5-1:0] spin_hold_re[CMUL_LATENCY];
+  logic signed [         W5-1:0] spin_hold_im[CMUL_LATENCY];
+  logic signed [         W5-1:0] f_re        [           L];
+  logic signed [         W5-1:0] f_im        [           L];
 
-  assign spin_point = reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'd3);
+  assign spin_point = reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) spin_valid <= '0;
@@ -193,8 +281,8 @@ module ks_joint_est_engine
   always_ff @(posedge clk) begin
     spin_tag[0] <= lane_tag[LANE_STAGES-1];
     for (int s = 1; s < SPIN_STAGES; s++) spin_tag[s] <= spin_tag[s-1];
-    spin_re <= e_re;
-    spin_im <= e_im;
+    spin_re <= h_re;
+    spin_im <= h_im;
     for (int l = 0; l < L; l++) begin
       spin_factor[l] <= twiddle(9'((spin_point * 9'(l)) << (4'd9 - 4'(wlog))));
     end
@@ -208,7 +296,7 @@ module ks_joint_est_engine
 
   for (genvar l = 1; l < L; l++) begin : g_spin
     ks_joint_est_cmul #(
-      .A_W(W4),
+      .A_W(W5),
       .B_W(TW_W)
     ) u_cmul (
       .clk  (clk),
@@ -230,8 +318,8 @@ module ks_joint_est_engine
     f_re[0] <= spin_hold_re[CMUL_LATENCY-1];
     f_im[0] <= spin_hold_im[CMUL_LATENCY-1];
     for (int l = 1; l < L; l++) begin
-      f_re[l] <= W4'((spin_prod_re[l] + (W4 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
-      f_im[l] <= W4'((spin_prod_im[l] + (W4 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
+      f_re[l] <= W5'((spin_prod_re[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
+      f_im[l] <= W5'((spin_prod_im[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
     end
   end
 
@@ -245,7 +333,7 @@ module ks_joint_est_engine
 
   ks_joint_est_sdf #(
     .SPAN (1),
-    .IN_DW(W4)
+    .IN_DW(W5)
   ) u_span1 (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -263,6 +351,7 @@ module ks_joint_est_engine
   // Delay-feedback stage, span 2
   // ---------------------------------------------------------------------------
   // Second-half elements with odd step take +j
+  logic                   use2;
   logic                   r2_valid;
   job_tag_t               r2_tag;
   logic signed [S1_W-1:0] r2_re    [L];
@@ -272,9 +361,11 @@ module ks_joint_est_engine
   logic signed [S2_W-1:0] s2_re    [L];
   logic signed [S2_W-1:0] s2_im    [L];
 
+  assign use2 = wlog >= 3'd6;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r2_valid <= 1'b0;
-    else r2_valid <= s1_valid;
+    else r2_valid <= s1_valid & use2;
   end
 
   always_ff @(posedge clk) begin
@@ -306,18 +397,42 @@ module ks_joint_est_engine
     .out_im   (s2_im)
   );
 
+  // Stage 2 is bypassed below a 64-point transform
+  logic                   x2_valid;
+  job_tag_t               x2_tag;
+  logic signed [S2_W-1:0] x2_re    [L];
+  logic signed [S2_W-1:0] x2_im    [L];
+
+  always_comb begin
+    if (use2) begin
+      x2_valid = s2_valid;
+      x2_tag   = s2_tag;
+      x2_re    = s2_re;
+      x2_im    = s2_im;
+    end else begin
+      x2_valid = s1_valid;
+      x2_tag   = s1_tag;
+      for (int l = 0; l < L; l++) begin
+        x2_re[l] = S2_W'(s1_re[l]);
+        x2_im[l] = S2_W'(s1_im[l]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Delay-feedback stage, span 4
   // ---------------------------------------------------------------------------
   // Second-half elements take exp(+j pi (step mod 4) / 4)
+  localparam int R4_W = S2_W + 1 + ROOT_W;
+
   logic                          use4;
   logic        [            2:0] r4_valid;
   job_tag_t                      r4_tag    [3];
   logic        [            1:0] r4_kind   [2];
   logic signed [         S2_W:0] r4_a_re   [L];
   logic signed [         S2_W:0] r4_a_im   [L];
-  logic signed [S2_W+ROOT_W+1:0] r4_prod_re[L];
-  logic signed [S2_W+ROOT_W+1:0] r4_prod_im[L];
+  logic signed [     R4_W-1:0] r4_prod_re[L];
+  logic signed [     R4_W-1:0] r4_prod_im[L];
   logic signed [         S2_W:0] r4_b_re   [L];
   logic signed [         S2_W:0] r4_b_im   [L];
   logic signed [       S2_W-1:0] r4_re     [L];
@@ -327,36 +442,36 @@ module ks_joint_est_engine
   logic signed [       S3_W-1:0] s3_re     [L];
   logic signed [       S3_W-1:0] s3_im     [L];
 
-  assign use4 = wlog >= 3'd6;
+  assign use4 = wlog == 3'd7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r4_valid <= '0;
-    else r4_valid <= {r4_valid[1:0], s2_valid & use4};
+    else r4_valid <= {r4_valid[1:0], x2_valid & use4};
   end
 
   always_ff @(posedge clk) begin
-    r4_tag[0]  <= s2_tag;
+    r4_tag[0]  <= x2_tag;
     r4_tag[1]  <= r4_tag[0];
     r4_tag[2]  <= r4_tag[1];
-    r4_kind[0] <= s2_tag.step[2] ? s2_tag.step[1:0] : 2'd0;
+    r4_kind[0] <= x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0;
     r4_kind[1] <= r4_kind[0];
     for (int l = 0; l < L; l++) begin
-      case (s2_tag.step[2] ? s2_tag.step[1:0] : 2'd0)
+      case (x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0)
         2'd1: begin
-          r4_a_re[l] <= (S2_W + 1)'(s2_re[l]) - (S2_W + 1)'(s2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(s2_re[l]) + (S2_W + 1)'(s2_im[l]);
+          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
+          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) + (S2_W + 1)'(x2_im[l]);
         end
         2'd2: begin
-          r4_a_re[l] <= -(S2_W + 1)'(s2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(s2_re[l]);
+          r4_a_re[l] <= -(S2_W + 1)'(x2_im[l]);
+          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]);
         end
         2'd3: begin
-          r4_a_re[l] <= -(S2_W + 1)'(s2_re[l]) - (S2_W + 1)'(s2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(s2_re[l]) - (S2_W + 1)'(s2_im[l]);
+          r4_a_re[l] <= -(S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
+          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
         end
         default: begin
-          r4_a_re[l] <= (S2_W + 1)'(s2_re[l]);
-          r4_a_im[l] <= (S2_W + 1)'(s2_im[l]);
+          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]);
+          r4_a_im[l] <= (S2_W + 1)'(x2_im[l]);
         end
       endcase
     end
@@ -366,16 +481,16 @@ module ks_joint_est_engine
     for (int l = 0; l < L; l++) begin
       r4_b_re[l]    <= r4_a_re[l];
       r4_b_im[l]    <= r4_a_im[l];
-      r4_prod_re[l] <= (S2_W + ROOT_W + 2)'(r4_a_re[l]) * (S2_W + ROOT_W + 2)'(ROOT_HALF);
-      r4_prod_im[l] <= (S2_W + ROOT_W + 2)'(r4_a_im[l]) * (S2_W + ROOT_W + 2)'(ROOT_HALF);
+      r4_prod_re[l] <= r4_a_re[l] * ROOT_HALF;
+      r4_prod_im[l] <= r4_a_im[l] * ROOT_HALF;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
       if (r4_kind[1][0]) begin
-        r4_re[l] <= S2_W'((r4_prod_re[l] + (S2_W + ROOT_W + 2)'(ROOT_ROUND)) >>> ROOT_FRAC);
-        r4_im[l] <= S2_W'((r4_prod_im[l] + (S2_W + ROOT_W + 2)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        r4_re[l] <= S2_W'((r4_prod_re[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        r4_im[l] <= S2_W'((r4_prod_im[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
       end else begin
         r4_re[l] <= S2_W'(r4_b_re[l]);
         r4_im[l] <= S2_W'(r4_b_im[l]);
@@ -400,165 +515,18 @@ module ks_joint_est_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Delay-feedback stage, span 8
-  // ---------------------------------------------------------------------------
-  // Second-half elements take exp(+j pi k / 8), k = step mod 8. The factors
-  // are the constants cos(pi/8), sin(pi/8) and 1/sqrt(2) in Q.16, so the
-  // products are constant multiplications.
-  localparam logic signed [ROOT_W:0] COS_EIGHTH = 18'sd60547;
-  localparam logic signed [ROOT_W:0] SIN_EIGHTH = 18'sd25080;
-  localparam int C8_W = S3_W + ROOT_W + 1;
-
-  logic                   use8;
-  logic                   x3_valid;
-  job_tag_t               x3_tag;
-  logic signed [S3_W-1:0] x3_re    [L];
-  logic signed [S3_W-1:0] x3_im    [L];
-  logic        [     3:0] r8_valid;
-  job_tag_t               r8_tag   [4];
-  logic        [     2:0] r8_kind  [3];
-  logic signed [S3_W-1:0] r8_a_re  [L];
-  logic signed [S3_W-1:0] r8_a_im  [L];
-  logic signed [C8_W-1:0] r8_ac    [L];
-  logic signed [C8_W-1:0] r8_as    [L];
-  logic signed [C8_W-1:0] r8_ar    [L];
-  logic signed [C8_W-1:0] r8_a1    [L];
-  logic signed [C8_W-1:0] r8_bc    [L];
-  logic signed [C8_W-1:0] r8_bs    [L];
-  logic signed [C8_W-1:0] r8_br    [L];
-  logic signed [C8_W-1:0] r8_b1    [L];
-  logic signed [  C8_W:0] r8_sum_re[L];
-  logic signed [  C8_W:0] r8_sum_im[L];
-  logic signed [S3_W-1:0] r8_re    [L];
-  logic signed [S3_W-1:0] r8_im    [L];
-  logic                   s4_valid;
-  job_tag_t               s4_tag;
-  logic signed [S4_W-1:0] s4_re    [L];
-  logic signed [S4_W-1:0] s4_im    [L];
-
-  assign use8 = wlog == 3'd7;
-
-  // Stage 3 is bypassed below a 64-point transform
-  always_comb begin
-    if (use4) begin
-      x3_valid = s3_valid;
-      x3_tag   = s3_tag;
-      x3_re    = s3_re;
-      x3_im    = s3_im;
-    end else begin
-      x3_valid = s2_valid;
-      x3_tag   = s2_tag;
-      for (int l = 0; l < L; l++) begin
-        x3_re[l] = S3_W'(s2_re[l]);
-        x3_im[l] = S3_W'(s2_im[l]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r8_valid <= '0;
-    else r8_valid <= {r8_valid[2:0], x3_valid & use8};
-  end
-
-  always_ff @(posedge clk) begin
-    r8_tag[0]  <= x3_tag;
-    r8_kind[0] <= x3_tag.step[3] ? x3_tag.step[2:0] : 3'd0;
-    for (int s = 1; s < 4; s++) r8_tag[s] <= r8_tag[s-1];
-    for (int s = 1; s < 3; s++) r8_kind[s] <= r8_kind[s-1];
-    r8_a_re <= x3_re;
-    r8_a_im <= x3_im;
-  end
-
-  // Constant products
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      r8_ac[l] <= C8_W'(r8_a_re[l]) * C8_W'(COS_EIGHTH);
-      r8_as[l] <= C8_W'(r8_a_re[l]) * C8_W'(SIN_EIGHTH);
-      r8_ar[l] <= C8_W'(r8_a_re[l]) * C8_W'(ROOT_HALF);
-      r8_a1[l] <= C8_W'(r8_a_re[l]) <<< ROOT_FRAC;
-      r8_bc[l] <= C8_W'(r8_a_im[l]) * C8_W'(COS_EIGHTH);
-      r8_bs[l] <= C8_W'(r8_a_im[l]) * C8_W'(SIN_EIGHTH);
-      r8_br[l] <= C8_W'(r8_a_im[l]) * C8_W'(ROOT_HALF);
-      r8_b1[l] <= C8_W'(r8_a_im[l]) <<< ROOT_FRAC;
-    end
-  end
-
-  // Rotation by exp(+j pi k / 8) from the products of (a + jb)
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      case (r8_kind[1])
-        3'd1: begin
-          r8_sum_re[l] <= (C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_as[l]) + (C8_W + 1)'(r8_bc[l]);
-        end
-        3'd2: begin
-          r8_sum_re[l] <= (C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_ar[l]) + (C8_W + 1)'(r8_br[l]);
-        end
-        3'd3: begin
-          r8_sum_re[l] <= (C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_ac[l]) + (C8_W + 1)'(r8_bs[l]);
-        end
-        3'd4: begin
-          r8_sum_re[l] <= -(C8_W + 1)'(r8_b1[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_a1[l]);
-        end
-        3'd5: begin
-          r8_sum_re[l] <= -(C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
-        end
-        3'd6: begin
-          r8_sum_re[l] <= -(C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_ar[l]) - (C8_W + 1)'(r8_br[l]);
-        end
-        3'd7: begin
-          r8_sum_re[l] <= -(C8_W + 1)'(r8_ac[l]) - (C8_W + 1)'(r8_bs[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_as[l]) - (C8_W + 1)'(r8_bc[l]);
-        end
-        default: begin
-          r8_sum_re[l] <= (C8_W + 1)'(r8_a1[l]);
-          r8_sum_im[l] <= (C8_W + 1)'(r8_b1[l]);
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      r8_re[l] <= S3_W'((r8_sum_re[l] + (C8_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
-      r8_im[l] <= S3_W'((r8_sum_im[l] + (C8_W + 1)'(ROOT_ROUND)) >>> ROOT_FRAC);
-    end
-  end
-
-  ks_joint_est_sdf #(
-    .SPAN (8),
-    .IN_DW(S3_W)
-  ) u_span8 (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (r8_valid[3]),
-    .in_tag   (r8_tag[3]),
-    .in_re    (r8_re),
-    .in_im    (r8_im),
-    .out_valid(s4_valid),
-    .out_tag  (s4_tag),
-    .out_re   (s4_re),
-    .out_im   (s4_im)
-  );
-
-  // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= use8 ? s4_valid : x3_valid;
+    else out_valid <= use4 ? s3_valid : x2_valid;
   end
 
   always_ff @(posedge clk) begin
-    out_tag <= use8 ? s4_tag : x3_tag;
+    out_tag <= use4 ? s3_tag : x2_tag;
     for (int l = 0; l < L; l++) begin
-      out_data[l].re <= use8 ? OUT_W'(s4_re[l]) : OUT_W'(x3_re[l]);
-      out_data[l].im <= use8 ? OUT_W'(s4_im[l]) : OUT_W'(x3_im[l]);
+      out_data[l].re <= use4 ? OUT_W'(s3_re[l]) : OUT_W'(x2_re[l]);
+      out_data[l].im <= use4 ? OUT_W'(s3_im[l]) : OUT_W'(x2_im[l]);
     end
   end
 

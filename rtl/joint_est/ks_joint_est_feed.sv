@@ -17,10 +17,10 @@ module ks_joint_est_feed
   output logic                 busy,
 
   // Bank reads
-  output logic    [ENGINE_LANES-1:0]             rd_en,
-  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
-  output logic    [ENGINE_LANES-1:0][       5:0] rd_addr,
-  input  h_cplx_t [ENGINE_LANES-1:0]             rd_data,
+  output logic    [ENGINE_LANES-1:0]                rd_en,
+  output logic    [ENGINE_LANES-1:0][WS_BANK_W-1:0] rd_bank,
+  output logic    [ENGINE_LANES-1:0][WS_ADDR_W-1:0] rd_addr,
+  input  h_cplx_t [ENGINE_LANES-1:0]                rd_data,
 
   // Engine input
   output logic      out_valid,
@@ -49,7 +49,7 @@ module ks_joint_est_feed
   assign last_block = CLASS_W'((1 << class_bits) - 1);
   assign first_slot = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot = SLOT_W'(2) + SLOT_W'(qhalf);
-  assign last_step = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   // Block b is complete once (b + 1) W / 4 beats are written
   assign needed = (BEAT_W + 1)'((9'(block) + 9'd1) << (wlog - 3'd2));
@@ -84,7 +84,7 @@ module ks_joint_est_feed
   // ---------------------------------------------------------------------------
   // Bin reads and pilot codes
   // ---------------------------------------------------------------------------
-  // Sequence index 8 step + l of block b holds bin bitrev(index). The product
+  // Sequence index 16 step + l of block b holds bin bitrev(index). The product
   // for component q at that bin uses the pilot of subcarrier bin - q.
   job_tag_t                            tag_q;
   logic        [ENGINE_LANES-1:0][1:0] code_q;
@@ -101,12 +101,12 @@ module ks_joint_est_feed
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      index[l]      = 9'((9'(block) << wlog) + {2'b0, step, 3'(l)});
+      index[l]      = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
       bin[l]        = reverse_bits(index[l], log2n);
       subcarrier[l] = (bin[l] - 9'($signed(component))) & size_mask;
       rd_en[l]      = issue;
-      rd_bank[l]    = bank_of(index[l]);
-      rd_addr[l]    = index[l][8:3];
+      rd_bank[l]    = ws_bank_of(index[l]);
+      rd_addr[l]    = WS_ADDR_W'(index[l][8:LANE_BITS]);
     end
   end
 

@@ -17,14 +17,14 @@ module ks_joint_est_gram
   input pbar_t [SLOT_W+1:0] pbar,
 
   // Projection workspace
-  output logic     [ENGINE_LANES-1:0]             rd_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] rd_addr,
-  input  v_lanes_t                                rd_data,
-  output logic     [ENGINE_LANES-1:0]             wr_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] wr_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] wr_addr,
-  output v_lanes_t                                wr_data,
+  output logic     [ENGINE_LANES-1:0]                rd_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] rd_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] rd_addr,
+  input  v_lanes_t                                   rd_data,
+  output logic     [ENGINE_LANES-1:0]                wr_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] wr_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] wr_addr,
+  output v_lanes_t                                   wr_data,
 
   // Engine input
   output logic      out_valid,
@@ -41,7 +41,7 @@ module ks_joint_est_gram
   localparam int L = ENGINE_LANES;
   localparam int A_W = V_W + 1;
   localparam int P_W = A_W + PBAR_W + 1;
-  localparam int TREE_W = P_W + 3;
+  localparam int TREE_W = P_W + LANE_BITS;
   localparam int SQUARE_W = 2 * V_W;
 
   typedef enum logic [1:0] {
@@ -131,14 +131,14 @@ module ks_joint_est_gram
   assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
   assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : GRAM_INDEX_W'(4);
-  assign gram_groups = 5'((9'(taps) + 9'd7) >> 3);
+  assign gram_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS);
 
   // The first period only loads, so it ends once the last slot has landed
   assign period_end  = group == '0 ? GRAM_INDEX_W'(2 * qhalf + 1) : last_cycle;
   assign tap_groups  = gram_groups;
   assign class_bits  = log2n - 4'(wlog);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
-  assign last_step   = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   logic load_issue;
   logic compute_issue;
@@ -210,11 +210,11 @@ module ks_joint_est_gram
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({2'b0, step, 3'(l)}, 4'(wlog)));
-      else read_tap[l] = {group[3:0], 3'(l)};
+      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({1'b0, step, 4'(l)}, 4'(wlog)));
+      else read_tap[l] = {group[2:0], 4'(l)};
       rd_en[l]   = load_issue | tap_issue | channel_issue;
-      rd_bank[l] = bank_of({2'b0, read_tap[l]});
-      rd_addr[l] = {read_slot, read_tap[l][6:3]};
+      rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
+      rd_addr[l] = {read_slot, read_tap[l][6:4]};
     end
   end
 
@@ -286,7 +286,7 @@ module ks_joint_est_gram
   assign row_slot       = slot_of(qhalf, pair[4:3]);
   assign column_slot    = pair[2] ? 3'd2 : slot_of(qhalf, pair[1:0]);
   assign compute_buffer = ~group[0];
-  assign group_base     = {group - 5'd1, 3'd0};
+  assign group_base     = 8'({group - 5'd1, 4'd0});
 
   logic                           op_valid;
   logic signed [         A_W-1:0] op_a_re  [L];
@@ -433,49 +433,52 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Gram sums
   // ---------------------------------------------------------------------------
-  logic signed [      TREE_W-1:0] pair_re    [4];
-  logic signed [      TREE_W-1:0] pair_im    [4];
-  logic signed [      TREE_W-1:0] quad_re    [2];
-  logic signed [      TREE_W-1:0] quad_im    [2];
-  logic signed [         T_W-1:0] total_re;
-  logic signed [         T_W-1:0] total_im;
-  logic        [             2:0] tree_valid;
-  logic        [GRAM_INDEX_W-1:0] tree_entry [3];
-  logic        [             2:0] tree_last;
+  // Adder tree over the lanes, one level a cycle
+  localparam int TREE_LEVELS = LANE_BITS;
+
+  logic signed [TREE_W-1:0] level_re[TREE_LEVELS][L/2];
+  logic signed [TREE_W-1:0] level_im[TREE_LEVELS][L/2];
+  logic signed [   T_W-1:0] total_re;
+  logic signed [   T_W-1:0] total_im;
+  logic [TREE_LEVELS-1:0] tree_valid;
+  logic [GRAM_INDEX_W-1:0] tree_entry[TREE_LEVELS];
+  logic [TREE_LEVELS-1:0] tree_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tree_valid <= '0;
-    else tree_valid <= {tree_valid[1:0], side_gram[SIDE-1]};
+    else tree_valid <= {tree_valid[TREE_LEVELS-2:0], side_gram[SIDE-1]};
   end
 
   always_ff @(posedge clk) begin
     tree_entry[0] <= side_entry[SIDE-1];
-    tree_entry[1] <= tree_entry[0];
-    tree_entry[2] <= tree_entry[1];
-    tree_last     <= {tree_last[1:0], side_last[SIDE-1]};
-    for (int i = 0; i < 4; i++) begin
-      pair_re[i] <= TREE_W'(prod_re[2*i]) + TREE_W'(prod_re[2*i+1]);
-      pair_im[i] <= TREE_W'(prod_im[2*i]) + TREE_W'(prod_im[2*i+1]);
+    for (int v = 1; v < TREE_LEVELS; v++) tree_entry[v] <= tree_entry[v-1];
+    tree_last <= {tree_last[TREE_LEVELS-2:0], side_last[SIDE-1]};
+    for (int i = 0; i < L / 2; i++) begin
+      level_re[0][i] <= TREE_W'(prod_re[2*i]) + TREE_W'(prod_re[2*i+1]);
+      level_im[0][i] <= TREE_W'(prod_im[2*i]) + TREE_W'(prod_im[2*i+1]);
     end
-    for (int i = 0; i < 2; i++) begin
-      quad_re[i] <= pair_re[2*i] + pair_re[2*i+1];
-      quad_im[i] <= pair_im[2*i] + pair_im[2*i+1];
+    for (int v = 1; v < TREE_LEVELS; v++) begin
+      for (int i = 0; i < (L >> (v + 1)); i++) begin
+        level_re[v][i] <= level_re[v-1][2*i] + level_re[v-1][2*i+1];
+        level_im[v][i] <= level_im[v-1][2*i] + level_im[v-1][2*i+1];
+      end
     end
-    total_re <= T_W'(quad_re[0] + quad_re[1]);
-    total_im <= T_W'(quad_im[0] + quad_im[1]);
   end
+
+  assign total_re = T_W'(level_re[TREE_LEVELS-1][0]);
+  assign total_im = T_W'(level_im[TREE_LEVELS-1][0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram      <= '0;
       gram_done <= 1'b0;
     end else begin
-      gram_done <= tree_valid[2] & tree_last[2];
+      gram_done <= tree_valid[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_gram) begin
         gram <= '0;
-      end else if (tree_valid[2]) begin
-        gram[in_entries(tree_entry[2])].re <= gram[in_entries(tree_entry[2])].re + total_re;
-        gram[in_entries(tree_entry[2])].im <= gram[in_entries(tree_entry[2])].im + total_im;
+      end else if (tree_valid[TREE_LEVELS-1]) begin
+        gram[in_entries(tree_entry[TREE_LEVELS-1])].re <= gram[in_entries(tree_entry[TREE_LEVELS-1])].re + total_re;
+        gram[in_entries(tree_entry[TREE_LEVELS-1])].im <= gram[in_entries(tree_entry[TREE_LEVELS-1])].im + total_im;
       end
     end
   end
@@ -533,7 +536,7 @@ module ks_joint_est_gram
     if (tap_sum_q) begin
       tap_write_group_q <= tap_group_q;
       for (int l = 0; l < L; l++) begin
-        if (9'({tap_group_q, 3'(l)}) < 9'(taps)) begin
+        if (9'({tap_group_q, 4'(l)}) < 9'(taps)) begin
           tap_value_q[l].re <= round_tap(tap_acc_re[l]);
           tap_value_q[l].im <= round_tap(tap_acc_im[l]);
         end else begin
@@ -546,8 +549,8 @@ module ks_joint_est_gram
   always_comb begin
     for (int l = 0; l < L; l++) begin
       wr_en[l]   = tap_write_q;
-      wr_bank[l] = bank_of({2'b0, tap_write_group_q, 3'(l)});
-      wr_addr[l] = {3'(TAP_SLOT), tap_write_group_q};
+      wr_bank[l] = ws_bank_of({1'b0, tap_write_group_q, 4'(l)});
+      wr_addr[l] = {3'(TAP_SLOT), tap_write_group_q[2:0]};
     end
   end
 
@@ -556,12 +559,12 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Tap energy
   // ---------------------------------------------------------------------------
-  logic [SQUARE_W-1:0] square_q         [L];
-  logic [  SQUARE_W:0] energy_pair      [4];
-  logic [SQUARE_W+1:0] energy_quad      [2];
-  logic [SQUARE_W+2:0] energy_beat;
-  logic [         4:0] energy_valid;
-  logic [         3:0] energy_last;
+  localparam int ENERGY_W = SQUARE_W + LANE_BITS;
+
+  logic [SQUARE_W-1:0] square_q    [L];
+  logic [ENERGY_W-1:0] energy_level[LANE_BITS][L/2];
+  logic [ LANE_BITS:0] energy_valid;
+  logic [ LANE_BITS:0] energy_last;
   logic                tap_write_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -573,11 +576,11 @@ module ks_joint_est_gram
       taps_done        <= 1'b0;
     end else begin
       tap_write_last_q <= tap_sum_q && tap_group_q == 4'(tap_groups - 1'b1);
-      energy_valid     <= {energy_valid[3:0], tap_write_q};
-      energy_last      <= {energy_last[2:0], tap_write_last_q};
-      taps_done        <= energy_valid[3] & energy_last[3];
+      energy_valid     <= {energy_valid[LANE_BITS-1:0], tap_write_q};
+      energy_last      <= {energy_last[LANE_BITS-1:0], tap_write_last_q};
+      taps_done        <= energy_valid[LANE_BITS] & energy_last[LANE_BITS];
       if (start_taps) energy <= '0;
-      else if (energy_valid[3]) energy <= energy + E_W'(energy_beat);
+      else if (energy_valid[LANE_BITS]) energy <= energy + E_W'(energy_level[LANE_BITS-1][0]);
     end
   end
 
@@ -586,13 +589,14 @@ module ks_joint_est_gram
       square_q[l] <= SQUARE_W'(tap_value_q[l].re * tap_value_q[l].re)
                    + SQUARE_W'(tap_value_q[l].im * tap_value_q[l].im);
     end
-    for (int i = 0; i < 4; i++) begin
-      energy_pair[i] <= (SQUARE_W + 1)'(square_q[2*i]) + (SQUARE_W + 1)'(square_q[2*i+1]);
+    for (int i = 0; i < L / 2; i++) begin
+      energy_level[0][i] <= ENERGY_W'(square_q[2*i]) + ENERGY_W'(square_q[2*i+1]);
     end
-    for (int i = 0; i < 2; i++) begin
-      energy_quad[i] <= (SQUARE_W + 2)'(energy_pair[2*i]) + (SQUARE_W + 2)'(energy_pair[2*i+1]);
+    for (int v = 1; v < LANE_BITS; v++) begin
+      for (int i = 0; i < (L >> (v + 1)); i++) begin
+        energy_level[v][i] <= energy_level[v-1][2*i] + energy_level[v-1][2*i+1];
+      end
     end
-    energy_beat <= (SQUARE_W + 3)'(energy_quad[0]) + (SQUARE_W + 3)'(energy_quad[1]);
   end
 
   // ---------------------------------------------------------------------------

@@ -7,11 +7,11 @@ package ks_joint_est_pkg;
   // ---------------------------------------------------------------------------
   // Sizes and widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned ENGINE_LANES = 8;
+  localparam int unsigned ENGINE_LANES = 16;
+  localparam int unsigned LANE_BITS = 4;
   localparam int unsigned CMUL_LATENCY = 4;
-  localparam int unsigned BANKS = 8;
-  localparam int unsigned BANK_W = 3;
   localparam int unsigned IN_W = 18;
+  localparam int unsigned LANE_W = IN_W + 5;
   localparam int unsigned OUT_W = 26;
   localparam int unsigned V_W = 18;
   localparam int unsigned H_W = 21;
@@ -39,6 +39,18 @@ package ks_joint_est_pkg;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned SCALE_W = 5;
   localparam int unsigned LAG_SHIFT_W = 6;
+
+  // Workspace banks, one per lane
+  localparam int unsigned WS_BANKS = ENGINE_LANES;
+  localparam int unsigned WS_BANK_W = LANE_BITS;
+  localparam int unsigned WS_DEPTH = 64;
+  localparam int unsigned WS_ADDR_W = 6;
+  localparam int unsigned H_ADDR_W = 5;
+
+  // The writer's read port keeps the eight-bank form of a bin, its XOR bank
+  // and bits 8 to 3, and the top recovers the bin from the two
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = 3;
 
   // Up to 10 Gram entries of the off-centre block and 4 of the centre column
   localparam int unsigned GRAM_ENTRIES = 14;
@@ -109,10 +121,18 @@ package ks_joint_est_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // The bank of a workspace index is the XOR of its 3-bit digits. Any 8
-  // indices that differ only in 3 consecutive bits fall in 8 different banks.
+  // The bank of a workspace index is the XOR of its 4-bit digits. Any 16
+  // indices that differ only in 4 consecutive bits fall in 16 different banks.
+  function automatic logic [WS_BANK_W-1:0] ws_bank_of(input logic [8:0] index);
+    return index[3:0] ^ index[7:4] ^ {3'b0, index[8]};
+  endfunction
+
   function automatic logic [BANK_W-1:0] bank_of(input logic [8:0] index);
     return index[2:0] ^ index[5:3] ^ index[8:6];
+  endfunction
+
+  function automatic logic [8:0] bin_of(input logic [BANK_W-1:0] bank, input logic [5:0] upper);
+    return {upper, bank ^ upper[2:0] ^ upper[5:3]};
   endfunction
 
   function automatic logic [8:0] reverse_bits(input logic [8:0] value, input logic [3:0] width);
