@@ -28,13 +28,11 @@ package ks_joint_est_pkg;
   localparam int unsigned PBAR_FRAC = 16;
   localparam int unsigned WLOG_MIN = 5;
   localparam int unsigned WLOG_MAX = 7;
-  localparam int unsigned TAP_MAX = 128;
   localparam int unsigned TAP_W = 8;
   localparam int unsigned LAGS = 4;
   localparam int unsigned UNKNOWNS = 4;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned TAP_SLOT = 2;
-  localparam int unsigned V_SLOTS = 5;
   localparam int unsigned CLASS_W = 4;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned SCALE_W = 5;
@@ -45,11 +43,9 @@ package ks_joint_est_pkg;
   localparam int unsigned WS_BANK_W = LANE_BITS;
   localparam int unsigned WS_DEPTH = 64;
   localparam int unsigned WS_ADDR_W = 6;
-  localparam int unsigned H_ADDR_W = 5;
 
   // The writer's read port keeps the eight-bank form of a bin, its XOR bank
   // and bits 8 to 3, and the top recovers the bin from the two
-  localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_W = 3;
 
   // Up to 10 Gram entries of the off-centre block and 4 of the centre column
