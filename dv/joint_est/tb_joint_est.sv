@@ -946,6 +946,12 @@ module tb_joint_est;
     c.budget = 200;
     run_case(c, 1'b0);
 
+    // The setting that sizes the unit: what the first data symbol can afford
+    c = base_case("budget N=512 Q=4 L'=64", 9, 64, 48, 16, 2);
+    c.budget = 360;
+    c.pilots = 32;
+    run_case(c, 1'b0);
+
     // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols
     c = base_case("Q=0 N=256", 8, 32, 24, 4, 0);
     run_case(c, 1'b1);
