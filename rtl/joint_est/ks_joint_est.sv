@@ -352,9 +352,24 @@ module ks_joint_est
   logic                                     channel_done;
   logic                                     combine_busy;
 
+  logic                      mul_valid;
+  logic signed [MUL_A_W-1:0] mul_a_re [ENGINE_LANES];
+  logic signed [MUL_A_W-1:0] mul_a_im [ENGINE_LANES];
+  logic signed [MUL_B_W-1:0] mul_b_re [ENGINE_LANES];
+  logic signed [MUL_B_W-1:0] mul_b_im [ENGINE_LANES];
+  logic signed [MUL_P_W-1:0] mul_re   [ENGINE_LANES];
+  logic signed [MUL_P_W-1:0] mul_im   [ENGINE_LANES];
+
   ks_joint_est_combine u_combine (
     .clk            (clk),
     .rst_n          (rst_n),
+    .ext_valid      (mul_valid),
+    .ext_a_re       (mul_a_re),
+    .ext_a_im       (mul_a_im),
+    .ext_b_re       (mul_b_re),
+    .ext_b_im       (mul_b_im),
+    .mul_re         (mul_re),
+    .mul_im         (mul_im),
     .log2n          (log2n_q),
     .wlog           (wlog_q),
     .scale          (scale_q),
@@ -422,6 +437,13 @@ module ks_joint_est
     .wr_bank      (gram_wr_bank),
     .wr_addr      (gram_wr_addr),
     .wr_data      (gram_wr_data),
+    .mul_valid    (mul_valid),
+    .mul_a_re     (mul_a_re),
+    .mul_a_im     (mul_a_im),
+    .mul_b_re     (mul_b_re),
+    .mul_b_im     (mul_b_im),
+    .mul_re       (mul_re),
+    .mul_im       (mul_im),
     .out_valid    (channel_valid),
     .out_tag      (channel_tag),
     .out_data     (channel_data),

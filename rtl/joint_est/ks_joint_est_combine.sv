@@ -14,6 +14,15 @@ module ks_joint_est_combine
   input occ_table_t                 occ_table,
   input pilot_table_t               pilot_table,
 
+  // Shared multipliers, for the Gram path while no projection runs
+  input  logic                      ext_valid,
+  input  logic signed [MUL_A_W-1:0] ext_a_re  [ENGINE_LANES],
+  input  logic signed [MUL_A_W-1:0] ext_a_im  [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_re  [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_im  [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_re    [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_im    [ENGINE_LANES],
+
   // Engine output
   input logic       in_valid,
   input job_tag_t   in_tag,
@@ -149,21 +158,49 @@ module ks_joint_est_combine
 
   assign project_q = class_valid_q;
 
+  logic signed [MUL_A_W-1:0] mul_a_re[L];
+  logic signed [MUL_A_W-1:0] mul_a_im[L];
+  logic signed [MUL_B_W-1:0] mul_b_re[L];
+  logic signed [MUL_B_W-1:0] mul_b_im[L];
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      if (project_q) begin
+        mul_a_re[l] = MUL_A_W'(class_re_q[l]);
+        mul_a_im[l] = MUL_A_W'(class_im_q[l]);
+        mul_b_re[l] = MUL_B_W'(factor_q[l].re);
+        mul_b_im[l] = MUL_B_W'(factor_q[l].im);
+      end else begin
+        mul_a_re[l] = ext_a_re[l];
+        mul_a_im[l] = ext_a_im[l];
+        mul_b_re[l] = ext_b_re[l];
+        mul_b_im[l] = ext_b_im[l];
+      end
+    end
+  end
+
   for (genvar l = 0; l < L; l++) begin : g_class
     ks_joint_est_cmul #(
-      .A_W(NARROW_W),
-      .B_W(TW_W)
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
     ) u_cmul (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (project_q),
-      .a_re (class_re_q[l]),
-      .a_im (class_im_q[l]),
-      .b_re (factor_q[l].re),
-      .b_im (factor_q[l].im),
-      .p_re (prod_re[l]),
-      .p_im (prod_im[l])
+      .en   (project_q | ext_valid),
+      .a_re (mul_a_re[l]),
+      .a_im (mul_a_im[l]),
+      .b_re (mul_b_re[l]),
+      .b_im (mul_b_im[l]),
+      .p_re (mul_re[l]),
+      .p_im (mul_im[l])
     );
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      prod_re[l] = PROD_W'(mul_re[l]);
+      prod_im[l] = PROD_W'(mul_im[l]);
+    end
   end
 
   // Tag pipeline beside the multiplier, then the read of the running sum
@@ -444,6 +481,9 @@ module ks_joint_est_combine
 
   a_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && channel_q));
+
+  a_multipliers_shared_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(project_q && ext_valid));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

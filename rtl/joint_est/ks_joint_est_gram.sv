@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_gram.sv
-// Window energies, channel taps and channel transform feed
+// Gram sums, channel taps and channel transform feed
 // =============================================================================
 module ks_joint_est_gram
   import ks_joint_est_pkg::*;
@@ -25,6 +25,15 @@ module ks_joint_est_gram
   output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] wr_bank,
   output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] wr_addr,
   output v_lanes_t                                   wr_data,
+
+  // Shared multipliers
+  output logic                             mul_valid,
+  output logic signed [MUL_A_W-1:0]        mul_a_re [ENGINE_LANES],
+  output logic signed [MUL_A_W-1:0]        mul_a_im [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0]        mul_b_re [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0]        mul_b_im [ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0]        mul_re   [ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0]        mul_im   [ENGINE_LANES],
 
   // Engine input
   output logic      out_valid,
@@ -262,11 +271,17 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Group buffers
   // ---------------------------------------------------------------------------
-  v_cplx_t buffer[2][SLOT_W+2][L];
+  // Two arrays rather than one of two halves, because synthesis takes a
+  // single array of this size for a memory
+  v_cplx_t even_buffer[SLOT_W+2][L];
+  v_cplx_t odd_buffer [SLOT_W+2][L];
 
   always_ff @(posedge clk) begin
-    if (load_q) begin
-      for (int l = 0; l < L; l++) buffer[buffer_q][in_slots(read_slot_q)][l] <= rd_data[l];
+    if (load_q && !buffer_q) begin
+      for (int l = 0; l < L; l++) even_buffer[in_slots(read_slot_q)][l] <= rd_data[l];
+    end
+    if (load_q && buffer_q) begin
+      for (int l = 0; l < L; l++) odd_buffer[in_slots(read_slot_q)][l] <= rd_data[l];
     end
   end
 
@@ -315,8 +330,9 @@ module ks_joint_est_gram
       if (compute_issue) begin
         v_cplx_t row;
         v_cplx_t column;
-        row    = buffer[compute_buffer][in_slots(row_slot)][l];
-        column = buffer[compute_buffer][in_slots(column_slot)][l];
+        row    = compute_buffer ? odd_buffer[in_slots(row_slot)][l] : even_buffer[in_slots(row_slot)][l];
+        column = compute_buffer ? odd_buffer[in_slots(column_slot)][l]
+                                : even_buffer[in_slots(column_slot)][l];
         if (9'(group_base) + 9'(l) < 9'(taps)) begin
           op_a_re[l] <= A_W'(row.re);
           op_a_im[l] <= -A_W'(row.im);
@@ -351,24 +367,22 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Multipliers
   // ---------------------------------------------------------------------------
+  // The products are those of the combining's multipliers, which are idle
+  // once the projections are complete. Every product fits in P_W bits.
   logic signed [P_W-1:0] prod_re[L];
   logic signed [P_W-1:0] prod_im[L];
 
-  for (genvar l = 0; l < L; l++) begin : g_mac
-    ks_joint_est_cmul #(
-      .A_W(A_W),
-      .B_W(PBAR_W)
-    ) u_cmul (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (op_valid),
-      .a_re (op_a_re[l]),
-      .a_im (op_a_im[l]),
-      .b_re (op_b_re[l]),
-      .b_im (op_b_im[l]),
-      .p_re (prod_re[l]),
-      .p_im (prod_im[l])
-    );
+  assign mul_valid = op_valid;
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      mul_a_re[l] = MUL_A_W'(op_a_re[l]);
+      mul_a_im[l] = MUL_A_W'(op_a_im[l]);
+      mul_b_re[l] = MUL_B_W'(op_b_re[l]);
+      mul_b_im[l] = MUL_B_W'(op_b_im[l]);
+      prod_re[l]  = P_W'(mul_re[l]);
+      prod_im[l]  = P_W'(mul_im[l]);
+    end
   end
 
   // Side information beside the multiplier

@@ -38,6 +38,11 @@ package ks_joint_est_pkg;
   localparam int unsigned SCALE_W = 5;
   localparam int unsigned LAG_SHIFT_W = 6;
 
+  // Shared multipliers of the combining, also used by the Gram path
+  localparam int unsigned MUL_A_W = V_W + 3;
+  localparam int unsigned MUL_B_W = PBAR_W;
+  localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W + 1;
+
   // Workspace banks, one per lane
   localparam int unsigned WS_BANKS = ENGINE_LANES;
   localparam int unsigned WS_BANK_W = LANE_BITS;
