@@ -344,6 +344,7 @@ module ks_joint_est_combine
     return H_W'(value);
   endfunction
 
+  occ_entry_t               lane_entry [L];
   logic signed [WIDE_W-1:0] wide_re    [L];
   logic signed [WIDE_W-1:0] wide_im    [L];
   logic        [       8:0] channel_bin[L];
@@ -353,6 +354,20 @@ module ks_joint_est_combine
       wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
       wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
       channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step, 4'(l)} << class_bits);
+    end
+  end
+
+  // Lane l only reads bins whose four bits above the class are l, so its
+  // table read is built with those bits constant, 32 entries for each of
+  // the four class widths instead of all 512
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      case (class_bits)
+        4'd1:    lane_entry[l] = occ_table[{channel_bin[l][8:5], 4'(l), channel_bin[l][0]}];
+        4'd2:    lane_entry[l] = occ_table[{channel_bin[l][8:6], 4'(l), channel_bin[l][1:0]}];
+        4'd3:    lane_entry[l] = occ_table[{channel_bin[l][8:7], 4'(l), channel_bin[l][2:0]}];
+        default: lane_entry[l] = occ_table[{channel_bin[l][8], 4'(l), channel_bin[l][3:0]}];
+      endcase
     end
   end
 
@@ -372,8 +387,8 @@ module ks_joint_est_combine
         channel_value_q[l].re <= saturate_h((wide_re[l] + channel_half) >>> channel_drop);
         channel_value_q[l].im <= saturate_h((wide_im[l] + channel_half) >>> channel_drop);
         channel_bin_q[l]      <= channel_bin[l];
-        pilot_q[l]            <= occ_table[channel_bin[l]].kind == SC_PILOT;
-        pilot_index_q[l]      <= occ_table[channel_bin[l]].pilot;
+        pilot_q[l]            <= lane_entry[l].kind == SC_PILOT;
+        pilot_index_q[l]      <= lane_entry[l].pilot;
       end
     end
   end
@@ -478,6 +493,10 @@ module ks_joint_est_combine
   a_no_write_read_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
     v_wr_en[0] && v_rd_en[0] |-> v_wr_addr[0] != v_rd_addr[0] || v_wr_bank[0] != v_rd_bank[0]);
+
+  a_lane_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    channel_q |-> class_bits >= 4'd1 && class_bits <= 4'd4);
 
   a_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && channel_q));
