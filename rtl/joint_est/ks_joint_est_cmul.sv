@@ -22,34 +22,35 @@ module ks_joint_est_cmul
   localparam int P_W = A_W + B_W + 2;
 
   // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd).
-  // The sums are registered ahead of the multipliers at their exact widths,
-  // and each product is taken in two halves of its second operand, which
-  // keeps every multiplier inside one cycle at the slow corner.
-  localparam int LOW_W = (B_W + 1) / 2;
-  localparam int HIGH_W = B_W + 1 - LOW_W;
+  // Each product is taken in three parts of its second operand, the lower
+  // two unsigned and the top one signed, so that no cycle holds more than a
+  // narrow multiplier or a three-input sum at the slow corner.
+  localparam int PARTS = 3;
+  localparam int PART_W = (B_W + 1) / PARTS;
+  localparam int TOP_W = B_W + 1 - (PARTS - 1) * PART_W;
+  localparam int PART_P_W = A_W + PART_W + 2;
 
-  logic        [       2:0] en_q;
-  logic signed [   A_W-1:0] a_re_q;
-  logic signed [   A_W-1:0] a_im_q;
-  logic signed [     A_W:0] a_sum_q;
-  logic signed [     B_W:0] b_re_q;
-  logic signed [     B_W:0] b_diff_q;
-  logic signed [     B_W:0] b_sum_q;
-  logic signed [   P_W-1:0] both_low_q;
-  logic signed [   P_W-1:0] both_high_q;
-  logic signed [   P_W-1:0] real_low_q;
-  logic signed [   P_W-1:0] real_high_q;
-  logic signed [   P_W-1:0] imag_low_q;
-  logic signed [   P_W-1:0] imag_high_q;
-  logic signed [   P_W-1:0] both_q;
-  logic signed [   P_W-1:0] real_q;
-  logic signed [   P_W-1:0] imag_q;
-  logic signed [   LOW_W:0] both_low;
-  logic signed [   LOW_W:0] real_low;
-  logic signed [   LOW_W:0] imag_low;
-  logic signed [HIGH_W-1:0] both_high;
-  logic signed [HIGH_W-1:0] real_high;
-  logic signed [HIGH_W-1:0] imag_high;
+  typedef logic signed [PART_P_W-1:0] part_product_t;
+
+  logic        [    2:0] en_q;
+  logic signed [  A_W-1:0] a_re_q;
+  logic signed [  A_W-1:0] a_im_q;
+  logic signed [    A_W:0] a_sum_q;
+  logic signed [    B_W:0] b_re_q;
+  logic signed [    B_W:0] b_diff_q;
+  logic signed [    B_W:0] b_sum_q;
+  part_product_t           both_part_q[PARTS];
+  part_product_t           real_part_q[PARTS];
+  part_product_t           imag_part_q[PARTS];
+  logic signed [  P_W-1:0] both_q;
+  logic signed [  P_W-1:0] real_q;
+  logic signed [  P_W-1:0] imag_q;
+  logic signed [ PART_W:0] both_low   [PARTS-1];
+  logic signed [ PART_W:0] real_low   [PARTS-1];
+  logic signed [ PART_W:0] imag_low   [PARTS-1];
+  logic signed [TOP_W-1:0] both_top;
+  logic signed [TOP_W-1:0] real_top;
+  logic signed [TOP_W-1:0] imag_top;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) en_q <= '0;
@@ -68,31 +69,40 @@ module ks_joint_est_cmul
     end
   end
 
-  // The low half is unsigned and the high half carries the sign
-  assign both_low  = $signed({1'b0, b_re_q[LOW_W-1:0]});
-  assign real_low  = $signed({1'b0, b_diff_q[LOW_W-1:0]});
-  assign imag_low  = $signed({1'b0, b_sum_q[LOW_W-1:0]});
-  assign both_high = b_re_q[B_W:LOW_W];
-  assign real_high = b_diff_q[B_W:LOW_W];
-  assign imag_high = b_sum_q[B_W:LOW_W];
+  // Operand parts
+  for (genvar k = 0; k < PARTS - 1; k++) begin : g_low
+    assign both_low[k] = $signed({1'b0, b_re_q[k*PART_W+:PART_W]});
+    assign real_low[k] = $signed({1'b0, b_diff_q[k*PART_W+:PART_W]});
+    assign imag_low[k] = $signed({1'b0, b_sum_q[k*PART_W+:PART_W]});
+  end
 
+  assign both_top = b_re_q[B_W-:TOP_W];
+  assign real_top = b_diff_q[B_W-:TOP_W];
+  assign imag_top = b_sum_q[B_W-:TOP_W];
+
+  // Part products
   always_ff @(posedge clk) begin
     if (en_q[0]) begin
-      both_low_q  <= P_W'(a_sum_q) * P_W'(both_low);
-      both_high_q <= P_W'(a_sum_q) * P_W'(both_high);
-      real_low_q  <= P_W'(a_re_q) * P_W'(real_low);
-      real_high_q <= P_W'(a_re_q) * P_W'(real_high);
-      imag_low_q  <= P_W'(a_im_q) * P_W'(imag_low);
-      imag_high_q <= P_W'(a_im_q) * P_W'(imag_high);
+      for (int k = 0; k < PARTS - 1; k++) begin
+        both_part_q[k] <= a_sum_q * both_low[k];
+        real_part_q[k] <= a_re_q * real_low[k];
+        imag_part_q[k] <= a_im_q * imag_low[k];
+      end
+      both_part_q[PARTS-1] <= a_sum_q * both_top;
+      real_part_q[PARTS-1] <= a_re_q * real_top;
+      imag_part_q[PARTS-1] <= a_im_q * imag_top;
     end
   end
 
   // Products
   always_ff @(posedge clk) begin
     if (en_q[1]) begin
-      both_q <= (both_high_q <<< LOW_W) + both_low_q;
-      real_q <= (real_high_q <<< LOW_W) + real_low_q;
-      imag_q <= (imag_high_q <<< LOW_W) + imag_low_q;
+      both_q <= (P_W'(both_part_q[2]) <<< (2 * PART_W)) + (P_W'(both_part_q[1]) <<< PART_W)
+        + P_W'(both_part_q[0]);
+      real_q <= (P_W'(real_part_q[2]) <<< (2 * PART_W)) + (P_W'(real_part_q[1]) <<< PART_W)
+        + P_W'(real_part_q[0]);
+      imag_q <= (P_W'(imag_part_q[2]) <<< (2 * PART_W)) + (P_W'(imag_part_q[1]) <<< PART_W)
+        + P_W'(imag_part_q[0]);
     end
   end
 
