@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_solve.sv
-// Reduced phase-noise system, LDL solve in fixed point
+// Reduced phase-noise system, fraction-free solve in fixed point
 // =============================================================================
 module ks_joint_est_solve
   import ks_joint_est_pkg::*;
@@ -18,14 +18,19 @@ module ks_joint_est_solve
 );
 
   localparam int REG_W = 24;
-  localparam int REGS = 32;
+  localparam int REGS = 20;
   localparam int REG_ID_W = 5;
   localparam int M_W = 48;
   localparam int PROD_W = 2 * REG_W + 1;
-  localparam int ACC_W = 44;
-  localparam int FIXED_SHIFT = 18;
+  localparam int SUM_W = PROD_W + 2;
+  localparam int SHIFT_W = 6;
   localparam int DIAG_LEAD = 20;
   localparam int RECIP_MIN = 256;
+  localparam int RECIP_LATENCY = 6;
+  localparam int SOLVE_LANES = UNKNOWNS / 2;
+
+  // Results are Q.20, so a quotient n / det is n mant >> (exp - 5)
+  localparam int TO_RESULT = 5;
 
   typedef struct packed {
     logic signed [REG_W-1:0] im;
@@ -40,142 +45,155 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Program
   // ---------------------------------------------------------------------------
-  // Register 0 holds zero, 1 to 10 the lower triangle of the off-centre
-  // block, 11 to 14 the right-hand side, 15 to 20 the factor L and 21 to 24
-  // the result.
+  // Every op of a lane is dst = (d x - y' z') >> shift, rounded and
+  // saturated, with d the real part of a register. A reduction step takes
+  // its pivot as d and shifts by the pivot's leading one plus one, which
+  // keeps the reduced block at the scale of the original. The three ops of a
+  // 2x2 closed form share one shift, so their quotients need no correction.
   typedef enum logic [1:0] {
-    OP_MAC   = 2'd0,
-    OP_RECIP = 2'd1,
-    OP_END   = 2'd2
+    OP_REDUCE = 2'd0,
+    OP_SCALE  = 2'd1,
+    OP_RECIP  = 2'd2,
+    OP_END    = 2'd3
   } op_kind_e;
 
+  typedef logic [REG_ID_W-1:0] reg_id_t;
+
   typedef struct packed {
-    op_kind_e            kind;
-    logic                negate;
-    logic                conj_y;
-    logic                conj_z;
-    logic                scale;
-    logic [1:0]          recip;
-    logic [2:0]          offset;
-    logic [REG_ID_W-1:0] dst;
-    logic [REG_ID_W-1:0] x;
-    logic [REG_ID_W-1:0] y;
-    logic [REG_ID_W-1:0] z;
+    op_kind_e kind;
+    logic     conj_y;
+    logic     conj_z;
+    reg_id_t  dst;
+    reg_id_t  d;
+    reg_id_t  x;
+    reg_id_t  y;
+    reg_id_t  z;
+    reg_id_t  lead_a;
+    reg_id_t  lead_b;
   } op_t;
 
-  localparam logic [REG_ID_W-1:0] R_ZERO = 5'd0;
-  localparam logic [REG_ID_W-1:0] A00 = 5'd1, A10 = 5'd2, A11 = 5'd3, A20 = 5'd4, A21 = 5'd5;
-  localparam logic [REG_ID_W-1:0] A22 = 5'd6, A30 = 5'd7, A31 = 5'd8, A32 = 5'd9, A33 = 5'd10;
-  localparam logic [REG_ID_W-1:0] B0 = 5'd11, B1 = 5'd12, B2 = 5'd13, B3 = 5'd14;
-  localparam logic [REG_ID_W-1:0] L10 = 5'd15, L20 = 5'd16, L21 = 5'd17;
-  localparam logic [REG_ID_W-1:0] L30 = 5'd18, L31 = 5'd19, L32 = 5'd20;
-  localparam logic [REG_ID_W-1:0] U0 = 5'd21, U1 = 5'd22, U2 = 5'd23, U3 = 5'd24;
+  // Register map of a lane
+  localparam reg_id_t R_ZERO = 5'd0;
+  localparam reg_id_t A00 = 5'd1, A10 = 5'd2, A11 = 5'd3, A20 = 5'd4, A21 = 5'd5;
+  localparam reg_id_t A22 = 5'd6, A30 = 5'd7, A31 = 5'd8, A32 = 5'd9, A33 = 5'd10;
+  localparam reg_id_t B0 = 5'd11, B1 = 5'd12, B2 = 5'd13, B3 = 5'd14;
+  localparam reg_id_t DET = 5'd15, N_LOW = 5'd16, N_HIGH = 5'd17, U_LOW = 5'd18, U_HIGH = 5'd19;
+  localparam reg_id_t INPUTS = 5'd15;
 
-  // A reciprocal's product is shifted by exp - 3 into L (Q.18) and by
-  // exp - 5 into a result (Q.20)
-  localparam logic [2:0] TO_FACTOR = 3'd3;
-  localparam logic [2:0] TO_RESULT = 3'd5;
-
-  function automatic op_t recip_op(input logic [1:0] index, input logic [REG_ID_W-1:0] source);
-    recip_op       = '0;
-    recip_op.kind  = OP_RECIP;
-    recip_op.recip = index;
-    recip_op.y     = source;
+  function automatic op_t reduce_op(input reg_id_t dst, input reg_id_t d, input reg_id_t y,
+                                    input logic conj_y, input reg_id_t z, input logic conj_z,
+                                    input reg_id_t lead_a, input reg_id_t lead_b);
+    reduce_op        = '0;
+    reduce_op.kind   = OP_REDUCE;
+    reduce_op.dst    = dst;
+    reduce_op.d      = d;
+    reduce_op.x      = dst;
+    reduce_op.y      = y;
+    reduce_op.conj_y = conj_y;
+    reduce_op.z      = z;
+    reduce_op.conj_z = conj_z;
+    reduce_op.lead_a = lead_a;
+    reduce_op.lead_b = lead_b;
   endfunction
 
-  function automatic op_t scale_op(input logic [REG_ID_W-1:0] dst,
-                                   input logic [REG_ID_W-1:0] source, input logic [1:0] index,
-                                   input logic [2:0] offset);
-    scale_op        = '0;
-    scale_op.kind   = OP_MAC;
-    scale_op.scale  = 1'b1;
-    scale_op.recip  = index;
-    scale_op.offset = offset;
-    scale_op.dst    = dst;
-    scale_op.x      = R_ZERO;
-    scale_op.y      = source;
+  // Entry (i, j) of the block below pivot k: p a_ij - a_ik conj(a_jk)
+  function automatic op_t step_op(input reg_id_t dst, input reg_id_t pivot, input reg_id_t y,
+                                  input reg_id_t z, input logic conj_z);
+    return reduce_op(dst, pivot, y, 1'b0, z, conj_z, pivot, pivot);
   endfunction
 
-  // dst = dst - y' z', the primes conjugating where asked
-  function automatic op_t mac_op(input logic [REG_ID_W-1:0] dst, input logic conj_y,
-                                 input logic [REG_ID_W-1:0] y, input logic conj_z,
-                                 input logic [REG_ID_W-1:0] z);
-    mac_op        = '0;
-    mac_op.kind   = OP_MAC;
-    mac_op.negate = 1'b1;
-    mac_op.conj_y = conj_y;
-    mac_op.conj_z = conj_z;
-    mac_op.dst    = dst;
-    mac_op.x      = dst;
-    mac_op.y      = y;
-    mac_op.z      = z;
+  // 2x2 closed form on [a conj(c); c b] u = [f; g], written to fresh registers
+  function automatic op_t closed_op(input reg_id_t dst, input reg_id_t d, input reg_id_t x,
+                                    input reg_id_t y, input logic conj_y, input reg_id_t z,
+                                    input logic conj_z, input reg_id_t a, input reg_id_t b);
+    closed_op   = reduce_op(dst, d, y, conj_y, z, conj_z, a, b);
+    closed_op.x = x;
   endfunction
 
-  // Each column of the right-looking LDL^H scales its pivot's reciprocal into
-  // L, then updates the trailing block and the right-hand side in place. The
-  // ops on the pivot path come first, so in-order issue waits least.
-  function automatic op_t program_op(input logic [1:0] system, input logic [5:0] step);
+  function automatic op_t scale_op(input reg_id_t dst, input reg_id_t source);
+    scale_op      = '0;
+    scale_op.kind = OP_SCALE;
+    scale_op.dst  = dst;
+    scale_op.y    = source;
+  endfunction
+
+  function automatic op_t recip_op(input reg_id_t source);
+    recip_op      = '0;
+    recip_op.kind = OP_RECIP;
+    recip_op.y    = source;
+  endfunction
+
+  // Both lanes run the same program. At Q=4 the lower lane holds the system
+  // in reverse order, so each lane reduces away two unknowns and solves the
+  // remaining 2x2 block, and no back substitution is left. Within a lane the
+  // ops issue in order, so the reciprocal comes after the numerators, which
+  // are ready first.
+  function automatic op_t program_op(input logic [1:0] system, input logic lane,
+                                     input logic [4:0] step);
     op_t result;
     result      = '0;
     result.kind = OP_END;
-    if (system == 2'd1) begin
+    if (system == 2'd1 && !lane) begin
       case (step)
-        6'd0:    result = recip_op(2'd0, A00);
-        6'd1:    result = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2:    result = mac_op(A11, 1'b0, L10, 1'b1, A10);
-        6'd3:    result = recip_op(2'd1, A11);
-        6'd4:    result = mac_op(B1, 1'b0, L10, 1'b0, B0);
-        6'd5:    result = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd6:    result = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd7:    result = mac_op(U0, 1'b1, L10, 1'b0, U1);
+        5'd0:    result = closed_op(DET, A00, A11, A10, 1'b0, A10, 1'b1, A00, A11);
+        5'd1:    result = closed_op(N_LOW, A11, B0, A10, 1'b1, B1, 1'b0, A00, A11);
+        5'd2:    result = closed_op(N_HIGH, A00, B1, A10, 1'b0, B0, 1'b0, A00, A11);
+        5'd3:    result = recip_op(DET);
+        5'd4:    result = scale_op(U_LOW, N_LOW);
+        5'd5:    result = scale_op(U_HIGH, N_HIGH);
         default: result.kind = OP_END;
       endcase
-    end else begin
+    end else if (system == 2'd2) begin
       case (step)
-        // Column 0
-        6'd0:    result = recip_op(2'd0, A00);
-        6'd1:    result = scale_op(L10, A10, 2'd0, TO_FACTOR);
-        6'd2:    result = scale_op(L20, A20, 2'd0, TO_FACTOR);
-        6'd3:    result = scale_op(L30, A30, 2'd0, TO_FACTOR);
-        6'd4:    result = mac_op(A11, 1'b0, L10, 1'b1, A10);
-        6'd5:    result = recip_op(2'd1, A11);
-        6'd6:    result = mac_op(A21, 1'b0, L20, 1'b1, A10);
-        6'd7:    result = mac_op(A31, 1'b0, L30, 1'b1, A10);
-        6'd8:    result = mac_op(A22, 1'b0, L20, 1'b1, A20);
-        6'd9:    result = mac_op(A32, 1'b0, L30, 1'b1, A20);
-        6'd10:   result = mac_op(A33, 1'b0, L30, 1'b1, A30);
-        6'd11:   result = mac_op(B1, 1'b0, L10, 1'b0, B0);
-        6'd12:   result = mac_op(B2, 1'b0, L20, 1'b0, B0);
-        6'd13:   result = mac_op(B3, 1'b0, L30, 1'b0, B0);
-        // Column 1
-        6'd14:   result = scale_op(L21, A21, 2'd1, TO_FACTOR);
-        6'd15:   result = scale_op(L31, A31, 2'd1, TO_FACTOR);
-        6'd16:   result = mac_op(A22, 1'b0, L21, 1'b1, A21);
-        6'd17:   result = recip_op(2'd2, A22);
-        6'd18:   result = mac_op(A32, 1'b0, L31, 1'b1, A21);
-        6'd19:   result = mac_op(A33, 1'b0, L31, 1'b1, A31);
-        6'd20:   result = mac_op(B2, 1'b0, L21, 1'b0, B1);
-        6'd21:   result = mac_op(B3, 1'b0, L31, 1'b0, B1);
-        // Column 2
-        6'd22:   result = scale_op(L32, A32, 2'd2, TO_FACTOR);
-        6'd23:   result = mac_op(A33, 1'b0, L32, 1'b1, A32);
-        6'd24:   result = recip_op(2'd3, A33);
-        6'd25:   result = mac_op(B3, 1'b0, L32, 1'b0, B2);
-        // Diagonal scaling and back substitution, column by column
-        6'd26:   result = scale_op(U0, B0, 2'd0, TO_RESULT);
-        6'd27:   result = scale_op(U1, B1, 2'd1, TO_RESULT);
-        6'd28:   result = scale_op(U2, B2, 2'd2, TO_RESULT);
-        6'd29:   result = scale_op(U3, B3, 2'd3, TO_RESULT);
-        6'd30:   result = mac_op(U2, 1'b1, L32, 1'b0, U3);
-        6'd31:   result = mac_op(U1, 1'b1, L31, 1'b0, U3);
-        6'd32:   result = mac_op(U0, 1'b1, L30, 1'b0, U3);
-        6'd33:   result = mac_op(U1, 1'b1, L21, 1'b0, U2);
-        6'd34:   result = mac_op(U0, 1'b1, L20, 1'b0, U2);
-        6'd35:   result = mac_op(U0, 1'b1, L10, 1'b0, U1);
+        // Pivot a00
+        5'd0:    result = step_op(A11, A00, A10, A10, 1'b1);
+        5'd1:    result = step_op(A31, A00, A30, A10, 1'b1);
+        5'd2:    result = step_op(A33, A00, A30, A30, 1'b1);
+        5'd3:    result = step_op(A21, A00, A20, A10, 1'b1);
+        5'd4:    result = step_op(A32, A00, A30, A20, 1'b1);
+        5'd5:    result = step_op(A22, A00, A20, A20, 1'b1);
+        5'd6:    result = step_op(B1, A00, A10, B0, 1'b0);
+        5'd7:    result = step_op(B2, A00, A20, B0, 1'b0);
+        5'd8:    result = step_op(B3, A00, A30, B0, 1'b0);
+        // Pivot a11
+        5'd9:    result = step_op(A33, A11, A31, A31, 1'b1);
+        5'd10:   result = step_op(A32, A11, A31, A21, 1'b1);
+        5'd11:   result = step_op(A22, A11, A21, A21, 1'b1);
+        5'd12:   result = step_op(B2, A11, A21, B1, 1'b0);
+        5'd13:   result = step_op(B3, A11, A31, B1, 1'b0);
+        // Closed form on the block of a22, a32 and a33
+        5'd14:   result = closed_op(DET, A22, A33, A32, 1'b0, A32, 1'b1, A22, A33);
+        5'd15:   result = closed_op(N_LOW, A33, B2, A32, 1'b1, B3, 1'b0, A22, A33);
+        5'd16:   result = closed_op(N_HIGH, A22, B3, A32, 1'b0, B2, 1'b0, A22, A33);
+        5'd17:   result = recip_op(DET);
+        5'd18:   result = scale_op(U_LOW, N_LOW);
+        5'd19:   result = scale_op(U_HIGH, N_HIGH);
         default: result.kind = OP_END;
       endcase
     end
     return result;
+  endfunction
+
+  // Source entry of each register of the lower lane, and whether it is
+  // conjugated
+  function automatic logic [4:0] reversed_entry(input int index);
+    // {conjugate, entry}
+    case (index)
+      0:       return {1'b0, 4'd9};
+      1:       return {1'b1, 4'd8};
+      2:       return {1'b0, 4'd5};
+      3:       return {1'b1, 4'd7};
+      4:       return {1'b1, 4'd4};
+      5:       return {1'b0, 4'd2};
+      6:       return {1'b1, 4'd6};
+      7:       return {1'b1, 4'd3};
+      8:       return {1'b1, 4'd1};
+      9:       return {1'b0, 4'd0};
+      10:      return {1'b0, 4'd13};
+      11:      return {1'b0, 4'd12};
+      12:      return {1'b0, 4'd11};
+      default: return {1'b0, 4'd10};
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -211,13 +229,12 @@ module ks_joint_est_solve
   endfunction
 
   typedef enum logic [2:0] {
-    S_IDLE  = 3'd0,
-    S_LAGS  = 3'd1,
-    S_FORM  = 3'd2,
-    S_NORM  = 3'd3,
-    S_LOAD  = 3'd4,
-    S_RUN   = 3'd5,
-    S_DRAIN = 3'd6
+    S_IDLE = 3'd0,
+    S_LAGS = 3'd1,
+    S_FORM = 3'd2,
+    S_NORM = 3'd3,
+    S_LOAD = 3'd4,
+    S_RUN  = 3'd5
   } state_e;
 
   state_e                     state;
@@ -263,93 +280,33 @@ module ks_joint_est_solve
     return REG_W'(shifted);
   endfunction
 
-  function automatic logic signed [REG_W-1:0] clamp(input logic signed [ACC_W-1:0] value);
-    if (value > ACC_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
-    if (value < -ACC_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
+  function automatic logic signed [REG_W-1:0] clamp(input logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
+    if (value < -SUM_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
     return REG_W'(value);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Register file and scoreboard
-  // ---------------------------------------------------------------------------
-  reg_cplx_t                regs           [    REGS];
-  logic      [    REGS-1:0] ready;
-  logic      [        15:0] recip_mant     [UNKNOWNS];
-  logic      [         5:0] recip_exp      [UNKNOWNS];
-  logic      [UNKNOWNS-1:0] recip_ready;
-  logic      [         5:0] pc;
-  op_t                      op;
-  logic                     operands_ready;
-  logic                     issue;
-  logic                     load;
-  logic                     write_back;
-  logic      [REG_ID_W-1:0] written_dst;
-  reg_cplx_t                written;
-  reg_cplx_t                fetch_x;
-  reg_cplx_t                fetch_y;
-  reg_cplx_t                fetch_z;
-  logic                     have_x;
-  logic                     have_y;
-  logic                     have_z;
 
-  localparam int PIPE = CMUL_LATENCY + 2;
-
-  logic [ PIPE-1:0] in_flight;
-  logic             recip_busy;
-  logic             recip_bypass;
-
-  logic             recip_issue;
-  logic [REG_W-2:0] recip_in;
-  logic             recip_valid;
-  logic [     15:0] recip_out_mant;
-  logic [      5:0] recip_out_exp;
-  logic [      1:0] recip_index    [7];
-  logic [      6:0] recip_pending;
-
-  assign op = program_op(qhalf, pc);
-
-  // A result being written this cycle is taken straight from the write port
-  always_comb begin
-    fetch_x = regs[op.x];
-    fetch_y = regs[op.y];
-    fetch_z = regs[op.z];
-    have_x  = ready[op.x];
-    have_y  = ready[op.y];
-    have_z  = ready[op.z];
-    if (write_back && written_dst == op.x) begin
-      fetch_x = written;
-      have_x  = 1'b1;
+  function automatic logic [SHIFT_W-1:0] lead_of(input logic [REG_W-1:0] value);
+    lead_of = '0;
+    for (int b = 0; b < REG_W; b++) begin
+      if (value[b]) lead_of = SHIFT_W'(b);
     end
-    if (write_back && written_dst == op.y) begin
-      fetch_y = written;
-      have_y  = 1'b1;
-    end
-    if (write_back && written_dst == op.z) begin
-      fetch_z = written;
-      have_z  = 1'b1;
-    end
-  end
-
-  always_comb begin
-    operands_ready = 1'b1;
-    if (op.kind == OP_RECIP) begin
-      operands_ready = have_y;
-    end else if (op.kind == OP_MAC) begin
-      if (!have_x || !have_y) operands_ready = 1'b0;
-      if (op.scale ? !(recip_ready[op.recip] || recip_bypass) : !have_z) operands_ready = 1'b0;
-    end
-  end
-
-  assign issue = state == S_RUN && op.kind != OP_END && operands_ready;
-  assign load  = state == S_LOAD;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
+  logic [SOLVE_LANES-1:0] lane_finished;
+  logic                   load;
+  logic                   run;
+
+  assign load = state == S_LOAD;
+  assign run  = state == S_RUN;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= S_IDLE;
-      pc         <= '0;
       norm_shift <= '0;
       done       <= 1'b0;
     end else begin
@@ -362,16 +319,9 @@ module ks_joint_est_solve
           norm_shift <= lead > 6'(DIAG_LEAD) ? lead - 6'(DIAG_LEAD) : '0;
           state      <= S_LOAD;
         end
-        S_LOAD: begin
-          pc    <= '0;
-          state <= S_RUN;
-        end
+        S_LOAD:  state <= S_RUN;
         S_RUN: begin
-          if (issue) pc <= pc + 1'b1;
-          if (op.kind == OP_END) state <= S_DRAIN;
-        end
-        S_DRAIN: begin
-          if (!(|in_flight) && !recip_busy) begin
+          if (&lane_finished) begin
             state <= S_IDLE;
             done  <= 1'b1;
           end
@@ -404,177 +354,266 @@ module ks_joint_est_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply-add pipeline
+  // Lanes
   // ---------------------------------------------------------------------------
-  // Issue, products, sums, rounded shift, then dst = x -+ product is written
-  // and ready in the next cycle.
-  op_t                      stage_op     [          PIPE];
-  reg_cplx_t                operand_x    [          PIPE];
-  logic signed [ REG_W-1:0] operand_y_re;
-  logic signed [ REG_W-1:0] operand_y_im;
-  logic signed [ REG_W-1:0] operand_z_re;
-  logic signed [ REG_W-1:0] operand_z_im;
-  logic        [       5:0] stage_shift  [CMUL_LATENCY+1];
-  logic signed [PROD_W-1:0] prod_re;
-  logic signed [PROD_W-1:0] prod_im;
-  logic signed [ ACC_W-1:0] term_re;
-  logic signed [ ACC_W-1:0] term_im;
-  logic signed [ ACC_W-1:0] result_re;
-  logic signed [ ACC_W-1:0] result_im;
-  logic                     mac_issue;
-  logic        [      15:0] issue_mant;
-  logic        [       5:0] issue_exp;
+  reg_cplx_t result_low [SOLVE_LANES];
+  reg_cplx_t result_high[SOLVE_LANES];
 
-  assign mac_issue   = issue && op.kind == OP_MAC;
-  assign write_back  = in_flight[PIPE-1];
-  assign written_dst = stage_op[PIPE-1].dst;
-  assign written.re  = clamp(result_re);
-  assign written.im  = clamp(result_im);
-  assign issue_mant  = recip_bypass ? recip_out_mant : recip_mant[op.recip];
-  assign issue_exp   = recip_bypass ? recip_out_exp : recip_exp[op.recip];
+  for (genvar lane = 0; lane < SOLVE_LANES; lane++) begin : g_lane
+    reg_cplx_t                    regs           [          REGS];
+    logic        [      REGS-1:0] ready;
+    logic        [           4:0] pc;
+    op_t                          op;
+    logic signed [     REG_W-1:0] pivot;
+    reg_cplx_t                    fetch_x;
+    reg_cplx_t                    fetch_y;
+    reg_cplx_t                    fetch_z;
+    logic                         operands_ready;
+    logic                         issue;
+    logic                         unit_issue;
+    logic                         recip_issue;
+    logic        [CMUL_LATENCY:0] in_flight;
+    reg_id_t                      stage_dst      [CMUL_LATENCY+1];
+    logic        [   SHIFT_W-1:0] stage_shift    [CMUL_LATENCY+1];
+    logic        [   SHIFT_W-1:0] issue_shift;
+    logic                         write_back;
+    reg_id_t                      write_dst;
+    reg_cplx_t                    written;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_flight <= '0;
-    else in_flight <= {in_flight[PIPE-2:0], mac_issue};
-  end
+    assign op      = program_op(qhalf, lane[0], pc);
+    assign pivot   = regs[op.d].re;
+    assign fetch_x = regs[op.x];
+    assign fetch_y = regs[op.y];
+    assign fetch_z = regs[op.z];
 
-  always_ff @(posedge clk) begin
-    stage_op[0] <= op;
-    for (int s = 1; s < PIPE; s++) stage_op[s] <= stage_op[s-1];
-    if (mac_issue) begin
-      operand_x[0] <= fetch_x;
-      operand_y_re <= fetch_y.re;
-      operand_y_im <= op.conj_y ? -fetch_y.im : fetch_y.im;
-      if (op.scale) begin
-        operand_z_re   <= REG_W'({1'b0, issue_mant});
-        operand_z_im   <= '0;
-        stage_shift[0] <= issue_exp - 6'(op.offset);
+    // -------------------------------------------------------------------------
+    // Issue
+    // -------------------------------------------------------------------------
+    logic                     recip_valid;
+    logic                     recip_ready;
+    logic [             15:0] recip_out_mant;
+    logic [              5:0] recip_out_exp;
+    logic [             15:0] recip_mant;
+    logic [              5:0] recip_exp;
+    logic [             15:0] issue_mant;
+    logic [              5:0] issue_exp;
+    logic [RECIP_LATENCY-1:0] recip_pending;
+
+    // A reciprocal leaving the pipeline this cycle is taken straight away
+    assign issue_mant = recip_ready ? recip_mant : recip_out_mant;
+    assign issue_exp  = recip_ready ? recip_exp : recip_out_exp;
+
+    always_comb begin
+      case (op.kind)
+        OP_REDUCE:
+        operands_ready = ready[op.d] && ready[op.x] && ready[op.y] && ready[op.z]
+          && ready[op.lead_a] && ready[op.lead_b];
+        OP_SCALE: operands_ready = ready[op.y] && (recip_ready || recip_valid);
+        OP_RECIP: operands_ready = ready[op.y];
+        default: operands_ready = 1'b0;
+      endcase
+    end
+
+    assign issue       = run && operands_ready;
+    assign unit_issue  = issue && (op.kind == OP_REDUCE || op.kind == OP_SCALE);
+    assign recip_issue = issue && op.kind == OP_RECIP;
+
+    always_comb begin
+      if (op.kind == OP_SCALE) issue_shift = SHIFT_W'(issue_exp) - SHIFT_W'(TO_RESULT);
+      else issue_shift = lead_of(regs[op.lead_a].re | regs[op.lead_b].re) + 1'b1;
+    end
+
+    assign lane_finished[lane] = op.kind == OP_END && !(|in_flight) && !(|recip_pending);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) pc <= '0;
+      else if (load) pc <= '0;
+      else if (issue) pc <= pc + 1'b1;
+    end
+
+    // -------------------------------------------------------------------------
+    // Products
+    // -------------------------------------------------------------------------
+    logic signed [ REG_W-1:0] y_im;
+    logic signed [ REG_W-1:0] z_re;
+    logic signed [ REG_W-1:0] z_im;
+    logic signed [PROD_W-1:0] dx_re;
+    logic signed [PROD_W-1:0] dx_im;
+    logic signed [PROD_W-1:0] yz_re;
+    logic signed [PROD_W-1:0] yz_im;
+
+    assign y_im = op.conj_y ? -fetch_y.im : fetch_y.im;
+
+    // A quotient takes the reciprocal as a negated real z, so the unit's
+    // d x - y z gives n mant with d and x on the zero register.
+    always_comb begin
+      if (op.kind == OP_SCALE) begin
+        z_re = -REG_W'({1'b0, issue_mant});
+        z_im = '0;
       end else begin
-        operand_z_re   <= fetch_z.re;
-        operand_z_im   <= op.conj_z ? -fetch_z.im : fetch_z.im;
-        stage_shift[0] <= 6'(FIXED_SHIFT);
+        z_re = fetch_z.re;
+        z_im = op.conj_z ? -fetch_z.im : fetch_z.im;
       end
     end
-    for (int s = 1; s < PIPE; s++) operand_x[s] <= operand_x[s-1];
-    for (int s = 1; s <= CMUL_LATENCY; s++) stage_shift[s] <= stage_shift[s-1];
-  end
 
-  ks_joint_est_cmul #(
-    .A_W(REG_W),
-    .B_W(REG_W)
-  ) u_cmul (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (in_flight[0]),
-    .a_re (operand_y_re),
-    .a_im (operand_y_im),
-    .b_re (operand_z_re),
-    .b_im (operand_z_im),
-    .p_re (prod_re),
-    .p_im (prod_im)
-  );
+    ks_joint_est_cmul #(
+      .A_W(REG_W),
+      .B_W(REG_W)
+    ) u_pivot_cmul (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (unit_issue),
+      .a_re (fetch_x.re),
+      .a_im (fetch_x.im),
+      .b_re (pivot),
+      .b_im ('0),
+      .p_re (dx_re),
+      .p_im (dx_im)
+    );
 
-  logic signed [PROD_W-1:0] half;
+    ks_joint_est_cmul #(
+      .A_W(REG_W),
+      .B_W(REG_W)
+    ) u_cross_cmul (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (unit_issue),
+      .a_re (fetch_y.re),
+      .a_im (y_im),
+      .b_re (z_re),
+      .b_im (z_im),
+      .p_re (yz_re),
+      .p_im (yz_im)
+    );
 
-  assign half = PROD_W'(1) <<< (stage_shift[CMUL_LATENCY] - 6'd1);
+    // -------------------------------------------------------------------------
+    // Sum, rounded shift and write-back
+    // -------------------------------------------------------------------------
+    logic signed [SUM_W-1:0] half;
+    logic signed [SUM_W-1:0] sum_re;
+    logic signed [SUM_W-1:0] sum_im;
 
-  always_ff @(posedge clk) begin
-    if (in_flight[CMUL_LATENCY]) begin
-      term_re <= ACC_W'((prod_re + half) >>> stage_shift[CMUL_LATENCY]);
-      term_im <= ACC_W'((prod_im + half) >>> stage_shift[CMUL_LATENCY]);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) in_flight <= '0;
+      else in_flight <= {in_flight[CMUL_LATENCY-1:0], unit_issue};
     end
-  end
 
-  always_comb begin
-    if (stage_op[PIPE-1].negate) begin
-      result_re = ACC_W'(operand_x[PIPE-1].re) - term_re;
-      result_im = ACC_W'(operand_x[PIPE-1].im) - term_im;
-    end else begin
-      result_re = ACC_W'(operand_x[PIPE-1].re) + term_re;
-      result_im = ACC_W'(operand_x[PIPE-1].im) + term_im;
-    end
-  end
-
-
-  // ---------------------------------------------------------------------------
-  // Reciprocals
-  // ---------------------------------------------------------------------------
-  assign recip_issue  = issue && op.kind == OP_RECIP;
-  assign recip_busy   = |recip_pending;
-  assign recip_bypass = recip_valid && recip_index[5] == op.recip;
-
-  // Pivots below RECIP_MIN are raised to it, which keeps every shift positive
-  always_comb begin
-    if (fetch_y.re < REG_W'(RECIP_MIN)) recip_in = (REG_W - 1)'(RECIP_MIN);
-    else recip_in = (REG_W - 1)'(fetch_y.re);
-  end
-
-  ks_recip #(
-    .IN_W (REG_W - 1),
-    .OUT_W(16)
-  ) u_recip (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (recip_issue),
-    .in_value (recip_in),
-    .out_valid(recip_valid),
-    .out_mant (recip_out_mant),
-    .out_exp  (recip_out_exp)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) recip_pending <= '0;
-    else recip_pending <= {recip_pending[5:0], recip_issue};
-  end
-
-  always_ff @(posedge clk) begin
-    recip_index[0] <= op.recip;
-    for (int s = 1; s < 7; s++) recip_index[s] <= recip_index[s-1];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Register writes
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready       <= '0;
-      recip_ready <= '0;
-    end else if (load) begin
-      ready       <= '1;
-      ready[L10]  <= 1'b0;
-      ready[L20]  <= 1'b0;
-      ready[L21]  <= 1'b0;
-      ready[L30]  <= 1'b0;
-      ready[L31]  <= 1'b0;
-      ready[L32]  <= 1'b0;
-      ready[U0]   <= 1'b0;
-      ready[U1]   <= 1'b0;
-      ready[U2]   <= 1'b0;
-      ready[U3]   <= 1'b0;
-      recip_ready <= '0;
-    end else begin
-      // A new write of the same register, issued this cycle, wins
-      if (write_back) ready[written_dst] <= 1'b1;
-      if (mac_issue) ready[op.dst] <= 1'b0;
-      if (recip_valid) recip_ready[recip_index[5]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      regs[R_ZERO] <= '0;
-      for (int e = 0; e < GRAM_ENTRIES; e++) begin
-        regs[e+1].re <= narrow(entry_q[e].re, norm_shift);
-        regs[e+1].im <= narrow(entry_q[e].im, norm_shift);
+    always_ff @(posedge clk) begin
+      stage_dst[0]   <= op.dst;
+      stage_shift[0] <= issue_shift;
+      for (int s = 1; s <= CMUL_LATENCY; s++) begin
+        stage_dst[s]   <= stage_dst[s-1];
+        stage_shift[s] <= stage_shift[s-1];
       end
-      for (int r = 15; r < REGS; r++) regs[r] <= '0;
-    end else if (write_back) begin
-      regs[written_dst] <= written;
     end
-    if (recip_valid) begin
-      recip_mant[recip_index[5]] <= recip_out_mant;
-      recip_exp[recip_index[5]]  <= recip_out_exp;
+
+    assign half = SUM_W'(1) <<< (stage_shift[CMUL_LATENCY-1] - 1'b1);
+
+    always_ff @(posedge clk) begin
+      if (in_flight[CMUL_LATENCY-1]) begin
+        sum_re <= SUM_W'(dx_re) - SUM_W'(yz_re) + half;
+        sum_im <= SUM_W'(dx_im) - SUM_W'(yz_im) + half;
+      end
     end
+
+    assign write_back = in_flight[CMUL_LATENCY];
+    assign write_dst  = stage_dst[CMUL_LATENCY];
+    assign written.re = clamp(sum_re >>> stage_shift[CMUL_LATENCY]);
+    assign written.im = clamp(sum_im >>> stage_shift[CMUL_LATENCY]);
+
+    // -------------------------------------------------------------------------
+    // Reciprocal
+    // -------------------------------------------------------------------------
+    logic [REG_W-2:0] recip_in;
+
+    // A determinant below RECIP_MIN is raised to it, which keeps every shift
+    // positive
+    always_comb begin
+      if (fetch_y.re < REG_W'(RECIP_MIN)) recip_in = (REG_W - 1)'(RECIP_MIN);
+      else recip_in = (REG_W - 1)'(fetch_y.re);
+    end
+
+    ks_recip #(
+      .IN_W (REG_W - 1),
+      .OUT_W(16)
+    ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_issue),
+      .in_value (recip_in),
+      .out_valid(recip_valid),
+      .out_mant (recip_out_mant),
+      .out_exp  (recip_out_exp)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) recip_pending <= '0;
+      else recip_pending <= {recip_pending[RECIP_LATENCY-2:0], recip_issue};
+    end
+
+    always_ff @(posedge clk) begin
+      if (recip_valid) begin
+        recip_mant <= recip_out_mant;
+        recip_exp  <= recip_out_exp;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Register file
+    // -------------------------------------------------------------------------
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready       <= '0;
+        recip_ready <= 1'b0;
+      end else if (load) begin
+        for (int r = 0; r < REGS; r++) ready[r] <= r < int'(INPUTS);
+        recip_ready <= 1'b0;
+      end else begin
+        if (write_back) ready[write_dst] <= 1'b1;
+        if (unit_issue) ready[op.dst] <= 1'b0;
+        if (recip_valid) recip_ready <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        regs[R_ZERO] <= '0;
+        for (int e = 0; e < GRAM_ENTRIES; e++) begin
+          if (lane == 0) begin
+            regs[e+1].re <= narrow(entry_q[e].re, norm_shift);
+            regs[e+1].im <= narrow(entry_q[e].im, norm_shift);
+          end else begin
+            logic [4:0] code;
+            code = reversed_entry(e);
+            regs[e+1].re <= narrow(entry_q[code[3:0]].re, norm_shift);
+            regs[e+1].im <= narrow(
+              code[4] ? -entry_q[code[3:0]].im : entry_q[code[3:0]].im, norm_shift
+            );
+          end
+        end
+        for (int r = int'(INPUTS); r < REGS; r++) regs[r] <= '0;
+      end else if (write_back) begin
+        regs[write_dst] <= written;
+      end
+    end
+
+    assign result_low[lane]  = regs[U_LOW];
+    assign result_high[lane] = regs[U_HIGH];
+
+    // -------------------------------------------------------------------------
+    // Lane assertions
+    // -------------------------------------------------------------------------
+    // verilator lint_off SYNCASYNCNET
+    a_write_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) write_back |-> !ready[write_dst]);
+
+    a_positive_shift :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unit_issue && op.kind == OP_SCALE |-> issue_exp > 6'(TO_RESULT));
+
+    a_one_recip :
+    assert property (@(posedge clk) disable iff (!rst_n) recip_valid |-> !recip_ready);
+    // verilator lint_on SYNCASYNCNET
   end
 
   // ---------------------------------------------------------------------------
@@ -591,23 +630,24 @@ module ks_joint_est_solve
     return PBAR_W'(rounded);
   endfunction
 
+  // The lower lane holds the unknowns in reverse order
   always_comb begin
     pbar       = '0;
     pbar[2].re = PBAR_W'(1 << PBAR_FRAC);
     if (qhalf == 2'd1) begin
-      pbar[1].re = to_pbar(regs[U0].re);
-      pbar[1].im = to_pbar(regs[U0].im);
-      pbar[3].re = to_pbar(regs[U1].re);
-      pbar[3].im = to_pbar(regs[U1].im);
+      pbar[1].re = to_pbar(result_low[0].re);
+      pbar[1].im = to_pbar(result_low[0].im);
+      pbar[3].re = to_pbar(result_high[0].re);
+      pbar[3].im = to_pbar(result_high[0].im);
     end else if (qhalf == 2'd2) begin
-      pbar[0].re = to_pbar(regs[U0].re);
-      pbar[0].im = to_pbar(regs[U0].im);
-      pbar[1].re = to_pbar(regs[U1].re);
-      pbar[1].im = to_pbar(regs[U1].im);
-      pbar[3].re = to_pbar(regs[U2].re);
-      pbar[3].im = to_pbar(regs[U2].im);
-      pbar[4].re = to_pbar(regs[U3].re);
-      pbar[4].im = to_pbar(regs[U3].im);
+      pbar[0].re = to_pbar(result_high[1].re);
+      pbar[0].im = to_pbar(result_high[1].im);
+      pbar[1].re = to_pbar(result_low[1].re);
+      pbar[1].im = to_pbar(result_low[1].im);
+      pbar[3].re = to_pbar(result_low[0].re);
+      pbar[3].im = to_pbar(result_low[0].im);
+      pbar[4].re = to_pbar(result_high[0].re);
+      pbar[4].im = to_pbar(result_high[0].im);
     end
   end
 
@@ -620,16 +660,6 @@ module ks_joint_est_solve
 
   a_system_size :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> qhalf == 2'd1 || qhalf == 2'd2);
-
-  a_issue_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> pc == $past(pc) + 1'b1);
-
-  a_positive_shift :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mac_issue && op.scale |-> issue_exp > 6'(op.offset));
-
-  a_recip_order :
-  assert property (@(posedge clk) disable iff (!rst_n) recip_valid |-> recip_pending[5]);
   // verilator lint_on SYNCASYNCNET
 
 endmodule
