@@ -32,25 +32,25 @@ module ks_joint_est_cmul
 
   typedef logic signed [PART_P_W-1:0] part_product_t;
 
-  logic        [    2:0] en_q;
-  logic signed [  A_W-1:0] a_re_q;
-  logic signed [  A_W-1:0] a_im_q;
-  logic signed [    A_W:0] a_sum_q;
-  logic signed [    B_W:0] b_re_q;
-  logic signed [    B_W:0] b_diff_q;
-  logic signed [    B_W:0] b_sum_q;
-  part_product_t           both_part_q[PARTS];
-  part_product_t           real_part_q[PARTS];
-  part_product_t           imag_part_q[PARTS];
-  logic signed [  P_W-1:0] both_q;
-  logic signed [  P_W-1:0] real_q;
-  logic signed [  P_W-1:0] imag_q;
-  logic signed [ PART_W:0] both_low   [PARTS-1];
-  logic signed [ PART_W:0] real_low   [PARTS-1];
-  logic signed [ PART_W:0] imag_low   [PARTS-1];
-  logic signed [TOP_W-1:0] both_top;
-  logic signed [TOP_W-1:0] real_top;
-  logic signed [TOP_W-1:0] imag_top;
+  logic          [      2:0] en_q;
+  logic signed   [  A_W-1:0] a_re_q;
+  logic signed   [  A_W-1:0] a_im_q;
+  logic signed   [    A_W:0] a_sum_q;
+  logic signed   [    B_W:0] b_re_q;
+  logic signed   [    B_W:0] b_diff_q;
+  logic signed   [    B_W:0] b_sum_q;
+  part_product_t             both_part_q[  PARTS];
+  part_product_t             real_part_q[  PARTS];
+  part_product_t             imag_part_q[  PARTS];
+  logic signed   [  P_W-1:0] both_q;
+  logic signed   [  P_W-1:0] real_q;
+  logic signed   [  P_W-1:0] imag_q;
+  logic signed   [ PART_W:0] both_low   [PARTS-1];
+  logic signed   [ PART_W:0] real_low   [PARTS-1];
+  logic signed   [ PART_W:0] imag_low   [PARTS-1];
+  logic signed   [TOP_W-1:0] both_top;
+  logic signed   [TOP_W-1:0] real_top;
+  logic signed   [TOP_W-1:0] imag_top;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) en_q <= '0;
