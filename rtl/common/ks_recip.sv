@@ -122,9 +122,11 @@ module ks_recip #(
   logic      [F_W+SEED_W:0] full_product;
   product_t                 product_q;
   seed_t                    seed_step_q;
+  estimate_t                correction;
   estimate_t                estimate_q;
 
-  assign full_product = (F_W + SEED_W + 1)'(fraction_seed_q) * (F_W + SEED_W + 1)'(seed_q);
+  assign full_product = fraction_seed_q * seed_q;
+  assign correction   = seed_step_q * product_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -132,8 +134,7 @@ module ks_recip #(
       seed_step_q <= seed_q;
     end
     if (valid_q[3]) begin
-      estimate_q <= (estimate_t'(seed_step_q) << (T_F + 1))
-        - estimate_t'(seed_step_q) * estimate_t'(product_q);
+      estimate_q <= (estimate_t'(seed_step_q) << (T_F + 1)) - correction;
     end
   end
 
