@@ -48,7 +48,18 @@ module ks_joint_est_writer
   localparam int SCALED_W = 20;
   localparam int CSI_PROD_W = SCALED_W + 16;
   localparam int RECIP_LATENCY = 6;
-  localparam int CSI_DELAY = RECIP_LATENCY;
+  localparam int CSI_DELAY = RECIP_LATENCY + 1;
+
+  // A product of two signals wider than 12 bits is split over two cycles.
+  // The parts of one operand are multiplied in the first and added in the
+  // next. The product with the constant ROOT_HALF is a few adders and stays
+  // in one cycle.
+  localparam int SQUARE_LOW_W = (H_W + 1) / 2;
+  localparam int SQUARE_HIGH_W = H_W - SQUARE_LOW_W;
+  localparam int SQUARE_PART_W = H_W + SQUARE_LOW_W + 1;
+  localparam int MANT_PART_W = 8;
+  localparam int CSI_PART_W = SCALED_W + MANT_PART_W;
+  localparam int ZPART_W = SUM_W + MANT_PART_W + 1;
 
   // round(2^16 / sqrt(2))
   localparam logic [16:0] ROOT_HALF = 17'd46341;
@@ -197,7 +208,7 @@ module ks_joint_est_writer
   // ---------------------------------------------------------------------------
   // Magnitudes
   // ---------------------------------------------------------------------------
-  localparam int STAGES = 12;
+  localparam int STAGES = 13;
 
   logic [STAGES-1:0] stage_valid;
   logic [BEAT_W-1:0] stage_beat  [STAGES];
@@ -220,25 +231,32 @@ module ks_joint_est_writer
     end
   end
 
-  logic signed [SQUARE_W-1:0] square_re[LANES];
-  logic signed [SQUARE_W-1:0] square_im[LANES];
-  logic signed [   SUM_W-1:0] cross_re [LANES];
-  logic signed [   SUM_W-1:0] cross_im [LANES];
-  logic        [ POWER_W-1:0] power    [LANES];
+  logic signed [SQUARE_PART_W-1:0] square_re_low [LANES];
+  logic signed [SQUARE_PART_W-1:0] square_re_high[LANES];
+  logic signed [SQUARE_PART_W-1:0] square_im_low [LANES];
+  logic signed [SQUARE_PART_W-1:0] square_im_high[LANES];
+  logic signed [        SUM_W-1:0] cross_re      [LANES];
+  logic signed [        SUM_W-1:0] cross_im      [LANES];
+  logic        [      POWER_W-1:0] power         [LANES];
 
   // Squares, and conj(H') (1 + j) for the numerator
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      square_re[l] <= SQUARE_W'(rd_data[l].re) * SQUARE_W'(rd_data[l].re);
-      square_im[l] <= SQUARE_W'(rd_data[l].im) * SQUARE_W'(rd_data[l].im);
-      cross_re[l]  <= SUM_W'(rd_data[l].re) + SUM_W'(rd_data[l].im);
-      cross_im[l]  <= SUM_W'(rd_data[l].re) - SUM_W'(rd_data[l].im);
+      square_re_low[l] <= rd_data[l].re * $signed({1'b0, rd_data[l].re[SQUARE_LOW_W-1:0]});
+      square_re_high[l] <= rd_data[l].re * $signed(rd_data[l].re[H_W-1-:SQUARE_HIGH_W]);
+      square_im_low[l] <= rd_data[l].im * $signed({1'b0, rd_data[l].im[SQUARE_LOW_W-1:0]});
+      square_im_high[l] <= rd_data[l].im * $signed(rd_data[l].im[H_W-1-:SQUARE_HIGH_W]);
+      cross_re[l] <= SUM_W'(rd_data[l].re) + SUM_W'(rd_data[l].im);
+      cross_im[l] <= SUM_W'(rd_data[l].re) - SUM_W'(rd_data[l].im);
     end
   end
 
   // Power of H'
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) power[l] <= POWER_W'(square_re[l]) + POWER_W'(square_im[l]);
+    for (int l = 0; l < LANES; l++) begin
+      power[l] <= (POWER_W'(square_re_high[l]) <<< SQUARE_LOW_W) + POWER_W'(square_re_low[l])
+        + (POWER_W'(square_im_high[l]) <<< SQUARE_LOW_W) + POWER_W'(square_im_low[l]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -281,10 +299,11 @@ module ks_joint_est_writer
   // ---------------------------------------------------------------------------
   // CSI, beside the reciprocal
   // ---------------------------------------------------------------------------
-  logic [  SCALED_W-1:0] csi_scaled [    LANES];
-  logic [CSI_PROD_W-1:0] csi_product[    LANES];
-  logic [     CSI_W-1:0] csi_value  [    LANES];
-  logic [     CSI_W-1:0] csi_hold   [CSI_DELAY] [LANES];
+  logic [  SCALED_W-1:0] csi_scaled[    LANES];
+  logic [CSI_PART_W-1:0] csi_low   [    LANES];
+  logic [CSI_PART_W-1:0] csi_high  [    LANES];
+  logic [     CSI_W-1:0] csi_value [    LANES];
+  logic [     CSI_W-1:0] csi_hold  [CSI_DELAY] [LANES];
   logic [           5:0] csi_pre;
   logic [           4:0] csi_post;
 
@@ -305,12 +324,15 @@ module ks_joint_est_writer
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      logic [POWER_W-1:0] cut;
+      logic [   POWER_W-1:0] cut;
+      logic [CSI_PROD_W-1:0] product;
       cut = power[l] >> csi_pre;
       csi_scaled[l] <= cut >= POWER_W'(1 << SCALED_W) ? '1 : SCALED_W'(cut);
-      csi_product[l] <= CSI_PROD_W'(csi_scaled[l]) * CSI_PROD_W'(energy_mant_q);
-      csi_value[l]   <= (csi_product[l] >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
-                        : CSI_W'(csi_product[l] >> csi_post);
+      csi_low[l]    <= csi_scaled[l] * energy_mant_q[MANT_PART_W-1:0];
+      csi_high[l]   <= csi_scaled[l] * energy_mant_q[15:MANT_PART_W];
+      product = (CSI_PROD_W'(csi_high[l]) << MANT_PART_W) + CSI_PROD_W'(csi_low[l]);
+      csi_value[l] <= (product >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
+                      : CSI_W'(product >> csi_post);
     end
     csi_hold[0] <= csi_value;
     for (int s = 1; s < CSI_DELAY; s++) csi_hold[s] <= csi_hold[s-1];
@@ -323,7 +345,11 @@ module ks_joint_est_writer
   // [2^e, 2^(e+1)) the shift is ceil(e/2) - H_FRAC, and M lands in
   // [2^13, 2^15).
   logic        [       15:0] mant_half[LANES];
-  logic        [        5:0] exp_q    [    2] [LANES];
+  logic        [        5:0] exp_q    [    3] [LANES];
+  logic signed [ZPART_W-1:0] z_re_low [LANES];
+  logic signed [ZPART_W-1:0] z_re_high[LANES];
+  logic signed [ZPART_W-1:0] z_im_low [LANES];
+  logic signed [ZPART_W-1:0] z_im_high[LANES];
   logic signed [ZPROD_W-1:0] z_re     [LANES];
   logic signed [ZPROD_W-1:0] z_im     [LANES];
   logic signed [  BIN_W-1:0] m_re     [LANES];
@@ -344,11 +370,22 @@ module ks_joint_est_writer
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      mant_half[l] <= 16'((33'(mant[l]) * 33'(ROOT_HALF) + 33'(1 << 15)) >> 16);
+      logic [32:0] rooted;
+      logic [MANT_PART_W:0] half_low;
+      logic [MANT_PART_W:0] half_high;
+      rooted = mant[l] * ROOT_HALF;
+      mant_half[l] <= 16'((rooted + 33'(1 << 15)) >> 16);
       exp_q[0][l]  <= exponent[l];
       exp_q[1][l]  <= exp_q[0][l];
-      z_re[l]      <= ZPROD_W'(num_re[NUM_DELAY-1][l]) * ZPROD_W'($signed({1'b0, mant_half[l]}));
-      z_im[l]      <= ZPROD_W'(num_im[NUM_DELAY-1][l]) * ZPROD_W'($signed({1'b0, mant_half[l]}));
+      exp_q[2][l]  <= exp_q[1][l];
+      half_low  = {1'b0, mant_half[l][MANT_PART_W-1:0]};
+      half_high = {1'b0, mant_half[l][15:MANT_PART_W]};
+      z_re_low[l]  <= num_re[NUM_DELAY-1][l] * $signed(half_low);
+      z_re_high[l] <= num_re[NUM_DELAY-1][l] * $signed(half_high);
+      z_im_low[l]  <= num_im[NUM_DELAY-1][l] * $signed(half_low);
+      z_im_high[l] <= num_im[NUM_DELAY-1][l] * $signed(half_high);
+      z_re[l]      <= (ZPROD_W'(z_re_high[l]) <<< MANT_PART_W) + ZPROD_W'(z_re_low[l]);
+      z_im[l]      <= (ZPROD_W'(z_im_high[l]) <<< MANT_PART_W) + ZPROD_W'(z_im_low[l]);
     end
   end
 
@@ -359,9 +396,9 @@ module ks_joint_est_writer
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      shift_wanted[l] = 7'((exp_q[1][l] + 6'd1) >> 1) - 7'(H_FRAC);
+      shift_wanted[l] = 7'((exp_q[2][l] + 6'd1) >> 1) - 7'(H_FRAC);
       shift_used[l]   = shift_wanted[l] < 0 ? '0 : shift_wanted[l];
-      right[l]        = 7'sd1 + 7'(exp_q[1][l]) - 7'(H_FRAC) - shift_used[l];
+      right[l]        = 7'sd1 + 7'(exp_q[2][l]) - 7'(H_FRAC) - shift_used[l];
     end
   end
 
