@@ -24,7 +24,18 @@ module ks_joint_est_power
   localparam int DROP = COARSE_FRAC - G_FRAC;
   localparam int STAGES = 6;
 
+  // A product of two signals wider than 12 bits takes the parts of one
+  // operand in one cycle and adds them in the next
+  localparam int SAMPLE_LOW_W = SAMPLE_W / 2;
+  localparam int SAMPLE_HIGH_W = SAMPLE_W - SAMPLE_LOW_W;
+  localparam int SQUARE_PART_W = SAMPLE_W + SAMPLE_LOW_W + 1;
+  localparam int TWIDDLE_LOW_W = COARSE_W / 2;
+  localparam int TWIDDLE_HIGH_W = COARSE_W - TWIDDLE_LOW_W;
+  localparam int PART_W = POWER_W + TWIDDLE_LOW_W + 2;
+
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [SQUARE_PART_W-1:0] square_part_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
 
@@ -53,20 +64,22 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Squares and twiddles
   // ---------------------------------------------------------------------------
-  logic    [LANES-1:0][POWER_W-1:0] square_i_q;
-  logic    [LANES-1:0][POWER_W-1:0] square_q_q;
-  coarse_t [LANES-1:0][   LAGS-1:0] twiddle_q;
-  logic    [      3:0]              scale;
+  square_part_t [LANES-1:0][     1:0] square_i_q;
+  square_part_t [LANES-1:0][     1:0] square_q_q;
+  coarse_t      [LANES-1:0][LAGS-1:0] twiddle_q;
+  logic         [      3:0]           scale;
 
   assign scale = 4'(LOG2_NMAX) - log2n;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int l = 0; l < LANES; l++) begin
-        square_i_q[l] <= POWER_W'(sample_q[l].i * sample_q[l].i);
-        square_q_q[l] <= POWER_W'(sample_q[l].q * sample_q[l].q);
+        square_i_q[l][0] <= sample_q[l].i * $signed({1'b0, sample_q[l].i[SAMPLE_LOW_W-1:0]});
+        square_i_q[l][1] <= sample_q[l].i * $signed(sample_q[l].i[SAMPLE_W-1-:SAMPLE_HIGH_W]);
+        square_q_q[l][0] <= sample_q[l].q * $signed({1'b0, sample_q[l].q[SAMPLE_LOW_W-1:0]});
+        square_q_q[l][1] <= sample_q[l].q * $signed(sample_q[l].q[SAMPLE_W-1-:SAMPLE_HIGH_W]);
         for (int d = 0; d < LAGS; d++) begin
-          twiddle_q[l][d] <= coarse_twiddle(9'((11'(index_q[l]) * 11'(d + 1)) << scale));
+          twiddle_q[l][d] <= coarse_twiddle(9'((index_q[l] * 3'(d + 1)) << scale));
         end
       end
     end
@@ -80,7 +93,10 @@ module ks_joint_est_power
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      for (int l = 0; l < LANES; l++) power_q[l] <= square_i_q[l] + square_q_q[l];
+      for (int l = 0; l < LANES; l++) begin
+        power_q[l] <= POWER_W'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
+          + (POWER_W'(square_q_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_q_q[l][0]));
+      end
       twiddle_power_q <= twiddle_q;
     end
   end
@@ -88,8 +104,8 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  prod_t [LANES-1:0][LAGS-1:0] cosine_q;
-  prod_t [LANES-1:0][LAGS-1:0] sine_q;
+  part_t [LANES-1:0][LAGS-1:0][1:0] cosine_q;
+  part_t [LANES-1:0][LAGS-1:0][1:0] sine_q;
   logic [LANES-1:0][POWER_W-1:0] power_prod_q;
 
   always_ff @(posedge clk) begin
@@ -97,10 +113,28 @@ module ks_joint_est_power
       power_prod_q <= power_q;
       for (int l = 0; l < LANES; l++) begin
         for (int d = 0; d < LAGS; d++) begin
-          cosine_q[l][d] <= prod_t'($signed(
+          coarse_t factor;
+          factor = twiddle_power_q[l][d];
+          cosine_q[l][d][0] <= $signed(
             {1'b0, power_q[l]}
-          )) * prod_t'(twiddle_power_q[l][d].re);
-          sine_q[l][d] <= prod_t'($signed({1'b0, power_q[l]})) * prod_t'(twiddle_power_q[l][d].im);
+          ) * $signed(
+            {1'b0, factor.re[TWIDDLE_LOW_W-1:0]}
+          );
+          cosine_q[l][d][1] <= $signed(
+            {1'b0, power_q[l]}
+          ) * $signed(
+            factor.re[COARSE_W-1-:TWIDDLE_HIGH_W]
+          );
+          sine_q[l][d][0] <= $signed(
+            {1'b0, power_q[l]}
+          ) * $signed(
+            {1'b0, factor.im[TWIDDLE_LOW_W-1:0]}
+          );
+          sine_q[l][d][1] <= $signed(
+            {1'b0, power_q[l]}
+          ) * $signed(
+            factor.im[COARSE_W-1-:TWIDDLE_HIGH_W]
+          );
         end
       end
     end
@@ -109,6 +143,10 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Lane sums
   // ---------------------------------------------------------------------------
+  function automatic pair_t joined(input part_t [1:0] parts);
+    return (PAIR_W'(parts[1]) <<< TWIDDLE_LOW_W) + PAIR_W'(parts[0]);
+  endfunction
+
   pair_t [        1:0][ LAGS-1:0] cosine_pair_q;
   pair_t [        1:0][ LAGS-1:0] sine_pair_q;
   logic  [        1:0][POWER_W:0] power_pair_q;
@@ -121,8 +159,8 @@ module ks_joint_est_power
       for (int h = 0; h < 2; h++) begin
         power_pair_q[h] <= (POWER_W + 1)'(power_prod_q[2*h]) + (POWER_W + 1)'(power_prod_q[2*h+1]);
         for (int d = 0; d < LAGS; d++) begin
-          cosine_pair_q[h][d] <= PAIR_W'(cosine_q[2*h][d]) + PAIR_W'(cosine_q[2*h+1][d]);
-          sine_pair_q[h][d]   <= PAIR_W'(sine_q[2*h][d]) + PAIR_W'(sine_q[2*h+1][d]);
+          cosine_pair_q[h][d] <= joined(cosine_q[2*h][d]) + joined(cosine_q[2*h+1][d]);
+          sine_pair_q[h][d]   <= joined(sine_q[2*h][d]) + joined(sine_q[2*h+1][d]);
         end
       end
     end
