@@ -380,11 +380,49 @@ module ks_joint_est_solve
     reg_id_t                      write_dst;
     reg_cplx_t                    written;
 
-    assign op      = program_op(qhalf, lane[0], pc);
-    assign pivot   = regs[op.d].re;
-    assign fetch_x = regs[op.x];
-    assign fetch_y = regs[op.y];
-    assign fetch_z = regs[op.z];
+    logic        [     REG_W-1:0] lead_a;
+    logic        [     REG_W-1:0] lead_b;
+    logic        [           5:0] have;
+
+    assign op = program_op(qhalf, lane[0], pc);
+
+    // Register reads. The ids past REGS are never named by the program and
+    // read as zero.
+    always_comb begin
+      pivot   = '0;
+      fetch_x = '0;
+      fetch_y = '0;
+      fetch_z = '0;
+      lead_a  = '0;
+      lead_b  = '0;
+      have    = '0;
+      for (int r = 0; r < REGS; r++) begin
+        if (op.d == reg_id_t'(r)) begin
+          pivot   = regs[r].re;
+          have[0] = ready[r];
+        end
+        if (op.x == reg_id_t'(r)) begin
+          fetch_x = regs[r];
+          have[1] = ready[r];
+        end
+        if (op.y == reg_id_t'(r)) begin
+          fetch_y = regs[r];
+          have[2] = ready[r];
+        end
+        if (op.z == reg_id_t'(r)) begin
+          fetch_z = regs[r];
+          have[3] = ready[r];
+        end
+        if (op.lead_a == reg_id_t'(r)) begin
+          lead_a  = regs[r].re;
+          have[4] = ready[r];
+        end
+        if (op.lead_b == reg_id_t'(r)) begin
+          lead_b  = regs[r].re;
+          have[5] = ready[r];
+        end
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Issue
@@ -405,12 +443,10 @@ module ks_joint_est_solve
 
     always_comb begin
       case (op.kind)
-        OP_REDUCE:
-        operands_ready = ready[op.d] && ready[op.x] && ready[op.y] && ready[op.z]
-          && ready[op.lead_a] && ready[op.lead_b];
-        OP_SCALE: operands_ready = ready[op.y] && (recip_ready || recip_valid);
-        OP_RECIP: operands_ready = ready[op.y];
-        default: operands_ready = 1'b0;
+        OP_REDUCE: operands_ready = &have;
+        OP_SCALE:  operands_ready = have[2] && (recip_ready || recip_valid);
+        OP_RECIP:  operands_ready = have[2];
+        default:   operands_ready = 1'b0;
       endcase
     end
 
@@ -420,7 +456,7 @@ module ks_joint_est_solve
 
     always_comb begin
       if (op.kind == OP_SCALE) issue_shift = SHIFT_W'(issue_exp) - SHIFT_W'(TO_RESULT);
-      else issue_shift = lead_of(regs[op.lead_a].re | regs[op.lead_b].re) + 1'b1;
+      else issue_shift = lead_of(lead_a | lead_b) + 1'b1;
     end
 
     assign lane_finished[lane] = op.kind == OP_END && !(|in_flight) && !(|recip_pending);
