@@ -28,6 +28,9 @@ module ks_joint_est_solve
   localparam int RECIP_MIN = 256;
   localparam int RECIP_LATENCY = 6;
   localparam int SOLVE_LANES = UNKNOWNS / 2;
+  localparam int PIVOT_PARTS = 3;
+  localparam int PIVOT_PART_W = REG_W / PIVOT_PARTS;
+  localparam int PIVOT_TOP_W = REG_W - (PIVOT_PARTS - 1) * PIVOT_PART_W;
 
   // Results are Q.20, so a quotient n / det is n mant >> (exp - 5)
   localparam int TO_RESULT = 5;
@@ -41,6 +44,8 @@ module ks_joint_est_solve
     logic signed [M_W-1:0] im;
     logic signed [M_W-1:0] re;
   } m_cplx_t;
+
+  typedef logic signed [REG_W+PIVOT_PART_W:0] pivot_part_t;
 
   // ---------------------------------------------------------------------------
   // Program
@@ -230,11 +235,10 @@ module ks_joint_est_solve
 
   typedef enum logic [2:0] {
     S_IDLE = 3'd0,
-    S_LAGS = 3'd1,
-    S_FORM = 3'd2,
-    S_NORM = 3'd3,
-    S_LOAD = 3'd4,
-    S_RUN  = 3'd5
+    S_FORM = 3'd1,
+    S_NORM = 3'd2,
+    S_LOAD = 3'd3,
+    S_RUN  = 3'd4
   } state_e;
 
   state_e                     state;
@@ -271,21 +275,21 @@ module ks_joint_est_solve
     end
   end
 
+  // Both saturate symmetrically, so that a conjugate never overflows
   function automatic logic signed [REG_W-1:0] narrow(input logic signed [M_W-1:0] value,
                                                      input logic [5:0] amount);
     logic signed [M_W-1:0] shifted;
     shifted = value >>> amount;
     if (shifted > M_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
-    if (shifted < -M_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
+    if (shifted < -M_W'((1 << (REG_W - 1)) - 1)) return REG_W'(-((1 << (REG_W - 1)) - 1));
     return REG_W'(shifted);
   endfunction
 
   function automatic logic signed [REG_W-1:0] clamp(input logic signed [SUM_W-1:0] value);
     if (value > SUM_W'((1 << (REG_W - 1)) - 1)) return REG_W'((1 << (REG_W - 1)) - 1);
-    if (value < -SUM_W'(1 << (REG_W - 1))) return REG_W'(-(1 << (REG_W - 1)));
+    if (value < -SUM_W'((1 << (REG_W - 1)) - 1)) return REG_W'(-((1 << (REG_W - 1)) - 1));
     return REG_W'(value);
   endfunction
-
 
   function automatic logic [SHIFT_W-1:0] lead_of(input logic [REG_W-1:0] value);
     lead_of = '0;
@@ -312,8 +316,7 @@ module ks_joint_est_solve
     end else begin
       done <= 1'b0;
       case (state)
-        S_IDLE:  if (start) state <= S_LAGS;
-        S_LAGS:  state <= S_FORM;
+        S_IDLE:  if (start) state <= S_FORM;
         S_FORM:  state <= S_NORM;
         S_NORM: begin
           norm_shift <= lead > 6'(DIAG_LEAD) ? lead - 6'(DIAG_LEAD) : '0;
@@ -334,7 +337,7 @@ module ks_joint_est_solve
   assign busy = state != S_IDLE;
 
   always_ff @(posedge clk) begin
-    if (state == S_LAGS) begin
+    if (state == S_IDLE && start) begin
       for (int d = 0; d <= LAGS; d++) begin
         lag_q[d].re <= shift_lag(lag[d].re, lag_shift);
         lag_q[d].im <= shift_lag(lag[d].im, lag_shift);
@@ -350,6 +353,15 @@ module ks_joint_est_solve
           entry_q[e].im <= lag_term[e].im - M_W'(gram[e].im);
         end
       end
+    end
+  end
+
+  reg_cplx_t narrowed[GRAM_ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < GRAM_ENTRIES; e++) begin
+      narrowed[e].re = narrow(entry_q[e].re, norm_shift);
+      narrowed[e].im = narrow(entry_q[e].im, norm_shift);
     end
   end
 
@@ -459,7 +471,10 @@ module ks_joint_est_solve
       else issue_shift = lead_of(lead_a | lead_b) + 1'b1;
     end
 
-    assign lane_finished[lane] = op.kind == OP_END && !(|in_flight) && !(|recip_pending);
+    // The last write-back may still be under way, because done is registered
+    // and leaves with the written result
+    assign lane_finished[lane] = op.kind == OP_END && !(|in_flight[CMUL_LATENCY-1:0])
+      && !(|recip_pending);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) pc <= '0;
@@ -492,20 +507,39 @@ module ks_joint_est_solve
       end
     end
 
-    ks_joint_est_cmul #(
-      .A_W(REG_W),
-      .B_W(REG_W)
-    ) u_pivot_cmul (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (unit_issue),
-      .a_re (fetch_x.re),
-      .a_im (fetch_x.im),
-      .b_re (pivot),
-      .b_im ('0),
-      .p_re (dx_re),
-      .p_im (dx_im)
-    );
+    // The pivot is real, so d x takes two real products, each in three
+    // parts of the pivot like the complex multiplier, and leaves together
+    // with y z
+    logic signed [ REG_W-1:0] pivot_q;
+    reg_cplx_t                x_q;
+    pivot_part_t              dx_re_part[   PIVOT_PARTS];
+    pivot_part_t              dx_im_part[   PIVOT_PARTS];
+    logic signed [PROD_W-1:0] dx_re_q   [CMUL_LATENCY-2];
+    logic signed [PROD_W-1:0] dx_im_q   [CMUL_LATENCY-2];
+
+    always_ff @(posedge clk) begin
+      pivot_q <= pivot;
+      x_q     <= fetch_x;
+
+      for (int k = 0; k < PIVOT_PARTS - 1; k++) begin
+        dx_re_part[k] <= x_q.re * $signed({1'b0, pivot_q[k*PIVOT_PART_W+:PIVOT_PART_W]});
+        dx_im_part[k] <= x_q.im * $signed({1'b0, pivot_q[k*PIVOT_PART_W+:PIVOT_PART_W]});
+      end
+      dx_re_part[PIVOT_PARTS-1] <= x_q.re * $signed(pivot_q[REG_W-1-:PIVOT_TOP_W]);
+      dx_im_part[PIVOT_PARTS-1] <= x_q.im * $signed(pivot_q[REG_W-1-:PIVOT_TOP_W]);
+
+      dx_re_q[0] <= (PROD_W'(dx_re_part[2]) <<< (2 * PIVOT_PART_W))
+        + (PROD_W'(dx_re_part[1]) <<< PIVOT_PART_W) + PROD_W'(dx_re_part[0]);
+      dx_im_q[0] <= (PROD_W'(dx_im_part[2]) <<< (2 * PIVOT_PART_W))
+        + (PROD_W'(dx_im_part[1]) <<< PIVOT_PART_W) + PROD_W'(dx_im_part[0]);
+      for (int s = 1; s < CMUL_LATENCY - 2; s++) begin
+        dx_re_q[s] <= dx_re_q[s-1];
+        dx_im_q[s] <= dx_im_q[s-1];
+      end
+    end
+
+    assign dx_re = dx_re_q[CMUL_LATENCY-3];
+    assign dx_im = dx_im_q[CMUL_LATENCY-3];
 
     ks_joint_est_cmul #(
       .A_W(REG_W),
@@ -616,15 +650,12 @@ module ks_joint_est_solve
         regs[R_ZERO] <= '0;
         for (int e = 0; e < GRAM_ENTRIES; e++) begin
           if (lane == 0) begin
-            regs[e+1].re <= narrow(entry_q[e].re, norm_shift);
-            regs[e+1].im <= narrow(entry_q[e].im, norm_shift);
+            regs[e+1] <= narrowed[e];
           end else begin
             logic [4:0] code;
             code = reversed_entry(e);
-            regs[e+1].re <= narrow(entry_q[code[3:0]].re, norm_shift);
-            regs[e+1].im <= narrow(
-              code[4] ? -entry_q[code[3:0]].im : entry_q[code[3:0]].im, norm_shift
-            );
+            regs[e+1].re <= narrowed[code[3:0]].re;
+            regs[e+1].im <= code[4] ? -narrowed[code[3:0]].im : narrowed[code[3:0]].im;
           end
         end
         for (int r = int'(INPUTS); r < REGS; r++) regs[r] <= '0;
