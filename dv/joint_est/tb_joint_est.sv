@@ -89,6 +89,8 @@ module tb_joint_est;
     int       backoff;
     int       qhalf;
     int       pilots;
+    int       pilot_first;
+    int       pilot_stride;
     int       ctx;
     bit       two_fp;
     bit       guard;
@@ -434,7 +436,8 @@ module tb_joint_est;
     spacing = positions.size() / c.pilots;
     for (int p = 0; p < c.pilots; p++) begin
       int k;
-      k                       = positions[p*spacing+spacing/2];
+      if (c.pilot_stride > 0) k = c.pilot_first + p * c.pilot_stride;
+      else k = positions[p*spacing+spacing/2];
       occ_table[k].kind       = SC_PILOT;
       occ_table[k].pilot      = PILOT_W'(p);
       pilot_table[p].position = SC_W'(k);
@@ -863,6 +866,8 @@ module tb_joint_est;
     c.backoff      = backoff;
     c.qhalf        = qhalf;
     c.pilots       = log2n == 6 ? 8 : 16;
+    c.pilot_first  = 0;
+    c.pilot_stride = 0;
     c.ctx          = 0;
     c.two_fp       = 1'b0;
     c.guard        = 1'b1;
@@ -950,6 +955,24 @@ module tb_joint_est;
     c = base_case("budget N=512 Q=4 L'=64", 9, 64, 48, 16, 2);
     c.budget = 360;
     c.pilots = 32;
+    run_case(c, 1'b0);
+
+    // Every pilot in the last class, which leaves 352 cycles with the longer
+    // CPE of 32 pilots
+    c = base_case("budget N=512 Q=4 L'=64 pilots in one class", 9, 64, 8, 56, 2);
+    c.budget = 352;
+    c.pilots = 32;
+    c.guard = 1'b0;
+    c.pilot_first = 7;
+    c.pilot_stride = 16;
+    run_case(c, 1'b0);
+
+    c = base_case("budget N=64 Q=4 pilots in one class", 6, 16, 12, 4, 2);
+    c.budget = 200;
+    c.pilots = 16;
+    c.guard = 1'b0;
+    c.pilot_first = 1;
+    c.pilot_stride = 2;
     run_case(c, 1'b0);
 
     // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols

@@ -418,6 +418,16 @@ module ks_joint_est
   logic                                    taps_done;
   logic                                    gram_busy;
 
+  // Pilot positions modulo 16, which give the classes that hold pilots
+  logic [15:0] pilot_residues;
+
+  always_comb begin
+    pilot_residues = '0;
+    for (int p = 0; p < PILOT_MAX; p++) begin
+      if (6'(p) < pilots_q) pilot_residues[pilot_table[p].position[3:0]] = 1'b1;
+    end
+  end
+
   ks_joint_est_gram u_gram (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -425,6 +435,7 @@ module ks_joint_est
     .wlog         (wlog_q),
     .qhalf        (qhalf_q),
     .taps         (taps_q),
+    .pilot_residues(pilot_residues),
     .start_gram   (start_gram),
     .start_taps   (start_taps),
     .start_channel(start_channel),

@@ -11,6 +11,7 @@ module ks_joint_est_gram
   input logic  [       2:0] wlog,
   input logic  [       1:0] qhalf,
   input logic  [ TAP_W-1:0] taps,
+  input logic  [      15:0] pilot_residues,
   input logic               start_gram,
   input logic               start_taps,
   input logic               start_channel,
@@ -154,6 +155,58 @@ module ks_joint_est_gram
   logic tap_issue;
   logic channel_issue;
 
+  // ---------------------------------------------------------------------------
+  // Channel pass order
+  // ---------------------------------------------------------------------------
+  // The classes that hold pilots run first, so their coefficients drain
+  // while the other classes are transformed. The taps are the same for every
+  // class, so the order is free.
+  localparam int CLASSES = 16;
+
+  logic [CLASSES-1:0] class_in_use;
+  logic [CLASSES-1:0] class_pilots;
+  logic [CLASSES-1:0] class_left;
+  logic [CLASSES-1:0] class_left_next;
+  logic [CLASS_W-1:0] class_now;
+  logic [CLASS_W-1:0] class_next;
+
+  // Residue j of 16 lies in class j mod D
+  always_comb begin
+    for (int d = 0; d < CLASSES; d++) begin
+      class_in_use[d] = d <= int'(last_job);
+      class_pilots[d] = 1'b0;
+      for (int j = 0; j < CLASSES; j++) begin
+        if ((j & int'(last_job)) == d && pilot_residues[j]) class_pilots[d] = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [CLASS_W-1:0] lowest(input logic [CLASSES-1:0] set);
+    logic [CLASS_W-1:0] index;
+    index = '0;
+    for (int d = CLASSES - 1; d >= 0; d--) begin
+      if (set[d]) index = CLASS_W'(d);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    logic [CLASSES-1:0] pool;
+    pool = start_channel ? class_in_use : class_left;
+    class_next = |(pool & class_pilots) ? lowest(pool & class_pilots) : lowest(pool);
+    class_left_next = pool & ~(CLASSES'(1) << class_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_now  <= '0;
+      class_left <= '0;
+    end else if (start_channel || (channel_issue && step == last_step && job != last_job)) begin
+      class_now  <= class_next;
+      class_left <= class_left_next;
+    end
+  end
+
   // Period p loads group p and multiplies group p - 1
   assign load_issue    = running && mode == MODE_GRAM && group < gram_groups
                          && cycle <= GRAM_INDEX_W'(2 * qhalf);
@@ -261,7 +314,7 @@ module ks_joint_est_gram
     channel_tag_q <= '{
       hpass: 1'b1,
       slot: SLOT_W'(TAP_SLOT),
-      cls: job,
+      cls: class_now,
       first: job == '0,
       last: job == last_job,
       step: step

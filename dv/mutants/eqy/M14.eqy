@@ -26,7 +26,7 @@ join *
 bind *rst_n
 bind wr_en
 
-# ABC folds the multipliers common to both designs, which SAT alone cannot
+# ABC folds the squares common to both designs, which SAT alone cannot
 [strategy sby]
 use sby
 depth 10
