@@ -164,3 +164,56 @@ A second reading of the plan gave the cases below.
      - A status entry is reserved before a detection is confirmed. Without
        one, the detection is counted as missed.
      - ``sequencer`` (missed detections with a stalled status port)
+
+3. Estimator redesign
+=====================
+
+The redesign of the joint estimator for 16 lanes was reviewed in the same
+way. Its findings are listed below.
+
+.. list-table:: Estimator redesign review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The plan's own estimate was 553,500 cells against the cap of
+       400,000, and its sizing steps saved 50,000 at most. The solve and
+       combining rows were low.
+     - Serious
+     - Not fixed. The redesign measures 860,478 cells, and the listed
+       steps bring it to about 730,000. The 31 general multipliers that
+       the throughput needs take about 180,000 cells at their smallest, so
+       the cap is not reached by this structure. Listed as a known issue.
+     - ``make synth-joint_est`` (known issue ``estimator-area``)
+   * - E2
+     - ``N`` = 512, ``C`` = 64, ``Q`` = 4, ``L`` = 8, ``b`` = 56, 32
+       pilots at ``7 + 16 i``, all in the last class of the channel pass.
+       28 coefficients drained after the pass, and with a 61-cycle solve
+       the first data symbol came near 650 cycles.
+     - Serious
+     - The classes that hold pilots run first in the channel pass. The
+       solve takes 40 cycles at ``Q = 4`` on two lanes without a
+       reciprocal in the reduction. The allowance at 32 pilots is 352
+       cycles.
+     - ``joint_est`` (rows at 32 pilots, one with every pilot in one class:
+       304 and 299 cycles)
+   * - E3
+     - ``N`` = 64, ``Q`` = 4, ``L'`` = 16, 16 pilots on odd subcarriers, all
+       in the last class, went over the 200-cycle budget. The plan also
+       named 32 pilots at ``N`` = 64, which is not a legal setting.
+     - Minor
+     - The same class order, and the text gives 16 pilots as the limit at
+       ``N`` = 64.
+     - ``joint_est`` (every pilot in one class: 182 cycles)
+   * - E4
+     - The plan repeated a heading, its pipeline figures did not add up, it
+       said that 16 lanes keep up with the capture at ``Q`` = 4, and it set
+       one macro against the flops of a bank of two.
+     - Minor
+     - Text corrected. The engine latency is given once per ``W``.
+     - None, text only

@@ -239,9 +239,10 @@ Q4.12 and saturates at 65535.
 --------------
 
 The datapath is 16 lanes wide from the bin reads to the channel write-back,
-twice the width of the first implementation, because the projections at
-``Q = 4`` and ``N = 512`` need ``(Q + 1) N / 16`` engine cycles to keep up
-with the capture. The submodules are listed below.
+twice the width of the first implementation. At ``Q = 4`` and ``N = 512``
+the projection jobs take ``(Q + 1) N / 16 = 160`` engine cycles against 128
+beats of capture, so 48 cycles of backlog remain after the last bin at
+``W = 64``, against 208 with 8 lanes. The submodules are listed below.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -346,14 +347,20 @@ following table.
      - 16 banks of 40
      - 32 of 64 x 22
 
-A bank macro of 64 x 22 has 39,384 um2 of area. The same 32 words of 42
-bits in flops take about 1,344 flops of 49 um2 with their write enables and
-read multiplexers, about 110,000 um2, so the macros are smaller as well as
-far fewer cells. Each lane reaches its bank through a network of 4 stages
-of 2-way selectors (64 selectors a bit for 16 lanes), because the bank of
-lane ``l`` is always ``P(l) XOR c`` for a bit permutation ``P`` that is
-fixed by the access and a constant ``c`` of the cycle. This replaces the
-full crossbars of the first implementation.
+A bank is two 64 x 22 macros of 39,384 um2 each, 78,768 um2 in all. The
+same 32 words of 42 bits in flops take 1,344 flops of 49 um2 with their
+write enables and a share of the read multiplexers, about 110,000 um2, so
+the macros are smaller as well as far fewer cells.
+
+Every access puts lane ``l`` in bank ``rot(rev(l)) XOR c``, where ``rev``
+reverses the four bits of ``l`` or leaves them, ``rot`` rotates them left by
+0 to 3 places and ``c`` is one bank for the cycle. ``rev`` is used only by
+the channel pass reads and ``rot`` by those reads and the channel
+write-back. Each lane therefore reaches its bank through 7 levels of 2-way
+selectors (one reversal, two rotations, four exchanges), and the read data
+return through the same levels in the opposite order. The route is taken
+from the banks of lanes 0 to 2, which are enabled in every access, and an
+assertion checks every enabled lane against it.
 
 A projection sum reads a word and writes it back 2 cycles later. The next
 read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
@@ -373,7 +380,19 @@ The occupied table is read by 16 lanes in the channel write-back. Lane
 512. The full-pilot table read of the feed is offset by the component and
 keeps a full 512-way read per lane.
 
-5.4 Solve interface
+5.4 Channel pass order
+----------------------
+
+The channel pass runs the classes that hold pilots first, in ascending
+order, and then the others. The taps are the same for every class, so the
+order does not change ``H'``. The classes with pilots come from bits 3 to 0
+of the pilot positions in the pilot table (the first ``P`` entries), folded
+to ``D`` classes. The coefficients of the first classes then drain, one per
+cycle, while the remaining classes are transformed. With all 32 pilots of
+``N = 512`` in one class of ``W = 64``, the other 7 classes give 28 cycles
+for the 28 coefficients that the class itself cannot send.
+
+5.5 Solve interface
 -------------------
 
 ``ks_joint_est_solve`` keeps the ports listed below. The Gram entries and
@@ -423,11 +442,16 @@ the lags are stable from ``start`` until ``done``. ``pbar`` is held from
      - 1
      - From ``start`` to ``done``
 
-The solve must take at most 50 cycles from ``start`` to ``done`` at
-``Q = 4`` and 24 at ``Q = 2``, which is what the schedule of Section 6
-allows.
-
-5.5 Writer interface
+The solve is fraction-free on two lanes. Each lane forms
+``(d x - y z) >> s`` on two complex multipliers, with ``d`` the pivot and
+``s`` its leading one plus one, so no reciprocal sits inside the
+reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
+lower lane, loaded in reverse order, removes 3 and 2. Each lane then
+solves its 2 x 2 block in closed form with one reciprocal of the
+determinant. At ``Q = 2`` the upper lane does the closed form alone. It
+takes 40 cycles at ``Q = 4`` and 23 at ``Q = 2`` from ``start`` to
+``done`` with ``CMUL_LATENCY`` at 4, as the unit testbench reports. The
+schedule of Section 6 allows 50 and 24.
 --------------------
 
 ``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
@@ -438,7 +462,10 @@ two fields and maps it to the 16 banks. The read data arrive one cycle
 after the read, as before, and the writer must register them before its
 squares (Section 5.2).
 
-5.6 Complex multiplier
+The coefficients enter the writer's store at up to 16 a cycle and leave at
+one a cycle, lowest pilot index first among those ready.
+
+5.7 Complex multiplier
 ----------------------
 
 ``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
@@ -448,7 +475,36 @@ delays its side information by that constant.
 6. Latency
 ==========
 
-The schedule below counts cycles from the last FFT bin of the symbol. With
+The schedule below counts cycles from the last FFT bin of the symbol. The
+pipeline of a projection job is the feed (2 cycles), the engine and the
+combining (9 cycles). The engine's latency depends on ``W`` as given in the
+following table.
+
+.. list-table:: Engine latency
+   :header-rows: 1
+
+   * - ``W``
+     - Lane transform and twiddles
+     - Delay-feedback stages
+     - Engine
+     - Projection pipeline
+   * - 32
+     - 16
+     - 2
+     - 19
+     - 30
+   * - 64
+     - 16
+     - 6
+     - 23
+     - 34
+   * - 128
+     - 16
+     - 14
+     - 31
+     - 42
+
+The engine figure includes its input and output registers. With
 ``S = Q + 1`` slots, ``D = N / W`` classes and ``G = ceil(L'/16)`` tap
 groups, the steps take the times given in the following table.
 
@@ -460,83 +516,109 @@ groups, the steps take the times given in the following table.
      - Cycles after the previous step
      - Basis
    * - Projections
-     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the pipeline
+     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the projection
+       pipeline
      - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
-       take ``S W/16`` cycles. The pipeline (feed 2, engine 22 to 34,
-       combining 10) is 36 at ``W = 32``, 40 at 64 and 48 at 128.
+       take ``S W/16`` cycles
    * - Gram sums
      - ``S + G E + 10``
      - ``E`` = 14 entries at ``Q = 4`` and 5 at ``Q = 2``. A group of 16
        taps is loaded in ``S`` cycles while the previous group is
        multiplied.
    * - Solve
-     - 50 at ``Q = 4``, 24 at ``Q = 2``
-     - Limit of Section 5.4
+     - At most 50 at ``Q = 4`` and 24 at ``Q = 2``
+     - Section 5.5
    * - Taps
      - ``G S + 13``
      - One slot per cycle, then rounding, the write and the energy sum
    * - Channel pass
      - ``N/16 + 7`` plus the engine, 5 and the drain
-     - The drain is the pilots of the last class that are still queued,
-       one per cycle
+     - The drain is what the pilot classes leave queued after the last
+       class (Section 5.4)
    * - Hand-offs
      - 8
      - Start pulses between the steps
 
-The resulting counts to the last pilot coefficient are given below. The
-first data symbol of a packet can afford about 360 cycles at ``N = 512``,
-``C = 64``, ``Q = 4`` and ``L' = 64``, which sizes the unit. The other
-rows keep the budgets of the first implementation.
+The first data symbol of a packet can afford about 360 cycles to the last
+coefficient at ``N = 512``, ``C = 64``, ``Q = 4``, ``L' = 64`` and 16
+pilots, and about 352 with 32 pilots, because the CPE of 32 pilots takes 8
+cycles more. That setting sizes the unit. The other rows keep the budgets
+of the first implementation. The planned counts with the solve at its
+limit, and the counts that ``make test-joint_est`` measures, are given
+below.
 
-.. list-table:: Planned cycles to the last coefficient
+.. list-table:: Cycles to the last coefficient
    :header-rows: 1
 
-   * - ``N``, ``Q``, ``L'``
+   * - ``N``, ``Q``, ``L'``, ``P``
      - Projections
      - Gram sums
      - Solve
      - Taps
      - Channel pass
-     - Total
+     - Planned
+     - Measured
      - Budget
-   * - 512, 4, 64
-     - 88
+   * - 512, 4, 64, 32
+     - 82
      - 71
      - 50
      - 33
-     - 74
-     - 324
-     - 360
-   * - 512, 2, 64
-     - 52
+     - 71
+     - 315
+     - 304
+     - 352
+   * - 512, 4, 64, 32 in one class
+     - 82
+     - 71
+     - 50
+     - 33
+     - 71
+     - 315
+     - 299
+     - 352
+   * - 512, 2, 64, 16
+     - 46
      - 33
      - 24
      - 25
-     - 74
-     - 216
+     - 71
+     - 207
+     - 200
      - 320
-   * - 512, 4, 128
-     - 112
+   * - 512, 4, 128, 32
+     - 106
      - 127
      - 50
      - 53
-     - 86
-     - 436
+     - 83
+     - 427
+     - 416
      - 750
-   * - 64, 4, 16
-     - 48
+   * - 64, 4, 16, 8
+     - 42
      - 29
      - 50
      - 18
+     - 39
+     - 186
+     - 174
+     - 200
+   * - 64, 4, 16, 16 in one class
      - 42
-     - 195
+     - 29
+     - 50
+     - 18
+     - 51
+     - 198
+     - 182
      - 200
 
-The last reciprocal follows the last coefficient by ``N/4`` beats and the
-17-cycle pipeline of the writer. At ``N = 64`` the solve is a quarter of the
-total and sets the margin, which is 5 cycles. With 32 pilots at ``N = 64``
-all coefficients become ready within the 4 cycles of the channel pass, and
-the drain of one per cycle adds up to 28 cycles to that row.
+At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
+one class leave 12 coefficients to drain after the other class. At most 16
+pilots are possible there, because at least 48 subcarriers carry data. The
+last reciprocal follows the last coefficient by ``N/4`` beats and the
+writer's pipeline of about 16 cycles.
 
 The cycle counts that the first implementation measured are kept for
 comparison in the following table.
@@ -575,9 +657,6 @@ comparison in the following table.
 
 7. Resources
 ============
-
-7.1 First implementation
-------------------------
 
 7.1 First implementation
 ------------------------
@@ -651,80 +730,96 @@ and the 24 general complex multipliers a fifth.
 7.2 Redesign
 ------------
 
-The redesign needs about 31 general complex multipliers for the
-throughput of Section 6: 15 lane twiddles in the engine and 16 class
-twiddles in the combining. The Gram sums, the taps, the channel pass input
-and the tap energy run on the 16 combining multipliers, which are idle
-once the projections are complete, so ``ks_joint_est_gram`` holds no
-multiplier. The tap energy is formed after the channel pass has taken its
-last input from the multipliers, while the engine still works on the last
-class, so it adds no cycles to the coefficients. The planned cells are
-given in the following table.
+The redesign holds 32 general complex multipliers: 15 lane twiddles in the
+engine, 16 class twiddles in the combining and one in the solve. The Gram
+sums, the taps and the channel pass input run on the 16 combining
+multipliers, which are idle once the projections are complete, so
+``ks_joint_est_gram`` holds none. The redesign was synthesized alone with
+every module kept (``make synth-joint_est SYNTH_KEEP=all``), before the
+solve, writer and power profile of Sections 5.5 and 5.6 were merged. Its
+cells are given in the following table.
 
-.. list-table:: Planned cells by module
+.. list-table:: Cells of the redesign by module
    :header-rows: 1
-   :widths: 26 14 60
 
    * - Module
+     - Instances inside
      - Cells
-     - Basis
+     - Registers
    * - ``ks_joint_est_engine``
-     - 150,000
-     - 15 multipliers of 23 by 18 bits at 5,800, the 16-point lane
-       transform with 28 constant products, 15 twiddle tables and 3
-       delay-feedback stages of 7 steps on 16 lanes
+     - 15 ``cmul``, 3 ``sdf``
+     - 232,036
+     - 29,711
    * - ``ks_joint_est_combine``
-     - 125,000
-     - 16 shared multipliers of 21 by 19 bits at 5,600, 16 twiddle tables,
-       the scale shifters and the lane-restricted table reads
+     - 16 ``cmul``
+     - 209,878
+     - 13,769
    * - ``ks_joint_est_gram``
-     - 30,000
-     - Double group buffer of 2 x 5 x 16 words, 14 accumulators, adder
-       trees
-   * - ``ks_joint_est_feed``
-     - 20,000
-     - 16 full-pilot table reads
-   * - ``ks_joint_est_banks``
-     - 15,000
-     - Lane networks, and 64 macros of one cell each
-   * - ``ks_joint_est`` (top)
-     - 5,000
      -
-   * - ``ks_joint_est_power``
-     - 81,500
-     - As measured, no change planned
-   * - ``ks_joint_est_solve``
-     - 55,000
-     - Two complex multiply-adds in place of one
+     - 113,963
+     - 13,262
    * - ``ks_joint_est_writer``
-     - 72,000
-     - As measured, no change planned
-   * - Total
-     - 553,500
+     - 5 ``ks_recip``
+     - 86,796
+     - 5,839
+   * - ``ks_joint_est_power``
      -
+     - 82,792
+     - 4,251
+   * - ``ks_joint_est_solve``
+     - 1 ``cmul``, 1 ``ks_recip``
+     - 55,285
+     - 4,439
+   * - ``ks_joint_est_banks``
+     - 2, with 64 macros
+     - 40,128
+     - 14
+   * - ``ks_joint_est_feed``
+     -
+     - 32,779
+     - 648
+   * - ``ks_joint_est`` (top)
+     -
+     - 6,485
+     - 70
+   * - Total
+     -
+     - 860,478
+     - 72,003
 
-The estimate exceeds the cap of 400,000 cells by about 150,000. The
-following steps reduce it, in order of their gain. They are taken only as
-far as synthesis shows them to be needed, because each one moves the
-numerics or the schedule.
+The workspace flops are gone, but the doubled lanes cost as much as they
+saved. The multipliers take 7,700 cells each in their present form, 246,000
+in all. The next steps are listed below with their estimated savings.
 
-.. list-table:: Sizing steps beyond the plan
+.. list-table:: Sizing steps
    :header-rows: 1
-   :widths: 46 14 40
+   :widths: 50 14 36
 
    * - Step
      - Cells saved
      - Cost
-   * - Lane and class twiddles in 14 bits (Q2.12)
-     - 35,000
+   * - Complex multiplier as three products of one cycle each, without the
+       split of the second operand (5,843 cells at 23 by 18 bits)
+     - 61,000
+     - None, the latency stays at 4
+   * - Channel pass twiddles from the combining's tables, tap energy on the
+       shared multipliers
+     - 40,000
+     - None on the coefficients
+   * - Lane twiddles of the engine in 14 bits (Q2.12)
+     - 18,000
      - Twiddle error near -78 dB, against a channel limit of 50 dB
-   * - Lane networks in place of crossbars, group buffers read in place
-     - 15,000
+   * - Full-pilot table read of the feed with each lane's top bits known
+     - 13,000
      - None
 
-The rest of the gap lies in the power profile, the writer and the solve,
-which hold about 210,000 cells between them for work that runs once per
-packet.
+After these steps the unit is estimated at about 730,000 cells, so the cap
+of 400,000 cells is not met by this structure. The throughput of Section 6
+needs 31 general complex multipliers, which take about 180,000 cells even
+at 5,843 each. The rest of the unit would then have to fit in about
+220,000 cells, against about 480,000 measured for the transform's delay
+lines and tables, the sums, the power profile, the writer and the solve.
+The cap is listed as a known issue with the measured figure.
 
 8. Verification
 ===============

@@ -466,7 +466,16 @@ module tb_joint_est;
   longint last_coef_cycle;
   longint last_inverse_cycle;
 
+  longint solve_start_cycle;
+  longint solve_done_cycle;
+
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The solve's own span is read from inside the unit, for the report only
+  always @(posedge clk) begin
+    if (u_dut.u_solve.start) solve_start_cycle <= cycle;
+    if (u_dut.u_solve.done) solve_done_cycle <= cycle;
+  end
 
   task automatic idle(int cycles);
     repeat (cycles) begin
@@ -808,6 +817,9 @@ module tb_joint_est;
     writes_open = 1'b0;
 
     latency = int'(last_coef_cycle - last_bin_cycle);
+    if (c.qhalf != 0) begin
+      $display("  solve: %0d cycles from start to done", int'(solve_done_cycle - solve_start_cycle));
+    end
     $display("  cycles from the last bin: %0d to the last coefficient, %0d to the last reciprocal",
              latency, int'(last_inverse_cycle - last_bin_cycle));
     if (c.budget > 0) begin
