@@ -61,49 +61,48 @@ module ks_joint_est_gram
   } mode_e;
 
   // ---------------------------------------------------------------------------
-  // Entry tables
+  // Gram read order
   // ---------------------------------------------------------------------------
   // Entries 0 to 9 are the lower triangle of the off-centre block in row
   // order, 10 to 13 the centre column. Q = 2 uses entries 0, 1, 2, 10, 11.
-  function automatic logic [GRAM_INDEX_W-1:0] entry_of(input logic [1:0] half,
-                                                       input logic [GRAM_INDEX_W-1:0] position);
+  // Each read of a group of taps gives the row of one entry, and the column
+  // is held from an earlier read of the same group. The entries are taken
+  // column by column, so one column is held at a time. A read that starts a
+  // column loads it, and the diagonal entry then uses the read twice.
+  typedef struct packed {
+    logic [SLOT_W-1:0]       slot;
+    logic [GRAM_INDEX_W-1:0] entry;
+    logic                    load;
+    logic                    product;
+  } gram_read_t;
+
+  function automatic gram_read_t gram_read(input logic [1:0] half, input logic [GRAM_INDEX_W-1:0] index);
     if (half == 2'd1) begin
-      case (position)
-        4'd3:    return 4'd10;
-        4'd4:    return 4'd11;
-        default: return position;
+      case (index)
+        4'd0:    return '{slot: 3'd2, entry: 4'd0, load: 1'b1, product: 1'b0};
+        4'd1:    return '{slot: 3'd1, entry: 4'd10, load: 1'b0, product: 1'b1};
+        4'd2:    return '{slot: 3'd3, entry: 4'd11, load: 1'b0, product: 1'b1};
+        4'd3:    return '{slot: 3'd1, entry: 4'd0, load: 1'b1, product: 1'b1};
+        4'd4:    return '{slot: 3'd3, entry: 4'd1, load: 1'b0, product: 1'b1};
+        default: return '{slot: 3'd3, entry: 4'd2, load: 1'b1, product: 1'b1};
       endcase
     end
-    return position;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] slot_of(input logic [1:0] half, input logic [1:0] index);
-    if (half == 2'd1) return index == 2'd0 ? 3'd1 : 3'd3;
     case (index)
-      2'd0:    return 3'd0;
-      2'd1:    return 3'd1;
-      2'd2:    return 3'd3;
-      default: return 3'd4;
-    endcase
-  endfunction
-
-  // Row and column of each entry, with column 4 for the centre component
-  function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] index);
-    case (index)
-      4'd0:    return {2'd0, 3'd0};
-      4'd1:    return {2'd1, 3'd0};
-      4'd2:    return {2'd1, 3'd1};
-      4'd3:    return {2'd2, 3'd0};
-      4'd4:    return {2'd2, 3'd1};
-      4'd5:    return {2'd2, 3'd2};
-      4'd6:    return {2'd3, 3'd0};
-      4'd7:    return {2'd3, 3'd1};
-      4'd8:    return {2'd3, 3'd2};
-      4'd9:    return {2'd3, 3'd3};
-      4'd10:   return {2'd0, 3'd4};
-      4'd11:   return {2'd1, 3'd4};
-      4'd12:   return {2'd2, 3'd4};
-      default: return {2'd3, 3'd4};
+      4'd0:    return '{slot: 3'd2, entry: 4'd0, load: 1'b1, product: 1'b0};
+      4'd1:    return '{slot: 3'd0, entry: 4'd10, load: 1'b0, product: 1'b1};
+      4'd2:    return '{slot: 3'd1, entry: 4'd11, load: 1'b0, product: 1'b1};
+      4'd3:    return '{slot: 3'd3, entry: 4'd12, load: 1'b0, product: 1'b1};
+      4'd4:    return '{slot: 3'd4, entry: 4'd13, load: 1'b0, product: 1'b1};
+      4'd5:    return '{slot: 3'd0, entry: 4'd0, load: 1'b1, product: 1'b1};
+      4'd6:    return '{slot: 3'd1, entry: 4'd1, load: 1'b0, product: 1'b1};
+      4'd7:    return '{slot: 3'd3, entry: 4'd3, load: 1'b0, product: 1'b1};
+      4'd8:    return '{slot: 3'd4, entry: 4'd6, load: 1'b0, product: 1'b1};
+      4'd9:    return '{slot: 3'd1, entry: 4'd2, load: 1'b1, product: 1'b1};
+      4'd10:   return '{slot: 3'd3, entry: 4'd4, load: 1'b0, product: 1'b1};
+      4'd11:   return '{slot: 3'd4, entry: 4'd7, load: 1'b0, product: 1'b1};
+      4'd12:   return '{slot: 3'd3, entry: 4'd5, load: 1'b1, product: 1'b1};
+      4'd13:   return '{slot: 3'd4, entry: 4'd8, load: 1'b0, product: 1'b1};
+      default: return '{slot: 3'd4, entry: 4'd9, load: 1'b1, product: 1'b1};
     endcase
   endfunction
 
@@ -131,7 +130,6 @@ module ks_joint_est_gram
   logic  [      SLOT_W-1:0] first_slot;
   logic  [      SLOT_W-1:0] last_slot;
   logic  [GRAM_INDEX_W-1:0] last_cycle;
-  logic  [GRAM_INDEX_W-1:0] period_end;
   logic  [             4:0] gram_groups;
   logic  [             4:0] tap_groups;
   logic  [     CLASS_W-1:0] last_job;
@@ -140,18 +138,14 @@ module ks_joint_est_gram
 
   assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
-  assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : GRAM_INDEX_W'(4);
+  assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES) : GRAM_INDEX_W'(5);
   assign gram_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS);
-
-  // The first period only loads, so it ends once the last slot has landed
-  assign period_end  = group == '0 ? GRAM_INDEX_W'(2 * qhalf + 1) : last_cycle;
   assign tap_groups  = gram_groups;
   assign class_bits  = log2n - 4'(wlog);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
   assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
-  logic load_issue;
-  logic compute_issue;
+  logic gram_issue;
   logic tap_issue;
   logic channel_issue;
 
@@ -208,9 +202,7 @@ module ks_joint_est_gram
   end
 
   // Period p loads group p and multiplies group p - 1
-  assign load_issue    = running && mode == MODE_GRAM && group < gram_groups
-                         && cycle <= GRAM_INDEX_W'(2 * qhalf);
-  assign compute_issue = running && mode == MODE_GRAM && group != '0;
+  assign gram_issue = running && mode == MODE_GRAM;
   assign tap_issue = running && mode == MODE_TAPS;
   assign channel_issue = running && mode == MODE_CHANNEL;
 
@@ -235,10 +227,10 @@ module ks_joint_est_gram
       case (mode)
         MODE_GRAM: begin
           cycle <= cycle + 1'b1;
-          if (cycle == period_end) begin
+          if (cycle == last_cycle) begin
             cycle <= '0;
             group <= group + 1'b1;
-            if (group == gram_groups) running <= 1'b0;
+            if (group == gram_groups - 1'b1) running <= 1'b0;
           end
         end
         MODE_TAPS: begin
@@ -264,28 +256,30 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Workspace reads
   // ---------------------------------------------------------------------------
+  gram_read_t        gram_now;
   logic [SLOT_W-1:0] read_slot;
   logic [       6:0] read_tap  [L];
 
-  assign read_slot = mode == MODE_GRAM ? first_slot + SLOT_W'(cycle)
-                   : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
+  assign gram_now  = gram_read(qhalf, cycle);
+  assign read_slot = mode == MODE_GRAM ? gram_now.slot : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
       if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({1'b0, step, 4'(l)}, 4'(wlog)));
       else read_tap[l] = {group[2:0], 4'(l)};
-      rd_en[l]   = load_issue | tap_issue | channel_issue;
+      rd_en[l]   = gram_issue | tap_issue | channel_issue;
       rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
       rd_addr[l] = {read_slot, read_tap[l][6:4]};
     end
   end
 
   // Read-side tags
-  logic                  load_q;
+  logic                  gram_q;
   logic                  tap_q;
   logic                  channel_q;
   logic     [SLOT_W-1:0] read_slot_q;
-  logic                  buffer_q;
+  gram_read_t            gram_read_q;
+  logic                  gram_last_q;
   logic                  tap_first_q;
   logic                  tap_last_q;
   logic     [       3:0] group_q;
@@ -294,11 +288,11 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_q    <= 1'b0;
+      gram_q    <= 1'b0;
       tap_q     <= 1'b0;
       channel_q <= 1'b0;
     end else begin
-      load_q    <= load_issue;
+      gram_q    <= gram_issue;
       tap_q     <= tap_issue;
       channel_q <= channel_issue;
     end
@@ -306,7 +300,8 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk) begin
     read_slot_q <= read_slot;
-    buffer_q <= group[0];
+    gram_read_q <= gram_now;
+    gram_last_q <= group == gram_groups - 1'b1 && cycle == last_cycle;
     tap_first_q <= slot == first_slot;
     tap_last_q <= slot == last_slot;
     group_q <= group[3:0];
@@ -322,39 +317,18 @@ module ks_joint_est_gram
   end
 
   // ---------------------------------------------------------------------------
-  // Group buffers
+  // Held column
   // ---------------------------------------------------------------------------
-  // Two arrays rather than one of two halves, because synthesis takes a
-  // single array of this size for a memory
-  v_cplx_t even_buffer[SLOT_W+2][L];
-  v_cplx_t odd_buffer [SLOT_W+2][L];
+  v_lanes_t column_q;
 
   always_ff @(posedge clk) begin
-    if (load_q && !buffer_q) begin
-      for (int l = 0; l < L; l++) even_buffer[in_slots(read_slot_q)][l] <= rd_data[l];
-    end
-    if (load_q && buffer_q) begin
-      for (int l = 0; l < L; l++) odd_buffer[in_slots(read_slot_q)][l] <= rd_data[l];
-    end
+    if (gram_q && gram_read_q.load) column_q <= rd_data;
   end
 
   // ---------------------------------------------------------------------------
   // Multiplier operands
   // ---------------------------------------------------------------------------
-  logic     [GRAM_INDEX_W-1:0] entry;
-  logic     [             4:0] pair;
-  logic     [      SLOT_W-1:0] row_slot;
-  logic     [      SLOT_W-1:0] column_slot;
-  logic                        compute_buffer;
-  logic     [             7:0] group_base;
-  twiddle_t                    factor         [L];
-
-  assign entry          = entry_of(qhalf, cycle);
-  assign pair           = pair_of(entry);
-  assign row_slot       = slot_of(qhalf, pair[4:3]);
-  assign column_slot    = pair[2] ? 3'd2 : slot_of(qhalf, pair[1:0]);
-  assign compute_buffer = ~group[0];
-  assign group_base     = 8'({group - 5'd1, 4'd0});
+  twiddle_t factor[L];
 
   logic                           op_valid;
   logic signed [         A_W-1:0] op_a_re  [L];
@@ -372,21 +346,20 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= compute_issue | tap_q | channel_q;
+    else op_valid <= (gram_q & gram_read_q.product) | tap_q | channel_q;
   end
 
   // Lanes past the window multiply zero
   always_ff @(posedge clk) begin
-    op_entry <= entry;
-    op_last  <= group == gram_groups && cycle == last_cycle;
+    op_entry <= gram_read_q.entry;
+    op_last  <= gram_last_q;
     for (int l = 0; l < L; l++) begin
-      if (compute_issue) begin
+      if (gram_q) begin
         v_cplx_t row;
         v_cplx_t column;
-        row    = compute_buffer ? odd_buffer[in_slots(row_slot)][l] : even_buffer[in_slots(row_slot)][l];
-        column = compute_buffer ? odd_buffer[in_slots(column_slot)][l]
-                                : even_buffer[in_slots(column_slot)][l];
-        if (9'(group_base) + 9'(l) < 9'(taps)) begin
+        row    = rd_data[l];
+        column = gram_read_q.load ? rd_data[l] : column_q[l];
+        if (9'(read_tap_q[l]) < 9'(taps)) begin
           op_a_re[l] <= A_W'(row.re);
           op_a_im[l] <= -A_W'(row.im);
           op_b_re[l] <= PBAR_W'(column.re);
@@ -467,7 +440,7 @@ module ks_joint_est_gram
       side_tap     <= '0;
       side_channel <= '0;
     end else begin
-      op_gram      <= compute_issue;
+      op_gram      <= gram_q & gram_read_q.product;
       op_tap       <= tap_q;
       op_channel   <= channel_q;
       side_gram    <= {side_gram[SIDE-2:0], op_gram};
@@ -692,7 +665,7 @@ module ks_joint_est_gram
     end
   end
 
-  assign busy = running | load_q | tap_q | channel_q | op_valid | (|side_gram) | (|side_tap)
+  assign busy = running | gram_q | tap_q | channel_q | op_valid | (|side_gram) | (|side_tap)
               | (|side_channel) | (|tree_valid) | tap_sum_q | tap_write_q | (|energy_valid)
               | out_valid;
 
