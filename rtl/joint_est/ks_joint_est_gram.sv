@@ -278,7 +278,9 @@ module ks_joint_est_gram
   logic                  tap_q;
   logic                  channel_q;
   logic     [SLOT_W-1:0] read_slot_q;
-  gram_read_t            gram_read_q;
+  logic [GRAM_INDEX_W-1:0] gram_entry_q;
+  logic                  gram_load_q;
+  logic                  gram_product_q;
   logic                  gram_last_q;
   logic                  tap_first_q;
   logic                  tap_last_q;
@@ -300,7 +302,9 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk) begin
     read_slot_q <= read_slot;
-    gram_read_q <= gram_now;
+    gram_entry_q <= gram_now.entry;
+    gram_load_q <= gram_now.load;
+    gram_product_q <= gram_now.product;
     gram_last_q <= group == gram_groups - 1'b1 && cycle == last_cycle;
     tap_first_q <= slot == first_slot;
     tap_last_q <= slot == last_slot;
@@ -322,7 +326,7 @@ module ks_joint_est_gram
   v_lanes_t column_q;
 
   always_ff @(posedge clk) begin
-    if (gram_q && gram_read_q.load) column_q <= rd_data;
+    if (gram_q && gram_load_q) column_q <= rd_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -346,19 +350,19 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= (gram_q & gram_read_q.product) | tap_q | channel_q;
+    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q;
   end
 
   // Lanes past the window multiply zero
   always_ff @(posedge clk) begin
-    op_entry <= gram_read_q.entry;
+    op_entry <= gram_entry_q;
     op_last  <= gram_last_q;
     for (int l = 0; l < L; l++) begin
       if (gram_q) begin
         v_cplx_t row;
         v_cplx_t column;
         row    = rd_data[l];
-        column = gram_read_q.load ? rd_data[l] : column_q[l];
+        column = gram_load_q ? rd_data[l] : column_q[l];
         if (9'(read_tap_q[l]) < 9'(taps)) begin
           op_a_re[l] <= A_W'(row.re);
           op_a_im[l] <= -A_W'(row.im);
@@ -440,7 +444,7 @@ module ks_joint_est_gram
       side_tap     <= '0;
       side_channel <= '0;
     end else begin
-      op_gram      <= gram_q & gram_read_q.product;
+      op_gram      <= gram_q & gram_product_q;
       op_tap       <= tap_q;
       op_channel   <= channel_q;
       side_gram    <= {side_gram[SIDE-2:0], op_gram};
