@@ -246,7 +246,9 @@ module ks_joint_est
   v_lanes_t                                   v_rd_data;
 
   ks_joint_est_banks #(
-    .WIDTH($bits(h_cplx_t))
+    .WIDTH      ($bits(h_cplx_t)),
+    .WRITE_TURNS(1'b1),
+    .READ_TURNS (1'b0)
   ) u_bins (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -261,7 +263,9 @@ module ks_joint_est
   );
 
   ks_joint_est_banks #(
-    .WIDTH($bits(v_cplx_t))
+    .WIDTH      ($bits(v_cplx_t)),
+    .WRITE_TURNS(1'b0),
+    .READ_TURNS (1'b1)
   ) u_projections (
     .clk    (clk),
     .rst_n  (rst_n),

@@ -5,7 +5,10 @@
 module ks_joint_est_banks
   import ks_joint_est_pkg::*;
 #(
-  parameter int WIDTH = 42
+  parameter int WIDTH = 42,
+  // Levels of the networks that some access of the workspace needs
+  parameter bit WRITE_TURNS = 1'b1,
+  parameter bit READ_TURNS  = 1'b1
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
@@ -101,8 +104,20 @@ module ks_joint_est_banks
   read_t  [    WS_BANKS-1:0] read_bank;
   logic   [WS_BANKS-1:0][WIDE_W-1:0] bank_rdata;
 
-  assign write_route = route_of(wr_bank[0], wr_bank[1], wr_bank[2]);
-  assign read_route  = route_of(rd_bank[0], rd_bank[1], rd_bank[2]);
+  // A port whose accesses all put lane l in bank l ^ c has no reversal or
+  // rotation levels
+  always_comb begin
+    write_route = route_of(wr_bank[0], wr_bank[1], wr_bank[2]);
+    read_route  = route_of(rd_bank[0], rd_bank[1], rd_bank[2]);
+    if (!WRITE_TURNS) begin
+      write_route.reverse = 1'b0;
+      write_route.rotate  = '0;
+    end
+    if (!READ_TURNS) begin
+      read_route.reverse = 1'b0;
+      read_route.rotate  = '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lane networks
