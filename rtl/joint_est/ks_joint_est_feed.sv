@@ -92,10 +92,7 @@ module ks_joint_est_feed
   logic signed [             3:0]      component;
   logic        [             8:0]      index       [ENGINE_LANES];
   logic        [             8:0]      bin         [ENGINE_LANES];
-  logic        [             8:0]      subcarrier  [ENGINE_LANES];
-  logic        [             8:0]      size_mask;
 
-  assign size_mask   = 9'((1 << log2n) - 1);
   assign block_class = CLASS_W'(reverse_bits(9'(block), class_bits));
   assign component   = 4'(slot) - 4'sd2;
 
@@ -103,10 +100,44 @@ module ks_joint_est_feed
     for (int l = 0; l < ENGINE_LANES; l++) begin
       index[l]      = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
       bin[l]        = reverse_bits(index[l], log2n);
-      subcarrier[l] = (bin[l] - 9'($signed(component))) & size_mask;
       rd_en[l]      = issue;
       rd_bank[l]    = ws_bank_of(index[l]);
       rd_addr[l]    = WS_ADDR_W'(index[l][8:LANE_BITS]);
+    end
+  end
+
+  // The top four bits of lane l's bin are l reversed, and the component
+  // moves them by at most one, so each lane reads three slices of the
+  // table for each N instead of all 512 entries
+  logic [ENGINE_LANES-1:0][1:0] lane_code;
+
+  function automatic logic [1:0] code_at(input fp_table_t table_in, input logic [3:0] lane, input int n,
+                                         input logic [8:0] bin_value, input logic signed [3:0] shift);
+    logic [8:0] low_mask;
+    logic [3:0] top;
+    logic [3:0] below;
+    logic [3:0] above;
+    logic [9:0] moved;
+    logic [8:0] low;
+    low_mask = 9'((1 << (n - 4)) - 1);
+    top      = {lane[0], lane[1], lane[2], lane[3]};
+    below    = top - 4'd1;
+    above    = top + 4'd1;
+    moved    = 10'(bin_value & low_mask) - 10'(shift);
+    low      = moved[8:0] & low_mask;
+    if (moved[9]) return table_in[(9'(below) << (n - 4)) | low];
+    if (moved[8:0] > low_mask) return table_in[(9'(above) << (n - 4)) | low];
+    return table_in[(9'(top) << (n - 4)) | low];
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      case (log2n)
+        4'd6:    lane_code[l] = code_at(fp_table, 4'(l), 6, bin[l], component);
+        4'd7:    lane_code[l] = code_at(fp_table, 4'(l), 7, bin[l], component);
+        4'd8:    lane_code[l] = code_at(fp_table, 4'(l), 8, bin[l], component);
+        default: lane_code[l] = code_at(fp_table, 4'(l), 9, bin[l], component);
+      endcase
     end
   end
 
@@ -123,7 +154,7 @@ module ks_joint_est_feed
       tag_q.first <= block == '0;
       tag_q.last  <= block == last_block && slot == last_slot;
       tag_q.step  <= step;
-      for (int l = 0; l < ENGINE_LANES; l++) code_q[l] <= fp_table[subcarrier[l]];
+      code_q <= lane_code;
     end
   end
 
