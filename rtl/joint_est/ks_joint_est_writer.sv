@@ -208,7 +208,7 @@ module ks_joint_est_writer
   // ---------------------------------------------------------------------------
   // Magnitudes
   // ---------------------------------------------------------------------------
-  localparam int STAGES = 13;
+  localparam int STAGES = 14;
 
   logic [STAGES-1:0] stage_valid;
   logic [BEAT_W-1:0] stage_beat  [STAGES];
@@ -239,15 +239,23 @@ module ks_joint_est_writer
   logic signed [        SUM_W-1:0] cross_im      [LANES];
   logic        [      POWER_W-1:0] power         [LANES];
 
+  // The workspace read lands late in the cycle, so it is registered before
+  // the squares
+  h_cplx_t     [        LANES-1:0] rd_data_q;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) rd_data_q[l] <= rd_data[l];
+  end
+
   // Squares, and conj(H') (1 + j) for the numerator
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      square_re_low[l] <= rd_data[l].re * $signed({1'b0, rd_data[l].re[SQUARE_LOW_W-1:0]});
-      square_re_high[l] <= rd_data[l].re * $signed(rd_data[l].re[H_W-1-:SQUARE_HIGH_W]);
-      square_im_low[l] <= rd_data[l].im * $signed({1'b0, rd_data[l].im[SQUARE_LOW_W-1:0]});
-      square_im_high[l] <= rd_data[l].im * $signed(rd_data[l].im[H_W-1-:SQUARE_HIGH_W]);
-      cross_re[l] <= SUM_W'(rd_data[l].re) + SUM_W'(rd_data[l].im);
-      cross_im[l] <= SUM_W'(rd_data[l].re) - SUM_W'(rd_data[l].im);
+      square_re_low[l] <= rd_data_q[l].re * $signed({1'b0, rd_data_q[l].re[SQUARE_LOW_W-1:0]});
+      square_re_high[l] <= rd_data_q[l].re * $signed(rd_data_q[l].re[H_W-1-:SQUARE_HIGH_W]);
+      square_im_low[l] <= rd_data_q[l].im * $signed({1'b0, rd_data_q[l].im[SQUARE_LOW_W-1:0]});
+      square_im_high[l] <= rd_data_q[l].im * $signed(rd_data_q[l].im[H_W-1-:SQUARE_HIGH_W]);
+      cross_re[l] <= SUM_W'(rd_data_q[l].re) + SUM_W'(rd_data_q[l].im);
+      cross_im[l] <= SUM_W'(rd_data_q[l].re) - SUM_W'(rd_data_q[l].im);
     end
   end
 
@@ -273,7 +281,7 @@ module ks_joint_est_writer
     ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (stage_valid[2]),
+      .in_valid (stage_valid[3]),
       .in_value (power[l]),
       .out_valid(recip_valid[l]),
       .out_mant (mant[l]),
@@ -461,7 +469,7 @@ module ks_joint_est_writer
 
   a_reciprocals_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |recip_valid |-> &recip_valid && stage_valid[RECIP_LATENCY+2]);
+    |recip_valid |-> &recip_valid && stage_valid[RECIP_LATENCY+3]);
   // verilator lint_on SYNCASYNCNET
 
 endmodule
