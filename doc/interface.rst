@@ -287,15 +287,17 @@ The short-training period is the 16-sample chirp
 mean power as the symbols. The repetition count covers wake, gain settling,
 detection and a coarse CFO estimate over at least 512 settled samples.
 
-The minimum gap is set by the estimator. At the slowest setting (``N`` =
-512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) the estimator writes its last
-channel entry about 1,230 cycles (4,920 samples) after the last sample of the
-full-pilot symbol. The next confirmation comes no sooner than the header and
-one data symbol (1,280 samples), the gap, the short training (1,024), the
-next prefix (128) and the detection delay (about 190) later, so the gap must
-exceed about 2,300 samples. 3,072 samples leave about 190 cycles of margin.
-At that gap the previous packet has also drained its store slots and
-released its context.
+The estimator bounds the minimum gap from below. At the slowest setting
+(``N`` = 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) it writes its last
+channel entry 559 cycles after the last FFT bin of the full-pilot symbol
+(``make test-joint_est``), which is about 820 cycles (3,280 samples) after
+the symbol's last sample. The next confirmation comes no sooner than the
+header and one data symbol (1,280 samples), the gap, the short training
+(1,024), the next prefix (128) and the detection delay (about 190) later, so
+the gap must exceed about 660 samples. The gap stays at 3,072 samples, the
+figure at which back-to-back packets are tested, which leaves about 600
+cycles of margin for the estimator. At that gap the previous packet has
+also drained its store slots and released its context.
 
 4.4 Full-pilot symbol
 ---------------------

@@ -377,10 +377,22 @@ The occupied table is read by 16 lanes in the channel write-back. Lane
 ``l`` of the channel pass only ever reads bins whose bits
 ``log2 D + 3`` to ``log2 D`` equal ``l``, so each lane selects among the
 32 entries of each of the 4 possible values of ``log2 D`` instead of all
-512. The full-pilot table read of the feed is offset by the component and
-keeps a full 512-way read per lane.
+512. In the feed, the top four bits of lane ``l``'s bin are ``l`` reversed,
+and the component moves them by at most one. Each lane therefore reads the
+full-pilot table from three slices of ``N/16`` entries for each ``N``.
 
-5.4 Channel pass order
+5.4 Gram sums
+-------------
+
+The Gram entries of a group of 16 taps are taken column by column. Each
+read of the projection workspace gives the row of one entry, and the
+column is held from the read that started it, so the unit holds one column
+of 16 taps. The read that starts a column serves as its diagonal entry as
+well. The centre column has no diagonal entry, so it costs one read of its
+own. A group takes 15 reads at ``Q = 4`` (14 entries) and 6 at ``Q = 2``
+(5 entries).
+
+5.5 Channel pass order
 ----------------------
 
 The channel pass runs the classes that hold pilots first, in ascending
@@ -392,7 +404,7 @@ cycle, while the remaining classes are transformed. With all 32 pilots of
 ``N = 512`` in one class of ``W = 64``, the other 7 classes give 28 cycles
 for the 28 coefficients that the class itself cannot send.
 
-5.5 Solve interface
+5.6 Solve interface
 -------------------
 
 ``ks_joint_est_solve`` keeps the ports listed below. The Gram entries and
@@ -452,6 +464,8 @@ determinant. At ``Q = 2`` the upper lane does the closed form alone. It
 takes 40 cycles at ``Q = 4`` and 23 at ``Q = 2`` from ``start`` to
 ``done`` with ``CMUL_LATENCY`` at 4, as the unit testbench reports. The
 schedule of Section 6 allows 50 and 24.
+
+5.7 Writer interface
 --------------------
 
 ``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
@@ -459,13 +473,13 @@ coefficient input takes up to 16 coefficients per cycle. Its read port
 stays in the form of the 8-bank layout (``bank_of`` of the bin and bits 8
 to 3 of the bin) on lanes 0 to 3, and the top recovers the bin from the
 two fields and maps it to the 16 banks. The read data arrive one cycle
-after the read, as before, and the writer must register them before its
+after the read, as before, and the writer registers them before its
 squares (Section 5.2).
 
 The coefficients enter the writer's store at up to 16 a cycle and leave at
 one a cycle, lowest pilot index first among those ready.
 
-5.7 Complex multiplier
+5.8 Complex multiplier
 ----------------------
 
 ``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
@@ -521,20 +535,19 @@ groups, the steps take the times given in the following table.
      - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
        take ``S W/16`` cycles
    * - Gram sums
-     - ``S + G E + 10``
-     - ``E`` = 14 entries at ``Q = 4`` and 5 at ``Q = 2``. A group of 16
-       taps is loaded in ``S`` cycles while the previous group is
-       multiplied.
+     - ``G R + 11``
+     - ``R`` = 15 reads at ``Q = 4`` and 6 at ``Q = 2`` for each group of
+       16 taps (Section 5.4)
    * - Solve
      - At most 50 at ``Q = 4`` and 24 at ``Q = 2``
-     - Section 5.5
+     - Section 5.6
    * - Taps
      - ``G S + 13``
      - One slot per cycle, then rounding, the write and the energy sum
    * - Channel pass
      - ``N/16 + 7`` plus the engine, 5 and the drain
      - The drain is what the pilot classes leave queued after the last
-       class (Section 5.4)
+       class (Section 5.5)
    * - Hand-offs
      - 8
      - Start pulses between the steps
@@ -566,7 +579,7 @@ below.
      - 33
      - 71
      - 315
-     - 304
+     - 300
      - 352
    * - 512, 4, 64, 32 in one class
      - 82
@@ -575,43 +588,43 @@ below.
      - 33
      - 71
      - 315
-     - 299
+     - 298
      - 352
    * - 512, 2, 64, 16
      - 46
-     - 33
+     - 35
      - 24
      - 25
      - 71
-     - 207
-     - 200
+     - 209
+     - 201
      - 320
    * - 512, 4, 128, 32
      - 106
-     - 127
+     - 131
      - 50
      - 53
      - 83
-     - 427
-     - 416
+     - 431
+     - 414
      - 750
    * - 64, 4, 16, 8
      - 42
-     - 29
+     - 26
      - 50
      - 18
      - 39
-     - 186
-     - 174
+     - 183
+     - 170
      - 200
    * - 64, 4, 16, 16 in one class
      - 42
-     - 29
+     - 26
      - 50
      - 18
      - 51
-     - 198
-     - 182
+     - 195
+     - 178
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
