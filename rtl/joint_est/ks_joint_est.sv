@@ -420,6 +420,8 @@ module ks_joint_est
   logic     [         E_W-1:0]             energy;
   logic                                    gram_done;
   logic                                    taps_done;
+  logic                                    energy_done;
+  logic                                    energy_ready;
   logic                                    gram_busy;
 
   // Pilot positions modulo 16, which give the classes that hold pilots
@@ -466,6 +468,7 @@ module ks_joint_est
     .energy       (energy),
     .gram_done    (gram_done),
     .taps_done    (taps_done),
+    .energy_done  (energy_done),
     .busy         (gram_busy)
   );
 
@@ -513,7 +516,7 @@ module ks_joint_est
     .coef_pilot   (coef_pilot),
     .coef_value   (coef_value),
     .channel_done (channel_done),
-    .energy_valid (taps_done),
+    .energy_valid (energy_done),
     .energy       (energy),
     .start_inverse(start_inverse),
     .rd_en        (writer_rd_en),
@@ -581,6 +584,24 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Phase sequence
   // ---------------------------------------------------------------------------
+  // The tap energy is formed after the channel pass has taken its inputs, and
+  // its reciprocal must be in the writer before the first CSI. The stream
+  // waits until the reciprocal's latency has passed since the energy.
+  localparam int ENERGY_WAIT = 8;
+
+  logic [ENERGY_WAIT-1:0] energy_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_age   <= '0;
+      energy_ready <= 1'b0;
+    end else begin
+      energy_age <= {energy_age[ENERGY_WAIT-2:0], energy_done};
+      if (start) energy_ready <= 1'b0;
+      else if (energy_age[ENERGY_WAIT-1]) energy_ready <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= S_IDLE;
@@ -628,7 +649,7 @@ module ks_joint_est
         end
         S_CHANNEL: if (channel_done) state <= S_COEF;
         S_COEF: begin
-          if (coef_done && !coef_valid) begin
+          if (coef_done && !coef_valid && energy_ready) begin
             start_inverse <= 1'b1;
             state         <= S_INVERSE;
           end

@@ -45,6 +45,7 @@ module ks_joint_est_gram
   output logic    [         E_W-1:0] energy,
   output logic                       gram_done,
   output logic                       taps_done,
+  output logic                       energy_done,
   output logic                       busy
 );
 
@@ -52,12 +53,12 @@ module ks_joint_est_gram
   localparam int A_W = V_W + 1;
   localparam int P_W = A_W + PBAR_W + 1;
   localparam int TREE_W = P_W + LANE_BITS;
-  localparam int SQUARE_W = 2 * V_W;
 
   typedef enum logic [1:0] {
     MODE_GRAM    = 2'd0,
     MODE_TAPS    = 2'd1,
-    MODE_CHANNEL = 2'd2
+    MODE_CHANNEL = 2'd2,
+    MODE_ENERGY  = 2'd3
   } mode_e;
 
   // ---------------------------------------------------------------------------
@@ -146,6 +147,7 @@ module ks_joint_est_gram
   assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   logic gram_issue;
+  logic energy_issue;
   logic tap_issue;
   logic channel_issue;
 
@@ -205,6 +207,7 @@ module ks_joint_est_gram
   assign gram_issue = running && mode == MODE_GRAM;
   assign tap_issue = running && mode == MODE_TAPS;
   assign channel_issue = running && mode == MODE_CHANNEL;
+  assign energy_issue = running && mode == MODE_ENERGY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,13 +244,21 @@ module ks_joint_est_gram
             if (group == tap_groups - 1'b1) running <= 1'b0;
           end
         end
-        default: begin
+        // The tap energy follows the channel pass on the same multipliers
+        MODE_CHANNEL: begin
           step <= step + 1'b1;
           if (step == last_step) begin
             step <= '0;
             job  <= job + 1'b1;
-            if (job == last_job) running <= 1'b0;
+            if (job == last_job) begin
+              mode  <= MODE_ENERGY;
+              group <= '0;
+            end
           end
+        end
+        default: begin
+          group <= group + 1'b1;
+          if (group == tap_groups - 1'b1) running <= 1'b0;
         end
       endcase
     end
@@ -263,11 +274,12 @@ module ks_joint_est_gram
   assign gram_now  = gram_read(qhalf, cycle);
   assign read_slot = mode == MODE_GRAM ? gram_now.slot : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
 
+
   always_comb begin
     for (int l = 0; l < L; l++) begin
       if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({1'b0, step, 4'(l)}, 4'(wlog)));
       else read_tap[l] = {group[2:0], 4'(l)};
-      rd_en[l]   = gram_issue | tap_issue | channel_issue;
+      rd_en[l]   = gram_issue | tap_issue | channel_issue | energy_issue;
       rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
       rd_addr[l] = {read_slot, read_tap[l][6:4]};
     end
@@ -285,6 +297,8 @@ module ks_joint_est_gram
   logic                  tap_first_q;
   logic                  tap_last_q;
   logic     [       3:0] group_q;
+  logic                  energy_q;
+  logic                  energy_last_q;
   job_tag_t              channel_tag_q;
   logic     [       6:0] read_tap_q    [L];
 
@@ -293,8 +307,10 @@ module ks_joint_est_gram
       gram_q    <= 1'b0;
       tap_q     <= 1'b0;
       channel_q <= 1'b0;
+      energy_q  <= 1'b0;
     end else begin
       gram_q    <= gram_issue;
+      energy_q  <= energy_issue;
       tap_q     <= tap_issue;
       channel_q <= channel_issue;
     end
@@ -306,6 +322,7 @@ module ks_joint_est_gram
     gram_load_q <= gram_now.load;
     gram_product_q <= gram_now.product;
     gram_last_q <= group == gram_groups - 1'b1 && cycle == last_cycle;
+    energy_last_q <= group == tap_groups - 1'b1;
     tap_first_q <= slot == first_slot;
     tap_last_q <= slot == last_slot;
     group_q <= group[3:0];
@@ -350,13 +367,13 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q;
+    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q | energy_q;
   end
 
   // Lanes past the window multiply zero
   always_ff @(posedge clk) begin
     op_entry <= gram_entry_q;
-    op_last  <= gram_last_q;
+    op_last  <= energy_q ? energy_last_q : gram_last_q;
     for (int l = 0; l < L; l++) begin
       if (gram_q) begin
         v_cplx_t row;
@@ -374,6 +391,11 @@ module ks_joint_est_gram
           op_b_re[l] <= '0;
           op_b_im[l] <= '0;
         end
+      end else if (energy_q) begin
+        op_a_re[l] <= A_W'(rd_data[l].re);
+        op_a_im[l] <= A_W'(rd_data[l].im);
+        op_b_re[l] <= PBAR_W'(rd_data[l].re);
+        op_b_im[l] <= -PBAR_W'(rd_data[l].im);
       end else if (tap_q) begin
         op_a_re[l] <= A_W'(rd_data[l].re);
         op_a_im[l] <= A_W'(rd_data[l].im);
@@ -421,6 +443,7 @@ module ks_joint_est_gram
   logic     [        SIDE-1:0] side_gram;
   logic     [        SIDE-1:0] side_tap;
   logic     [        SIDE-1:0] side_channel;
+  logic     [        SIDE-1:0] side_energy;
   logic     [GRAM_INDEX_W-1:0] side_entry   [SIDE];
   logic     [        SIDE-1:0] side_last;
   logic     [        SIDE-1:0] side_first;
@@ -430,6 +453,7 @@ module ks_joint_est_gram
   logic                        op_gram;
   logic                        op_tap;
   logic                        op_channel;
+  logic                        op_energy;
   logic                        op_first;
   logic                        op_final;
   logic     [             3:0] op_group;
@@ -440,16 +464,20 @@ module ks_joint_est_gram
       op_gram      <= 1'b0;
       op_tap       <= 1'b0;
       op_channel   <= 1'b0;
+      op_energy    <= 1'b0;
       side_gram    <= '0;
       side_tap     <= '0;
       side_channel <= '0;
+      side_energy  <= '0;
     end else begin
       op_gram      <= gram_q & gram_product_q;
       op_tap       <= tap_q;
       op_channel   <= channel_q;
+      op_energy    <= energy_q;
       side_gram    <= {side_gram[SIDE-2:0], op_gram};
       side_tap     <= {side_tap[SIDE-2:0], op_tap};
       side_channel <= {side_channel[SIDE-2:0], op_channel};
+      side_energy  <= {side_energy[SIDE-2:0], op_energy};
     end
   end
 
@@ -487,10 +515,17 @@ module ks_joint_est_gram
   logic [TREE_LEVELS-1:0] tree_valid;
   logic [GRAM_INDEX_W-1:0] tree_entry[TREE_LEVELS];
   logic [TREE_LEVELS-1:0] tree_last;
+  logic [TREE_LEVELS-1:0] tree_energy;
 
+  // The tap energy, h conj(h), takes the same tree as the Gram sums
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tree_valid <= '0;
-    else tree_valid <= {tree_valid[TREE_LEVELS-2:0], side_gram[SIDE-1]};
+    if (!rst_n) begin
+      tree_valid  <= '0;
+      tree_energy <= '0;
+    end else begin
+      tree_valid  <= {tree_valid[TREE_LEVELS-2:0], side_gram[SIDE-1] | side_energy[SIDE-1]};
+      tree_energy <= {tree_energy[TREE_LEVELS-2:0], side_energy[SIDE-1]};
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -517,10 +552,10 @@ module ks_joint_est_gram
       gram      <= '0;
       gram_done <= 1'b0;
     end else begin
-      gram_done <= tree_valid[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
+      gram_done <= tree_valid[TREE_LEVELS-1] & ~tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_gram) begin
         gram <= '0;
-      end else if (tree_valid[TREE_LEVELS-1]) begin
+      end else if (tree_valid[TREE_LEVELS-1] && !tree_energy[TREE_LEVELS-1]) begin
         gram[in_entries(tree_entry[TREE_LEVELS-1])].re <= gram[in_entries(tree_entry[TREE_LEVELS-1])].re + total_re;
         gram[in_entries(tree_entry[TREE_LEVELS-1])].im <= gram[in_entries(tree_entry[TREE_LEVELS-1])].im + total_im;
       end
@@ -603,43 +638,16 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Tap energy
   // ---------------------------------------------------------------------------
-  localparam int ENERGY_W = SQUARE_W + LANE_BITS;
-
-  logic [SQUARE_W-1:0] square_q    [L];
-  logic [ENERGY_W-1:0] energy_level[LANE_BITS][L/2];
-  logic [ LANE_BITS:0] energy_valid;
-  logic [ LANE_BITS:0] energy_last;
-  logic                tap_write_last_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_valid     <= '0;
-      energy_last      <= '0;
-      tap_write_last_q <= 1'b0;
-      energy           <= '0;
-      taps_done        <= 1'b0;
+      taps_done   <= 1'b0;
+      energy      <= '0;
+      energy_done <= 1'b0;
     end else begin
-      tap_write_last_q <= tap_sum_q && tap_group_q == 4'(tap_groups - 1'b1);
-      energy_valid     <= {energy_valid[LANE_BITS-1:0], tap_write_q};
-      energy_last      <= {energy_last[LANE_BITS-1:0], tap_write_last_q};
-      taps_done        <= energy_valid[LANE_BITS] & energy_last[LANE_BITS];
+      taps_done   <= tap_write_q && tap_write_group_q == 4'(tap_groups - 1'b1);
+      energy_done <= tree_valid[TREE_LEVELS-1] & tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_taps) energy <= '0;
-      else if (energy_valid[LANE_BITS]) energy <= energy + E_W'(energy_level[LANE_BITS-1][0]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      square_q[l] <= SQUARE_W'(tap_value_q[l].re * tap_value_q[l].re)
-                   + SQUARE_W'(tap_value_q[l].im * tap_value_q[l].im);
-    end
-    for (int i = 0; i < L / 2; i++) begin
-      energy_level[0][i] <= ENERGY_W'(square_q[2*i]) + ENERGY_W'(square_q[2*i+1]);
-    end
-    for (int v = 1; v < LANE_BITS; v++) begin
-      for (int i = 0; i < (L >> (v + 1)); i++) begin
-        energy_level[v][i] <= energy_level[v-1][2*i] + energy_level[v-1][2*i+1];
-      end
+      else if (tree_valid[TREE_LEVELS-1] && tree_energy[TREE_LEVELS-1]) energy <= energy + E_W'(total_re);
     end
   end
 
@@ -669,8 +677,8 @@ module ks_joint_est_gram
     end
   end
 
-  assign busy = running | gram_q | tap_q | channel_q | op_valid | (|side_gram) | (|side_tap)
-              | (|side_channel) | (|tree_valid) | tap_sum_q | tap_write_q | (|energy_valid)
+  assign busy = running | gram_q | tap_q | channel_q | energy_q | op_valid | (|side_gram) | (|side_tap)
+              | (|side_channel) | (|tree_valid) | (|side_energy) | tap_sum_q | tap_write_q
               | out_valid;
 
   // ---------------------------------------------------------------------------
