@@ -148,7 +148,7 @@ minutes each, most of it in the partitions of the multipliers.
 
 A mutant that changes a reset value is equivalent only from reset. Its
 proof reads a harness that holds the unit in reset for its first cycle
-(``derot_framer_from_reset.sv`` and ``joint_est_gram_from_reset.sv``), and
+(``derot_framer_from_reset.sv``), and
 the registers that differ, with the signals decoded from them, are left
 unmatched. They are then compared over time by ABC's PDR engine through sby
 instead of cycle by cycle. The harness ties ``clk_core`` of the framer to
@@ -261,16 +261,9 @@ as the name after ``make test-``.
      - ``slot <= slot - 1'b1;``
      - ``joint_est``
      - killed
-   * - M14
-     - ``joint_est``
-     - ``ks_joint_est_gram.sv:571``
-     - ``tap_write_last_q <= 1'b0;``
-     - ``tap_write_last_q <= 1'b1;``
-     - ``joint_est``
-     - equivalent
    * - M15
      - ``joint_est``
-     - ``ks_joint_est_power.sv:38``
+     - ``ks_joint_est_power.sv:49``
      - ``assign idle = ~|valid_q & ~in_valid;``
      - ``assign idle = ~|valid_q | ~in_valid;``
      - ``joint_est``
@@ -387,6 +380,13 @@ as the name after ``make test-``.
      - ``nsym_taken_q  <= 1'b1;``
      - ``derot_framer``
      - equivalent
+   * - M32
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:482``
+     - ``else if (issue) pc <= pc + 1'b1;``
+     - ``else if (issue) pc <= pc - 1'b1;``
+     - ``joint_est``
+     - killed
 
 6. Survivors
 ============
@@ -424,8 +424,10 @@ The first run of the 30 drawn rows killed 20. Nine mutants survived and one
        rounded to nearest, ties to even, and compared bit for bit, because
        the NumPy comparison allows a few LSBs.
    * - M14
-     - Proved equivalent. The flag set in reset shifts through the energy
-       pipeline beside an empty valid bit and never completes the taps.
+     - Proved equivalent on the first Gram unit. The tap energy later moved
+       to the shared multipliers and the completion flag is now formed from
+       the last tap write, so the row's line is gone and it left the table.
+       M32 was drawn in its place and is killed.
    * - M15
      - Proved equivalent on the lag outputs. The idle flag of
        ``ks_joint_est_power`` reaches only the assertion
