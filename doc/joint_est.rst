@@ -542,8 +542,9 @@ groups, the steps take the times given in the following table.
      - At most 50 at ``Q = 4`` and 24 at ``Q = 2``
      - Section 5.6
    * - Taps
-     - ``G S + 13``
-     - One slot per cycle, then rounding, the write and the energy sum
+     - ``G S + 9``
+     - One slot per cycle, then rounding and the write. The tap energy is
+       formed after the channel pass has taken its inputs (Section 7.2).
    * - Channel pass
      - ``N/16 + 7`` plus the engine, 5 and the drain
      - The drain is what the pilot classes leave queued after the last
@@ -576,55 +577,55 @@ below.
      - 82
      - 71
      - 50
-     - 33
+     - 29
      - 71
-     - 315
-     - 300
+     - 311
+     - 295
      - 352
    * - 512, 4, 64, 32 in one class
      - 82
      - 71
      - 50
-     - 33
+     - 29
      - 71
-     - 315
-     - 298
+     - 311
+     - 293
      - 352
    * - 512, 2, 64, 16
      - 46
      - 35
      - 24
-     - 25
+     - 21
      - 71
-     - 209
-     - 201
+     - 205
+     - 196
      - 320
    * - 512, 4, 128, 32
      - 106
      - 131
      - 50
-     - 53
+     - 49
      - 83
-     - 431
-     - 414
+     - 427
+     - 409
      - 750
    * - 64, 4, 16, 8
      - 42
      - 26
      - 50
-     - 18
+     - 14
      - 39
-     - 183
-     - 170
+     - 179
+     - 165
      - 200
    * - 64, 4, 16, 16 in one class
      - 42
      - 26
      - 50
-     - 18
+     - 14
      - 51
-     - 195
-     - 178
+     - 191
+     - 173
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
