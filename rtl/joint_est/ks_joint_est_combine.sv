@@ -360,13 +360,34 @@ module ks_joint_est_combine
   // Lane l only reads bins whose four bits above the class are l, so its
   // table read is built with those bits constant, 32 entries for each of
   // the four class widths instead of all 512
+  localparam int SLICE = NMAX / ENGINE_LANES;
+
+  occ_entry_t [3:0][SLICE-1:0] lane_slice[L];
+  logic       [3:0][      4:0] lane_key  [L];
+
+  // The slices are wiring, with constant indices
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int width = 1; width <= 4; width++) begin
+        for (int key = 0; key < SLICE; key++) begin
+          lane_slice[l][width-1][key] = occ_table[((key >> width) << (width + 4)) | (l << width)
+                                                  | (key & ((1 << width) - 1))];
+        end
+      end
+      lane_key[l][0] = {channel_bin[l][8:5], channel_bin[l][0]};
+      lane_key[l][1] = {channel_bin[l][8:6], channel_bin[l][1:0]};
+      lane_key[l][2] = {channel_bin[l][8:7], channel_bin[l][2:0]};
+      lane_key[l][3] = {channel_bin[l][8], channel_bin[l][3:0]};
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < L; l++) begin
       case (class_bits)
-        4'd1:    lane_entry[l] = occ_table[{channel_bin[l][8:5], 4'(l), channel_bin[l][0]}];
-        4'd2:    lane_entry[l] = occ_table[{channel_bin[l][8:6], 4'(l), channel_bin[l][1:0]}];
-        4'd3:    lane_entry[l] = occ_table[{channel_bin[l][8:7], 4'(l), channel_bin[l][2:0]}];
-        default: lane_entry[l] = occ_table[{channel_bin[l][8], 4'(l), channel_bin[l][3:0]}];
+        4'd1:    lane_entry[l] = lane_slice[l][0][lane_key[l][0]];
+        4'd2:    lane_entry[l] = lane_slice[l][1][lane_key[l][1]];
+        4'd3:    lane_entry[l] = lane_slice[l][2][lane_key[l][2]];
+        default: lane_entry[l] = lane_slice[l][3][lane_key[l][3]];
       endcase
     end
   end

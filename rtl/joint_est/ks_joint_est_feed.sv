@@ -111,33 +111,40 @@ module ks_joint_est_feed
   // table for each N instead of all 512 entries
   logic [ENGINE_LANES-1:0][1:0] lane_code;
 
-  function automatic logic [1:0] code_at(input fp_table_t table_in, input logic [3:0] lane, input int n,
-                                         input logic [8:0] bin_value, input logic signed [3:0] shift);
-    logic [8:0] low_mask;
-    logic [3:0] top;
-    logic [3:0] below;
-    logic [3:0] above;
-    logic [9:0] moved;
-    logic [8:0] low;
-    low_mask = 9'((1 << (n - 4)) - 1);
-    top      = {lane[0], lane[1], lane[2], lane[3]};
-    below    = top - 4'd1;
-    above    = top + 4'd1;
-    moved    = 10'(bin_value & low_mask) - 10'(shift);
-    low      = moved[8:0] & low_mask;
-    if (moved[9]) return table_in[(9'(below) << (n - 4)) | low];
-    if (moved[8:0] > low_mask) return table_in[(9'(above) << (n - 4)) | low];
-    return table_in[(9'(top) << (n - 4)) | low];
-  endfunction
+  localparam int SLICE = NMAX / ENGINE_LANES;
+
+  // Slice s of size n holds the entries whose top four bits are those of
+  // the lane moved by s - 1. The slices are wiring, with constant indices.
+  logic [3:0][2:0][SLICE-1:0][1:0] code_slice[ENGINE_LANES];
+  logic [3:0][9:0]                 moved     [ENGINE_LANES];
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      case (log2n)
-        4'd6:    lane_code[l] = code_at(fp_table, 4'(l), 6, bin[l], component);
-        4'd7:    lane_code[l] = code_at(fp_table, 4'(l), 7, bin[l], component);
-        4'd8:    lane_code[l] = code_at(fp_table, 4'(l), 8, bin[l], component);
-        default: lane_code[l] = code_at(fp_table, 4'(l), 9, bin[l], component);
-      endcase
+      for (int size = 0; size < 4; size++) begin
+        for (int move = 0; move < 3; move++) begin
+          for (int low = 0; low < SLICE; low++) begin
+            int top;
+            top = (((l & 1) << 3) | ((l & 2) << 1) | ((l & 4) >> 1) | ((l & 8) >> 3)) + move - 1;
+            code_slice[l][size][move][low] = low < (1 << (size + 2))
+                ? fp_table[((top & 15) << (size + 2)) | low] : 2'd0;
+          end
+        end
+        moved[l][size] = 10'(bin[l] & 9'((1 << (size + 2)) - 1)) - 10'(component);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      logic [1:0] size;
+      logic [9:0] shifted;
+      logic [8:0] low_mask;
+      size     = 2'(log2n - 4'd6);
+      shifted  = moved[l][size];
+      low_mask = 9'((9'd1 << (4'(size) + 4'd2)) - 9'd1);
+      if (shifted[9]) lane_code[l] = code_slice[l][size][0][5'(shifted[8:0] & low_mask)];
+      else if (shifted[8:0] > low_mask) lane_code[l] = code_slice[l][size][2][5'(shifted[8:0] & low_mask)];
+      else lane_code[l] = code_slice[l][size][1][5'(shifted[8:0])];
     end
   end
 
