@@ -263,7 +263,7 @@ module ks_joint_est_engine
   logic signed [         W5-1:0] spin_re     [           L];
   logic signed [         W5-1:0] spin_im     [           L];
   twiddle_t                      spin_factor [           L];
-  logic        [            8:0] spin_point;
+  logic        [            2:0] spin_point;
   logic signed [      W5+TW_W:0] spin_prod_re[           L];
   logic signed [      W5+TW_W:0] spin_prod_im[           L];
   logic signed [         W5-1:0] spin_hold_re[CMUL_LATENCY];
@@ -271,7 +271,23 @@ module ks_joint_est_engine
   logic signed [         W5-1:0] f_re        [           L];
   logic signed [         W5-1:0] f_im        [           L];
 
-  assign spin_point = reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS));
+  assign spin_point = 3'(reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS)));
+
+  // Lane l takes one of at most 8 factors for each W, so each lane has a
+  // small table of constants in place of the quarter-wave table
+  localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
+
+  twiddle_t [SIZES-1:0][7:0] spin_table[L];
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int size = 0; size < SIZES; size++) begin
+        for (int point = 0; point < 8; point++) begin
+          spin_table[l][size][point] = twiddle(9'((point * l) << (9 - WLOG_MIN - size)));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) spin_valid <= '0;
@@ -283,9 +299,7 @@ module ks_joint_est_engine
     for (int s = 1; s < SPIN_STAGES; s++) spin_tag[s] <= spin_tag[s-1];
     spin_re <= h_re;
     spin_im <= h_im;
-    for (int l = 0; l < L; l++) begin
-      spin_factor[l] <= twiddle(9'((spin_point * 9'(l)) << (4'd9 - 4'(wlog))));
-    end
+    for (int l = 0; l < L; l++) spin_factor[l] <= spin_table[l][wlog-3'(WLOG_MIN)][spin_point];
     spin_hold_re[0] <= spin_re[0];
     spin_hold_im[0] <= spin_im[0];
     for (int s = 1; s < CMUL_LATENCY; s++) begin
