@@ -363,6 +363,9 @@ module ks_joint_est
   logic signed [MUL_B_W-1:0] mul_b_im [ENGINE_LANES];
   logic signed [MUL_P_W-1:0] mul_re   [ENGINE_LANES];
   logic signed [MUL_P_W-1:0] mul_im   [ENGINE_LANES];
+  logic                      mul_turn;
+  logic                      turn_valid;
+  logic        [        8:0] turn_angle [ENGINE_LANES];
 
   ks_joint_est_combine u_combine (
     .clk            (clk),
@@ -372,6 +375,9 @@ module ks_joint_est
     .ext_a_im       (mul_a_im),
     .ext_b_re       (mul_b_re),
     .ext_b_im       (mul_b_im),
+    .ext_turn       (mul_turn),
+    .ext_angle_valid(turn_valid),
+    .ext_angle      (turn_angle),
     .mul_re         (mul_re),
     .mul_im         (mul_im),
     .log2n          (log2n_q),
@@ -459,6 +465,9 @@ module ks_joint_est
     .mul_a_im     (mul_a_im),
     .mul_b_re     (mul_b_re),
     .mul_b_im     (mul_b_im),
+    .mul_turn     (mul_turn),
+    .turn_valid   (turn_valid),
+    .turn_angle   (turn_angle),
     .mul_re       (mul_re),
     .mul_im       (mul_im),
     .out_valid    (channel_valid),

@@ -20,6 +20,9 @@ module ks_joint_est_combine
   input  logic signed [MUL_A_W-1:0] ext_a_im  [ENGINE_LANES],
   input  logic signed [MUL_B_W-1:0] ext_b_re  [ENGINE_LANES],
   input  logic signed [MUL_B_W-1:0] ext_b_im  [ENGINE_LANES],
+  input  logic                      ext_turn,
+  input  logic                      ext_angle_valid,
+  input  logic        [        8:0] ext_angle [ENGINE_LANES],
   output logic signed [MUL_P_W-1:0] mul_re    [ENGINE_LANES],
   output logic signed [MUL_P_W-1:0] mul_im    [ENGINE_LANES],
 
@@ -117,13 +120,24 @@ module ks_joint_est_combine
   logic signed [NARROW_W-1:0]      class_re_q    [L];
   logic signed [NARROW_W-1:0]      class_im_q    [L];
 
+  // The channel pass input takes its twiddles from the same tables, one
+  // cycle after its angle, so its angle wins over an engine output of the
+  // channel pass, which needs none
+  logic ext_angle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ext_angle_q <= 1'b0;
+    else ext_angle_q <= ext_angle_valid;
+  end
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
       in_tag_q  <= in_tag;
       in_data_q <= in_data;
-      for (int l = 0; l < L; l++) begin
-        angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
-      end
+    end
+    for (int l = 0; l < L; l++) begin
+      if (ext_angle_valid) angle_q[l] <= ext_angle[l];
+      else if (in_valid) angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
     end
   end
 
@@ -139,6 +153,8 @@ module ks_joint_est_combine
         class_re_q[l] <= prescale(in_data_q[l].re);
         class_im_q[l] <= prescale(in_data_q[l].im);
       end
+    end
+    if ((in_valid_q && !in_tag_q.hpass) || ext_angle_q) begin
       for (int l = 0; l < L; l++) factor_q[l] <= twiddle(angle_q[l]);
     end
   end
@@ -173,8 +189,8 @@ module ks_joint_est_combine
       end else begin
         mul_a_re[l] = ext_a_re[l];
         mul_a_im[l] = ext_a_im[l];
-        mul_b_re[l] = ext_b_re[l];
-        mul_b_im[l] = ext_b_im[l];
+        mul_b_re[l] = ext_turn ? MUL_B_W'(factor_q[l].re) : ext_b_re[l];
+        mul_b_im[l] = ext_turn ? MUL_B_W'(factor_q[l].im) : ext_b_im[l];
       end
     end
   end
@@ -524,6 +540,9 @@ module ks_joint_est_combine
 
   a_multipliers_shared_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && ext_valid));
+
+  a_angles_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ext_angle_valid && in_valid && !in_tag.hpass));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

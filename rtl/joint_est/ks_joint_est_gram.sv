@@ -33,6 +33,9 @@ module ks_joint_est_gram
   output logic signed [MUL_A_W-1:0]        mul_a_im [ENGINE_LANES],
   output logic signed [MUL_B_W-1:0]        mul_b_re [ENGINE_LANES],
   output logic signed [MUL_B_W-1:0]        mul_b_im [ENGINE_LANES],
+  output logic                             mul_turn,
+  output logic                             turn_valid,
+  output logic        [        8:0]        turn_angle [ENGINE_LANES],
   input  logic signed [MUL_P_W-1:0]        mul_re   [ENGINE_LANES],
   input  logic signed [MUL_P_W-1:0]        mul_im   [ENGINE_LANES],
 
@@ -349,7 +352,6 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Multiplier operands
   // ---------------------------------------------------------------------------
-  twiddle_t factor[L];
 
   logic                           op_valid;
   logic signed [         A_W-1:0] op_a_re  [L];
@@ -359,10 +361,12 @@ module ks_joint_est_gram
   logic        [GRAM_INDEX_W-1:0] op_entry;
   logic                           op_last;
 
+  // The channel pass twiddles come from the combining's tables, which take
+  // the angle in the cycle of the read
+  assign turn_valid = channel_issue;
+
   always_comb begin
-    for (int l = 0; l < L; l++) begin
-      factor[l] = twiddle(9'((9'(channel_tag_q.cls) * {2'b0, read_tap_q[l]}) << (4'd9 - log2n)));
-    end
+    for (int l = 0; l < L; l++) turn_angle[l] = 9'((9'(class_now) * {2'b0, read_tap[l]}) << (4'd9 - log2n));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,8 +414,8 @@ module ks_joint_est_gram
           op_a_re[l] <= '0;
           op_a_im[l] <= '0;
         end
-        op_b_re[l] <= PBAR_W'(factor[l].re);
-        op_b_im[l] <= PBAR_W'(factor[l].im);
+        op_b_re[l] <= '0;
+        op_b_im[l] <= '0;
       end
     end
   end
@@ -480,6 +484,8 @@ module ks_joint_est_gram
       side_energy  <= {side_energy[SIDE-2:0], op_energy};
     end
   end
+
+  assign mul_turn = op_channel;
 
   always_ff @(posedge clk) begin
     op_first <= tap_first_q;
