@@ -818,7 +818,8 @@ module tb_joint_est;
 
     latency = int'(last_coef_cycle - last_bin_cycle);
     if (c.qhalf != 0) begin
-      $display("  solve: %0d cycles from start to done", int'(solve_done_cycle - solve_start_cycle));
+      $display("  solve: %0d cycles from start to done",
+               int'(solve_done_cycle - solve_start_cycle));
     end
     $display("  cycles from the last bin: %0d to the last coefficient, %0d to the last reciprocal",
              latency, int'(last_inverse_cycle - last_bin_cycle));

@@ -282,13 +282,13 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Projection feed and engine
   // ---------------------------------------------------------------------------
-  logic                                     feed_busy;
+  logic                                        feed_busy;
   logic      [ENGINE_LANES-1:0]                feed_rd_en;
   logic      [ENGINE_LANES-1:0][WS_BANK_W-1:0] feed_rd_bank;
   logic      [ENGINE_LANES-1:0][WS_ADDR_W-1:0] feed_rd_addr;
-  logic                                     feed_valid;
-  job_tag_t                                 feed_tag;
-  in_lanes_t                                feed_data;
+  logic                                        feed_valid;
+  job_tag_t                                    feed_tag;
+  in_lanes_t                                   feed_data;
 
   ks_joint_est_feed u_feed (
     .clk      (clk),
@@ -338,34 +338,34 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Combining and channel write-back
   // ---------------------------------------------------------------------------
-  logic     [ENGINE_LANES-1:0]                combine_v_wr_en;
-  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_wr_bank;
-  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_wr_addr;
-  v_lanes_t                                   combine_v_wr_data;
-  logic     [ENGINE_LANES-1:0]                combine_v_rd_en;
-  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_rd_bank;
-  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_rd_addr;
-  logic     [ENGINE_LANES-1:0]                combine_h_wr_en;
-  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_h_wr_bank;
-  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_h_wr_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]              combine_h_wr_data;
-  logic     [ENGINE_LANES-1:0]              coef_en;
-  logic     [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot;
-  bin_t     [ENGINE_LANES-1:0]              coef_value;
-  logic                                     projection_done;
-  logic                                     channel_done;
-  logic                                     combine_busy;
+  logic        [ENGINE_LANES-1:0]                combine_v_wr_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_wr_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_wr_addr;
+  v_lanes_t                                      combine_v_wr_data;
+  logic        [ENGINE_LANES-1:0]                combine_v_rd_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_rd_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_rd_addr;
+  logic        [ENGINE_LANES-1:0]                combine_h_wr_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_h_wr_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_h_wr_addr;
+  h_cplx_t     [ENGINE_LANES-1:0]                combine_h_wr_data;
+  logic        [ENGINE_LANES-1:0]                coef_en;
+  logic        [ENGINE_LANES-1:0][  PILOT_W-1:0] coef_pilot;
+  bin_t        [ENGINE_LANES-1:0]                coef_value;
+  logic                                          projection_done;
+  logic                                          channel_done;
+  logic                                          combine_busy;
 
-  logic                      mul_valid;
-  logic signed [MUL_A_W-1:0] mul_a_re [ENGINE_LANES];
-  logic signed [MUL_A_W-1:0] mul_a_im [ENGINE_LANES];
-  logic signed [MUL_B_W-1:0] mul_b_re [ENGINE_LANES];
-  logic signed [MUL_B_W-1:0] mul_b_im [ENGINE_LANES];
-  logic signed [MUL_P_W-1:0] mul_re   [ENGINE_LANES];
-  logic signed [MUL_P_W-1:0] mul_im   [ENGINE_LANES];
-  logic                      mul_turn;
-  logic                      turn_valid;
-  logic        [        8:0] turn_angle [ENGINE_LANES];
+  logic                                          mul_valid;
+  logic signed [     MUL_A_W-1:0]                mul_a_re          [ENGINE_LANES];
+  logic signed [     MUL_A_W-1:0]                mul_a_im          [ENGINE_LANES];
+  logic signed [     MUL_B_W-1:0]                mul_b_re          [ENGINE_LANES];
+  logic signed [     MUL_B_W-1:0]                mul_b_im          [ENGINE_LANES];
+  logic signed [     MUL_P_W-1:0]                mul_re            [ENGINE_LANES];
+  logic signed [     MUL_P_W-1:0]                mul_im            [ENGINE_LANES];
+  logic                                          mul_turn;
+  logic                                          turn_valid;
+  logic        [             8:0]                turn_angle        [ENGINE_LANES];
 
   ks_joint_est_combine u_combine (
     .clk            (clk),
@@ -411,27 +411,27 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Gram sums, taps and channel transform feed
   // ---------------------------------------------------------------------------
-  logic                                    start_gram;
-  logic                                    start_taps;
-  logic                                    start_channel;
-  pbar_t    [      SLOT_W+1:0]             pbar;
+  logic                                       start_gram;
+  logic                                       start_taps;
+  logic                                       start_channel;
+  pbar_t    [      SLOT_W+1:0]                pbar;
   logic     [ENGINE_LANES-1:0]                gram_rd_en;
   logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_rd_bank;
   logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_rd_addr;
   logic     [ENGINE_LANES-1:0]                gram_wr_en;
   logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_wr_bank;
   logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_wr_addr;
-  v_lanes_t                                gram_wr_data;
-  t_cplx_t  [GRAM_ENTRIES-1:0]             gram;
-  logic     [         E_W-1:0]             energy;
-  logic                                    gram_done;
-  logic                                    taps_done;
-  logic                                    energy_done;
-  logic                                    energy_ready;
-  logic                                    gram_busy;
+  v_lanes_t                                   gram_wr_data;
+  t_cplx_t  [GRAM_ENTRIES-1:0]                gram;
+  logic     [         E_W-1:0]                energy;
+  logic                                       gram_done;
+  logic                                       taps_done;
+  logic                                       energy_done;
+  logic                                       energy_ready;
+  logic                                       gram_busy;
 
   // Pilot positions modulo 16, which give the classes that hold pilots
-  logic [15:0] pilot_residues;
+  logic     [            15:0]                pilot_residues;
 
   always_comb begin
     pilot_residues = '0;
@@ -441,44 +441,44 @@ module ks_joint_est
   end
 
   ks_joint_est_gram u_gram (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .log2n        (log2n_q),
-    .wlog         (wlog_q),
-    .qhalf        (qhalf_q),
-    .taps         (taps_q),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .log2n         (log2n_q),
+    .wlog          (wlog_q),
+    .qhalf         (qhalf_q),
+    .taps          (taps_q),
     .pilot_residues(pilot_residues),
-    .start_gram   (start_gram),
-    .start_taps   (start_taps),
-    .start_channel(start_channel),
-    .pbar         (pbar),
-    .rd_en        (gram_rd_en),
-    .rd_bank      (gram_rd_bank),
-    .rd_addr      (gram_rd_addr),
-    .rd_data      (v_rd_data),
-    .wr_en        (gram_wr_en),
-    .wr_bank      (gram_wr_bank),
-    .wr_addr      (gram_wr_addr),
-    .wr_data      (gram_wr_data),
-    .mul_valid    (mul_valid),
-    .mul_a_re     (mul_a_re),
-    .mul_a_im     (mul_a_im),
-    .mul_b_re     (mul_b_re),
-    .mul_b_im     (mul_b_im),
-    .mul_turn     (mul_turn),
-    .turn_valid   (turn_valid),
-    .turn_angle   (turn_angle),
-    .mul_re       (mul_re),
-    .mul_im       (mul_im),
-    .out_valid    (channel_valid),
-    .out_tag      (channel_tag),
-    .out_data     (channel_data),
-    .gram         (gram),
-    .energy       (energy),
-    .gram_done    (gram_done),
-    .taps_done    (taps_done),
-    .energy_done  (energy_done),
-    .busy         (gram_busy)
+    .start_gram    (start_gram),
+    .start_taps    (start_taps),
+    .start_channel (start_channel),
+    .pbar          (pbar),
+    .rd_en         (gram_rd_en),
+    .rd_bank       (gram_rd_bank),
+    .rd_addr       (gram_rd_addr),
+    .rd_data       (v_rd_data),
+    .wr_en         (gram_wr_en),
+    .wr_bank       (gram_wr_bank),
+    .wr_addr       (gram_wr_addr),
+    .wr_data       (gram_wr_data),
+    .mul_valid     (mul_valid),
+    .mul_a_re      (mul_a_re),
+    .mul_a_im      (mul_a_im),
+    .mul_b_re      (mul_b_re),
+    .mul_b_im      (mul_b_im),
+    .mul_turn      (mul_turn),
+    .turn_valid    (turn_valid),
+    .turn_angle    (turn_angle),
+    .mul_re        (mul_re),
+    .mul_im        (mul_im),
+    .out_valid     (channel_valid),
+    .out_tag       (channel_tag),
+    .out_data      (channel_data),
+    .gram          (gram),
+    .energy        (energy),
+    .gram_done     (gram_done),
+    .taps_done     (taps_done),
+    .energy_done   (energy_done),
+    .busy          (gram_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -566,7 +566,8 @@ module ks_joint_est
   logic [ENGINE_LANES-1:0][8:0] writer_bin;
 
   always_comb begin
-    for (int l = 0; l < ENGINE_LANES; l++) writer_bin[l] = bin_of(writer_rd_bank[l], writer_rd_addr[l]);
+    for (int l = 0; l < ENGINE_LANES; l++)
+    writer_bin[l] = bin_of(writer_rd_bank[l], writer_rd_addr[l]);
   end
 
   always_comb begin

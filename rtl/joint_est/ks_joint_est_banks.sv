@@ -8,18 +8,18 @@ module ks_joint_est_banks
   parameter int WIDTH = 42,
   // Levels of the networks that some access of the workspace needs
   parameter bit WRITE_TURNS = 1'b1,
-  parameter bit READ_TURNS  = 1'b1
+  parameter bit READ_TURNS = 1'b1
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  input  logic [ENGINE_LANES-1:0]                     wr_en,
-  input  logic [ENGINE_LANES-1:0][WS_BANK_W-1:0]      wr_bank,
-  input  logic [ENGINE_LANES-1:0][WS_ADDR_W-1:0]      wr_addr,
-  input  logic [ENGINE_LANES-1:0][    WIDTH-1:0]      wr_data,
-  input  logic [ENGINE_LANES-1:0]                     rd_en,
-  input  logic [ENGINE_LANES-1:0][WS_BANK_W-1:0]      rd_bank,
-  input  logic [ENGINE_LANES-1:0][WS_ADDR_W-1:0]      rd_addr,
-  output logic [ENGINE_LANES-1:0][    WIDTH-1:0]      rd_data
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+  input  logic [ENGINE_LANES-1:0]                wr_en,
+  input  logic [ENGINE_LANES-1:0][WS_BANK_W-1:0] wr_bank,
+  input  logic [ENGINE_LANES-1:0][WS_ADDR_W-1:0] wr_addr,
+  input  logic [ENGINE_LANES-1:0][    WIDTH-1:0] wr_data,
+  input  logic [ENGINE_LANES-1:0]                rd_en,
+  input  logic [ENGINE_LANES-1:0][WS_BANK_W-1:0] rd_bank,
+  input  logic [ENGINE_LANES-1:0][WS_ADDR_W-1:0] rd_addr,
+  output logic [ENGINE_LANES-1:0][    WIDTH-1:0] rd_data
 );
 
   // Each bank is one column of 64 x 22 macros
@@ -77,9 +77,9 @@ module ks_joint_est_banks
   // Lanes 0 to 2 are enabled in every access, so they give the route
   function automatic route_t route_of(input logic [B-1:0] zero, input logic [B-1:0] one,
                                       input logic [B-1:0] two);
-    route_t       route;
-    logic [B-1:0] first;
-    logic [B-1:0] second;
+    route_t         route;
+    logic   [B-1:0] first;
+    logic   [B-1:0] second;
     route.offset  = zero;
     first         = one ^ zero;
     second        = two ^ zero;
@@ -95,14 +95,14 @@ module ks_joint_est_banks
     return rotate_left(position, route.rotate) ^ route.offset;
   endfunction
 
-  route_t                    write_route;
-  route_t                    read_route;
-  route_t                    read_route_q;
-  write_t [ENGINE_LANES-1:0] write_lane;
-  write_t [    WS_BANKS-1:0] write_bank;
-  read_t  [ENGINE_LANES-1:0] read_lane;
-  read_t  [    WS_BANKS-1:0] read_bank;
-  logic   [WS_BANKS-1:0][WIDE_W-1:0] bank_rdata;
+  route_t                                write_route;
+  route_t                                read_route;
+  route_t                                read_route_q;
+  write_t [ENGINE_LANES-1:0]             write_lane;
+  write_t [    WS_BANKS-1:0]             write_bank;
+  read_t  [ENGINE_LANES-1:0]             read_lane;
+  read_t  [    WS_BANKS-1:0]             read_bank;
+  logic   [    WS_BANKS-1:0][WIDE_W-1:0] bank_rdata;
 
   // A port whose accesses all put lane l in bank l ^ c has no reversal or
   // rotation levels
@@ -127,9 +127,11 @@ module ks_joint_est_banks
   always_comb begin
     write_t [ENGINE_LANES-1:0] level;
     write_t [ENGINE_LANES-1:0] next;
-    for (int l = 0; l < ENGINE_LANES; l++) write_lane[l] = '{en: wr_en[l], addr: wr_addr[l], data: WIDE_W'(wr_data[l])};
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      write_lane[l] = '{en: wr_en[l], addr: wr_addr[l], data: WIDE_W'(wr_data[l])};
+    end
     level = write_lane;
-    next = level;
+    next  = level;
     if (write_route.reverse) begin
       for (int i = 0; i < ENGINE_LANES; i++) next[reverse_lane(B'(i))] = level[i];
       level = next;
@@ -137,7 +139,7 @@ module ks_joint_est_banks
     for (int k = 0; k < 2; k++) begin
       next = level;
       if (write_route.rotate[k]) begin
-        for (int i = 0; i < ENGINE_LANES; i++) next[rotate_left(B'(i), 2'(1 << k))] = level[i];
+        for (int i = 0; i < ENGINE_LANES; i++) next[rotate_left(B'(i), 2'(1<<k))] = level[i];
         level = next;
       end
     end
@@ -156,7 +158,7 @@ module ks_joint_est_banks
     read_t [ENGINE_LANES-1:0] next;
     for (int l = 0; l < ENGINE_LANES; l++) read_lane[l] = '{en: rd_en[l], addr: rd_addr[l]};
     level = read_lane;
-    next = level;
+    next  = level;
     if (read_route.reverse) begin
       for (int i = 0; i < ENGINE_LANES; i++) next[reverse_lane(B'(i))] = level[i];
       level = next;
@@ -164,7 +166,7 @@ module ks_joint_est_banks
     for (int k = 0; k < 2; k++) begin
       next = level;
       if (read_route.rotate[k]) begin
-        for (int i = 0; i < ENGINE_LANES; i++) next[rotate_left(B'(i), 2'(1 << k))] = level[i];
+        for (int i = 0; i < ENGINE_LANES; i++) next[rotate_left(B'(i), 2'(1<<k))] = level[i];
         level = next;
       end
     end
@@ -200,7 +202,7 @@ module ks_joint_est_banks
     for (int k = 1; k >= 0; k--) begin
       next = level;
       if (read_route_q.rotate[k]) begin
-        for (int i = 0; i < ENGINE_LANES; i++) next[i] = level[rotate_left(B'(i), 2'(1 << k))];
+        for (int i = 0; i < ENGINE_LANES; i++) next[i] = level[rotate_left(B'(i), 2'(1<<k))];
         level = next;
       end
     end
@@ -287,10 +289,14 @@ module ks_joint_est_banks
   assert property (@(posedge clk) disable iff (!rst_n) no_collision(write_bank, read_bank));
 
   a_write_route :
-  assert property (@(posedge clk) disable iff (!rst_n) |wr_en |-> on_route(wr_en, wr_bank, write_route));
+  assert property (@(posedge clk) disable iff (!rst_n) |wr_en |-> on_route(
+    wr_en, wr_bank, write_route
+  ));
 
   a_read_route :
-  assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> on_route(rd_en, rd_bank, read_route));
+  assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> on_route(
+    rd_en, rd_bank, read_route
+  ));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

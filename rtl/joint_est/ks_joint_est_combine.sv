@@ -16,15 +16,15 @@ module ks_joint_est_combine
 
   // Shared multipliers, for the Gram path while no projection runs
   input  logic                      ext_valid,
-  input  logic signed [MUL_A_W-1:0] ext_a_re  [ENGINE_LANES],
-  input  logic signed [MUL_A_W-1:0] ext_a_im  [ENGINE_LANES],
-  input  logic signed [MUL_B_W-1:0] ext_b_re  [ENGINE_LANES],
-  input  logic signed [MUL_B_W-1:0] ext_b_im  [ENGINE_LANES],
+  input  logic signed [MUL_A_W-1:0] ext_a_re       [ENGINE_LANES],
+  input  logic signed [MUL_A_W-1:0] ext_a_im       [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_re       [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_im       [ENGINE_LANES],
   input  logic                      ext_turn,
   input  logic                      ext_angle_valid,
-  input  logic        [        8:0] ext_angle [ENGINE_LANES],
-  output logic signed [MUL_P_W-1:0] mul_re    [ENGINE_LANES],
-  output logic signed [MUL_P_W-1:0] mul_im    [ENGINE_LANES],
+  input  logic        [        8:0] ext_angle      [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_re         [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_im         [ENGINE_LANES],
 
   // Engine output
   input logic       in_valid,
@@ -123,7 +123,7 @@ module ks_joint_est_combine
   // The channel pass input takes its twiddles from the same tables, one
   // cycle after its angle, so its angle wins over an engine output of the
   // channel pass, which needs none
-  logic ext_angle_q;
+  logic                            ext_angle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ext_angle_q <= 1'b0;
@@ -137,7 +137,8 @@ module ks_joint_est_combine
     end
     for (int l = 0; l < L; l++) begin
       if (ext_angle_valid) angle_q[l] <= ext_angle[l];
-      else if (in_valid) angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
+      else if (in_valid)
+        angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
     end
   end
 
@@ -162,13 +163,13 @@ module ks_joint_est_combine
   // ---------------------------------------------------------------------------
   // Projection products
   // ---------------------------------------------------------------------------
-  logic                                     project_q;
-  logic        [ACC_STAGES-1:0]             acc_valid;
-  job_tag_t                                 acc_tag   [ACC_STAGES];
-  logic signed [    PROD_W-1:0]             prod_re   [         L];
-  logic signed [    PROD_W-1:0]             prod_im   [         L];
-  v_lanes_t                                 scaled_q;
-  v_lanes_t                                 sum_q;
+  logic                                        project_q;
+  logic        [ACC_STAGES-1:0]                acc_valid;
+  job_tag_t                                    acc_tag   [ACC_STAGES];
+  logic signed [    PROD_W-1:0]                prod_re   [         L];
+  logic signed [    PROD_W-1:0]                prod_im   [         L];
+  v_lanes_t                                    scaled_q;
+  v_lanes_t                                    sum_q;
   logic        [         L-1:0][WS_BANK_W-1:0] lane_bank [ACC_STAGES];
   logic        [         L-1:0][WS_ADDR_W-1:0] lane_addr [ACC_STAGES];
 

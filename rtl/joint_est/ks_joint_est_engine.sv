@@ -439,22 +439,22 @@ module ks_joint_est_engine
   // Second-half elements take exp(+j pi (step mod 4) / 4)
   localparam int R4_W = S2_W + 1 + ROOT_W;
 
-  logic                          use4;
-  logic        [            2:0] r4_valid;
-  job_tag_t                      r4_tag    [3];
-  logic        [            1:0] r4_kind   [2];
-  logic signed [         S2_W:0] r4_a_re   [L];
-  logic signed [         S2_W:0] r4_a_im   [L];
-  logic signed [     R4_W-1:0] r4_prod_re[L];
-  logic signed [     R4_W-1:0] r4_prod_im[L];
-  logic signed [         S2_W:0] r4_b_re   [L];
-  logic signed [         S2_W:0] r4_b_im   [L];
-  logic signed [       S2_W-1:0] r4_re     [L];
-  logic signed [       S2_W-1:0] r4_im     [L];
-  logic                          s3_valid;
-  job_tag_t                      s3_tag;
-  logic signed [       S3_W-1:0] s3_re     [L];
-  logic signed [       S3_W-1:0] s3_im     [L];
+  logic                   use4;
+  logic        [     2:0] r4_valid;
+  job_tag_t               r4_tag    [3];
+  logic        [     1:0] r4_kind   [2];
+  logic signed [  S2_W:0] r4_a_re   [L];
+  logic signed [  S2_W:0] r4_a_im   [L];
+  logic signed [R4_W-1:0] r4_prod_re[L];
+  logic signed [R4_W-1:0] r4_prod_im[L];
+  logic signed [  S2_W:0] r4_b_re   [L];
+  logic signed [  S2_W:0] r4_b_im   [L];
+  logic signed [S2_W-1:0] r4_re     [L];
+  logic signed [S2_W-1:0] r4_im     [L];
+  logic                   s3_valid;
+  job_tag_t               s3_tag;
+  logic signed [S3_W-1:0] s3_re     [L];
+  logic signed [S3_W-1:0] s3_im     [L];
 
   assign use4 = wlog == 3'd7;
 

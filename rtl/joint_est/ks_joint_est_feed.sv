@@ -98,11 +98,11 @@ module ks_joint_est_feed
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      index[l]      = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
-      bin[l]        = reverse_bits(index[l], log2n);
-      rd_en[l]      = issue;
-      rd_bank[l]    = ws_bank_of(index[l]);
-      rd_addr[l]    = WS_ADDR_W'(index[l][8:LANE_BITS]);
+      index[l]   = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
+      bin[l]     = reverse_bits(index[l], log2n);
+      rd_en[l]   = issue;
+      rd_bank[l] = ws_bank_of(index[l]);
+      rd_addr[l] = WS_ADDR_W'(index[l][8:LANE_BITS]);
     end
   end
 
@@ -142,8 +142,9 @@ module ks_joint_est_feed
       size     = 2'(log2n - 4'd6);
       shifted  = moved[l][size];
       low_mask = 9'((9'd1 << (4'(size) + 4'd2)) - 9'd1);
-      if (shifted[9]) lane_code[l] = code_slice[l][size][0][5'(shifted[8:0] & low_mask)];
-      else if (shifted[8:0] > low_mask) lane_code[l] = code_slice[l][size][2][5'(shifted[8:0] & low_mask)];
+      if (shifted[9]) lane_code[l] = code_slice[l][size][0][5'(shifted[8:0]&low_mask)];
+      else if (shifted[8:0] > low_mask)
+        lane_code[l] = code_slice[l][size][2][5'(shifted[8:0]&low_mask)];
       else lane_code[l] = code_slice[l][size][1][5'(shifted[8:0])];
     end
   end
@@ -156,11 +157,11 @@ module ks_joint_est_feed
   always_ff @(posedge clk) begin
     if (issue) begin
       tag_q.hpass <= 1'b0;
-      tag_q.slot  <= slot;
-      tag_q.cls   <= block_class;
+      tag_q.slot <= slot;
+      tag_q.cls <= block_class;
       tag_q.first <= block == '0;
-      tag_q.last  <= block == last_block && slot == last_slot;
-      tag_q.step  <= step;
+      tag_q.last <= block == last_block && slot == last_slot;
+      tag_q.step <= step;
       code_q <= lane_code;
     end
   end

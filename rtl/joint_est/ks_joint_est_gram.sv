@@ -28,16 +28,16 @@ module ks_joint_est_gram
   output v_lanes_t                                   wr_data,
 
   // Shared multipliers
-  output logic                             mul_valid,
-  output logic signed [MUL_A_W-1:0]        mul_a_re [ENGINE_LANES],
-  output logic signed [MUL_A_W-1:0]        mul_a_im [ENGINE_LANES],
-  output logic signed [MUL_B_W-1:0]        mul_b_re [ENGINE_LANES],
-  output logic signed [MUL_B_W-1:0]        mul_b_im [ENGINE_LANES],
-  output logic                             mul_turn,
-  output logic                             turn_valid,
-  output logic        [        8:0]        turn_angle [ENGINE_LANES],
-  input  logic signed [MUL_P_W-1:0]        mul_re   [ENGINE_LANES],
-  input  logic signed [MUL_P_W-1:0]        mul_im   [ENGINE_LANES],
+  output logic                      mul_valid,
+  output logic signed [MUL_A_W-1:0] mul_a_re  [ENGINE_LANES],
+  output logic signed [MUL_A_W-1:0] mul_a_im  [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0] mul_b_re  [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0] mul_b_im  [ENGINE_LANES],
+  output logic                      mul_turn,
+  output logic                      turn_valid,
+  output logic        [        8:0] turn_angle[ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0] mul_re    [ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0] mul_im    [ENGINE_LANES],
 
   // Engine input
   output logic      out_valid,
@@ -80,7 +80,8 @@ module ks_joint_est_gram
     logic                    product;
   } gram_read_t;
 
-  function automatic gram_read_t gram_read(input logic [1:0] half, input logic [GRAM_INDEX_W-1:0] index);
+  function automatic gram_read_t gram_read(input logic [1:0] half,
+                                           input logic [GRAM_INDEX_W-1:0] index);
     if (half == 2'd1) begin
       case (index)
         4'd0:    return '{slot: 3'd2, entry: 4'd0, load: 1'b1, product: 1'b0};
@@ -270,11 +271,11 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Workspace reads
   // ---------------------------------------------------------------------------
-  gram_read_t        gram_now;
-  logic [SLOT_W-1:0] read_slot;
-  logic [       6:0] read_tap  [L];
+  gram_read_t              gram_now;
+  logic       [SLOT_W-1:0] read_slot;
+  logic       [       6:0] read_tap  [L];
 
-  assign gram_now  = gram_read(qhalf, cycle);
+  assign gram_now = gram_read(qhalf, cycle);
   assign read_slot = mode == MODE_GRAM ? gram_now.slot : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
 
 
@@ -289,21 +290,21 @@ module ks_joint_est_gram
   end
 
   // Read-side tags
-  logic                  gram_q;
-  logic                  tap_q;
-  logic                  channel_q;
-  logic     [SLOT_W-1:0] read_slot_q;
-  logic [GRAM_INDEX_W-1:0] gram_entry_q;
-  logic                  gram_load_q;
-  logic                  gram_product_q;
-  logic                  gram_last_q;
-  logic                  tap_first_q;
-  logic                  tap_last_q;
-  logic     [       3:0] group_q;
-  logic                  energy_q;
-  logic                  energy_last_q;
-  job_tag_t              channel_tag_q;
-  logic     [       6:0] read_tap_q    [L];
+  logic                        gram_q;
+  logic                        tap_q;
+  logic                        channel_q;
+  logic     [      SLOT_W-1:0] read_slot_q;
+  logic     [GRAM_INDEX_W-1:0] gram_entry_q;
+  logic                        gram_load_q;
+  logic                        gram_product_q;
+  logic                        gram_last_q;
+  logic                        tap_first_q;
+  logic                        tap_last_q;
+  logic     [             3:0] group_q;
+  logic                        energy_q;
+  logic                        energy_last_q;
+  job_tag_t                    channel_tag_q;
+  logic     [             6:0] read_tap_q     [L];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,7 +367,8 @@ module ks_joint_est_gram
   assign turn_valid = channel_issue;
 
   always_comb begin
-    for (int l = 0; l < L; l++) turn_angle[l] = 9'((9'(class_now) * {2'b0, read_tap[l]}) << (4'd9 - log2n));
+    for (int l = 0; l < L; l++)
+    turn_angle[l] = 9'((9'(class_now) * {2'b0, read_tap[l]}) << (4'd9 - log2n));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,8 +564,16 @@ module ks_joint_est_gram
       if (start_gram) begin
         gram <= '0;
       end else if (tree_valid[TREE_LEVELS-1] && !tree_energy[TREE_LEVELS-1]) begin
-        gram[in_entries(tree_entry[TREE_LEVELS-1])].re <= gram[in_entries(tree_entry[TREE_LEVELS-1])].re + total_re;
-        gram[in_entries(tree_entry[TREE_LEVELS-1])].im <= gram[in_entries(tree_entry[TREE_LEVELS-1])].im + total_im;
+        gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].re <= gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].re + total_re;
+        gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].im <= gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].im + total_im;
       end
     end
   end
@@ -650,10 +660,11 @@ module ks_joint_est_gram
       energy      <= '0;
       energy_done <= 1'b0;
     end else begin
-      taps_done   <= tap_write_q && tap_write_group_q == 4'(tap_groups - 1'b1);
+      taps_done <= tap_write_q && tap_write_group_q == 4'(tap_groups - 1'b1);
       energy_done <= tree_valid[TREE_LEVELS-1] & tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_taps) energy <= '0;
-      else if (tree_valid[TREE_LEVELS-1] && tree_energy[TREE_LEVELS-1]) energy <= energy + E_W'(total_re);
+      else if (tree_valid[TREE_LEVELS-1] && tree_energy[TREE_LEVELS-1])
+        energy <= energy + E_W'(total_re);
     end
   end
 
