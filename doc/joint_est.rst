@@ -884,5 +884,9 @@ The cases cover ``N`` of 64, 128, 256 and 512, ``Q`` of 0, 2 and 4,
 ``L'`` up to 128, guard-banded and full occupied tables, gaps on both input
 streams, two full-pilot symbols, context 1, another context's symbol while
 busy, and a reset during the projections and during the reciprocal stream.
+Two budget rows place every pilot in one class of the channel pass (32
+pilots at ``7 + 16 i`` for ``N`` = 512, 16 on the odd subcarriers for
+``N`` = 64). The testbench also reports the cycles of the solve from its
+start to its result, read from inside the unit.
 The same testbench also passes from a random start state of every register
 of the unit. That run has no make target.
