@@ -189,7 +189,7 @@ way. Its findings are listed below.
        steps bring it to about 730,000. The 31 general multipliers that
        the throughput needs take about 180,000 cells at their smallest, so
        the cap is not reached by this structure. Listed as a known issue.
-     - ``make synth-joint_est`` (known issue ``estimator-area``)
+     - ``make synth-joint_est`` (known issue ``estimator-budget``)
    * - E2
      - ``N`` = 512, ``C`` = 64, ``Q`` = 4, ``L`` = 8, ``b`` = 56, 32
        pilots at ``7 + 16 i``, all in the last class of the channel pass.

@@ -734,9 +734,10 @@ that holds them.
      - 98,603
 
 The flat run of ``make synth-joint_est`` gives 826,517 cells and 98,915
-registers. A complex multiplier of 23 by 18 bits takes 7,506 cells in the
-first implementation's form, with or without the operands cast to the
-product width, so the casts cost no cells in synthesis. The same
+registers. Casting both operands to the product width costs nothing in
+synthesis: a signed product of 22 by 11 bits into 33 bits takes 941 cells
+and the same arrival time in both forms, and a complex multiplier of 23 by
+18 bits takes 7,506 cells in the first implementation's form either way. The same
 multiplier as three products without the split into halves takes 5,843
 cells and meets the clock. The workspace flops are a quarter of the unit,
 and the 24 general complex multipliers a fifth.

@@ -273,6 +273,16 @@ module ks_joint_est_engine
 
   assign spin_point = 3'(reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS)));
 
+  // The size index stays inside the table for a transform size that the
+  // engine never runs
+  logic [1:0] spin_size;
+
+  always_comb begin
+    if (wlog >= 3'(WLOG_MAX)) spin_size = 2'(WLOG_MAX - WLOG_MIN);
+    else if (wlog > 3'(WLOG_MIN)) spin_size = 2'(wlog - 3'(WLOG_MIN));
+    else spin_size = '0;
+  end
+
   // Lane l takes one of at most 8 factors for each W, so each lane has a
   // small table of constants in place of the quarter-wave table
   localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
@@ -299,7 +309,7 @@ module ks_joint_est_engine
     for (int s = 1; s < SPIN_STAGES; s++) spin_tag[s] <= spin_tag[s-1];
     spin_re <= h_re;
     spin_im <= h_im;
-    for (int l = 0; l < L; l++) spin_factor[l] <= spin_table[l][wlog-3'(WLOG_MIN)][spin_point];
+    for (int l = 0; l < L; l++) spin_factor[l] <= spin_table[l][spin_size][spin_point];
     spin_hold_re[0] <= spin_re[0];
     spin_hold_im[0] <= spin_im[0];
     for (int s = 1; s < CMUL_LATENCY; s++) begin
