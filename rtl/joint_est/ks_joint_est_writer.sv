@@ -353,7 +353,7 @@ module ks_joint_est_writer
   // [2^e, 2^(e+1)) the shift is ceil(e/2) - H_FRAC, and M lands in
   // [2^13, 2^15).
   logic        [       15:0] mant_half[LANES];
-  logic        [        5:0] exp_q    [    3] [LANES];
+  logic        [        5:0] exp_q    [    2] [LANES];
   logic signed [ZPART_W-1:0] z_re_low [LANES];
   logic signed [ZPART_W-1:0] z_re_high[LANES];
   logic signed [ZPART_W-1:0] z_im_low [LANES];
@@ -385,7 +385,6 @@ module ks_joint_est_writer
       mant_half[l] <= 16'((rooted + 33'(1 << 15)) >> 16);
       exp_q[0][l]  <= exponent[l];
       exp_q[1][l]  <= exp_q[0][l];
-      exp_q[2][l]  <= exp_q[1][l];
       half_low  = {1'b0, mant_half[l][MANT_PART_W-1:0]};
       half_high = {1'b0, mant_half[l][15:MANT_PART_W]};
       z_re_low[l]  <= num_re[NUM_DELAY-1][l] * $signed(half_low);
@@ -397,24 +396,29 @@ module ks_joint_est_writer
     end
   end
 
-  // Mantissa placement
+  // Mantissa placement. The shifts are worked out a cycle ahead, beside the
+  // product sums, so that the placement stage holds only the shifter.
   logic signed [6:0] shift_wanted[LANES];
   logic signed [6:0] shift_used  [LANES];
   logic signed [6:0] right       [LANES];
+  logic signed [6:0] used_q      [LANES];
+  logic signed [6:0] right_q     [LANES];
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      shift_wanted[l] = 7'((exp_q[2][l] + 6'd1) >> 1) - 7'(H_FRAC);
+      shift_wanted[l] = 7'((exp_q[1][l] + 6'd1) >> 1) - 7'(H_FRAC);
       shift_used[l]   = shift_wanted[l] < 0 ? '0 : shift_wanted[l];
-      right[l]        = 7'sd1 + 7'(exp_q[2][l]) - 7'(H_FRAC) - shift_used[l];
+      right[l]        = 7'sd1 + 7'(exp_q[1][l]) - 7'(H_FRAC) - shift_used[l];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      m_re[l]    <= place(z_re[l], right[l]);
-      m_im[l]    <= place(z_im[l], right[l]);
-      m_shift[l] <= SHIFT_W'(shift_used[l]);
+      used_q[l]  <= shift_used[l];
+      right_q[l] <= right[l];
+      m_re[l]    <= place(z_re[l], right_q[l]);
+      m_im[l]    <= place(z_im[l], right_q[l]);
+      m_shift[l] <= SHIFT_W'(used_q[l]);
     end
   end
 
