@@ -17,14 +17,14 @@ module ks_joint_est_solve
   output logic                           busy
 );
 
-  localparam int REG_W = 20;
+  localparam int REG_W = 24;
   localparam int REGS = 20;
   localparam int REG_ID_W = 5;
   localparam int M_W = 48;
   localparam int PROD_W = 2 * REG_W + 1;
   localparam int SUM_W = PROD_W + 2;
   localparam int SHIFT_W = 6;
-  localparam int DIAG_LEAD = 16;
+  localparam int DIAG_LEAD = 20;
   localparam int RECIP_MIN = 256;
   localparam int RECIP_LATENCY = 6;
   localparam int SOLVE_LANES = UNKNOWNS / 2;
@@ -32,8 +32,8 @@ module ks_joint_est_solve
   localparam int PIVOT_PART_W = REG_W / PIVOT_PARTS;
   localparam int PIVOT_TOP_W = REG_W - (PIVOT_PARTS - 1) * PIVOT_PART_W;
 
-  // Results are Q.17, so a quotient n / det is n mant >> (exp - 2)
-  localparam int TO_RESULT = 2;
+  // Results are Q.20, so a quotient n / det is n mant >> (exp - 5)
+  localparam int TO_RESULT = 5;
 
   typedef struct packed {
     logic signed [REG_W-1:0] im;
@@ -686,8 +686,8 @@ module ks_joint_est_solve
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  // Results in Q.17 leave rounded to the output's Q.16
-  localparam int RESULT_FRAC = 17;
+  // Results in Q.20 leave rounded to the output's Q.16
+  localparam int RESULT_FRAC = 20;
 
   function automatic logic signed [PBAR_W-1:0] to_pbar(input logic signed [REG_W-1:0] value);
     logic signed [REG_W-1:0] rounded;
