@@ -273,27 +273,24 @@ module ks_joint_est_engine
 
   assign spin_point = 3'(reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS)));
 
-  // The size index stays inside the table for a transform size that the
-  // engine never runs
+  // Lane l takes one of at most 8 factors for each W, so each lane has a
+  // small table of constants in place of the quarter-wave table. The fourth
+  // row is never used and keeps every index of the table defined.
+  localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
+  localparam int ROWS = 4;
+
   logic [1:0] spin_size;
 
-  always_comb begin
-    if (wlog >= 3'(WLOG_MAX)) spin_size = 2'(WLOG_MAX - WLOG_MIN);
-    else if (wlog > 3'(WLOG_MIN)) spin_size = 2'(wlog - 3'(WLOG_MIN));
-    else spin_size = '0;
-  end
+  assign spin_size = 2'(wlog - 3'(WLOG_MIN));
 
-  // Lane l takes one of at most 8 factors for each W, so each lane has a
-  // small table of constants in place of the quarter-wave table
-  localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
-
-  twiddle_t [SIZES-1:0][7:0] spin_table[L];
+  twiddle_t [ROWS-1:0][7:0] spin_table[L];
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      for (int size = 0; size < SIZES; size++) begin
+      for (int size = 0; size < ROWS; size++) begin
         for (int point = 0; point < 8; point++) begin
-          spin_table[l][size][point] = twiddle(9'((point * l) << (9 - WLOG_MIN - size)));
+          spin_table[l][size][point] = size < SIZES ?
+            twiddle(9'((point * l) << (9 - WLOG_MIN - size))) : '0;
         end
       end
     end
