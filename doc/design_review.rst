@@ -185,10 +185,12 @@ way. Its findings are listed below.
        400,000, and its sizing steps saved 50,000 at most. The solve and
        combining rows were low.
      - Serious
-     - Not fixed. The redesign measures 860,478 cells, and the listed
-       steps bring it to about 730,000. The 31 general multipliers that
-       the throughput needs take about 180,000 cells at their smallest, so
-       the cap is not reached by this structure. Listed as a known issue.
+     - Not fixed. The Gram path holds no multiplier or table, the lane
+       networks replace the crossbars and the table reads are sliced by
+       lane, and the redesign measures 829,933 cells. The 31 general
+       multipliers that the throughput needs take about 180,000 cells at
+       their smallest, so the cap is not reached by this structure. Listed
+       as a known issue.
      - ``make synth-joint_est`` (known issue ``estimator-budget``)
    * - E2
      - ``N`` = 512, ``C`` = 64, ``Q`` = 4, ``L`` = 8, ``b`` = 56, 32
@@ -201,7 +203,8 @@ way. Its findings are listed below.
        reciprocal in the reduction. The allowance at 32 pilots is 352
        cycles.
      - ``joint_est`` (rows at 32 pilots, one with every pilot in one class:
-       304 and 299 cycles)
+       295 and 293 cycles), ``top-latency-sweep-nobuf`` (worst 591 of 640),
+       ``top-latency-sweep-buf`` (worst 682 of 784)
    * - E3
      - ``N`` = 64, ``Q`` = 4, ``L'`` = 16, 16 pilots on odd subcarriers, all
        in the last class, went over the 200-cycle budget. The plan also
@@ -209,7 +212,7 @@ way. Its findings are listed below.
      - Minor
      - The same class order, and the text gives 16 pilots as the limit at
        ``N`` = 64.
-     - ``joint_est`` (every pilot in one class: 182 cycles)
+     - ``joint_est`` (every pilot in one class: 173 cycles)
    * - E4
      - The plan repeated a heading, its pipeline figures did not add up, it
        said that 16 lanes keep up with the capture at ``Q`` = 4, and it set

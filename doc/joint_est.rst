@@ -745,14 +745,17 @@ and the 24 general complex multipliers a fifth.
 7.2 Redesign
 ------------
 
-The redesign holds 32 general complex multipliers: 15 lane twiddles in the
-engine, 16 class twiddles in the combining and one in the solve. The Gram
-sums, the taps and the channel pass input run on the 16 combining
-multipliers, which are idle once the projections are complete, so
-``ks_joint_est_gram`` holds none. The redesign was synthesized alone with
-every module kept (``make synth-joint_est SYNTH_KEEP=all``), before the
-solve, writer and power profile of Sections 5.5 and 5.6 were merged. Its
-cells are given in the following table.
+The redesign holds 33 general complex multipliers: 15 lane twiddles in the
+engine, 16 class twiddles in the combining and two in the solve. The Gram
+sums, the taps, the channel pass input and the tap energy run on the 16
+combining multipliers, which are idle once the projections are complete,
+and the channel pass twiddles come from the combining's tables, so
+``ks_joint_est_gram`` holds no multiplier and no table. The tap energy,
+``h conj(h)``, is formed after the channel pass has taken its last input,
+while the engine still works on the last classes, so it adds no cycles to
+the coefficients. The redesign was synthesized alone with every module
+kept (``make synth-joint_est SYNTH_KEEP=all``), and its cells are given in
+the following table.
 
 .. list-table:: Cells of the redesign by module
    :header-rows: 1
@@ -763,78 +766,65 @@ cells are given in the following table.
      - Registers
    * - ``ks_joint_est_engine``
      - 15 ``cmul``, 3 ``sdf``
-     - 232,036
-     - 29,711
+     - 238,969
+     - 30,708
    * - ``ks_joint_est_combine``
      - 16 ``cmul``
-     - 209,878
-     - 13,769
-   * - ``ks_joint_est_gram``
-     -
-     - 113,963
-     - 13,262
+     - 215,796
+     - 14,809
    * - ``ks_joint_est_writer``
      - 5 ``ks_recip``
-     - 86,796
-     - 5,839
+     - 94,854
+     - 6,885
    * - ``ks_joint_est_power``
-     -
-     - 82,792
-     - 4,251
+     - 
+     - 91,624
+     - 5,283
    * - ``ks_joint_est_solve``
-     - 1 ``cmul``, 1 ``ks_recip``
-     - 55,285
-     - 4,439
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 89,832
+     - 6,683
+   * - ``ks_joint_est_gram``
+     - 
+     - 45,151
+     - 6,964
    * - ``ks_joint_est_banks``
      - 2, with 64 macros
-     - 40,128
-     - 14
+     - 30,849
+     - 11
    * - ``ks_joint_est_feed``
-     -
-     - 32,779
+     - 
+     - 12,944
      - 648
    * - ``ks_joint_est`` (top)
-     -
-     - 6,485
-     - 70
+     - 
+     - 6,860
+     - 79
    * - Total
-     -
-     - 860,478
-     - 72,003
+     - 
+     - 827,215
+     - 72,070
 
-The workspace flops are gone, but the doubled lanes cost as much as they
-saved. The multipliers take 7,700 cells each in their present form, 246,000
-in all. The next steps are listed below with their estimated savings.
+The flat run of ``make synth-joint_est`` gives 829,933 cells and 71,906
+registers, 13.3 mm2 with the macros, and meets 96 MHz by 0.18 ns by the
+layout estimate. The workspace flops are gone, but the doubled lanes cost
+about as much as they saved. The 33 multipliers take 8,100 cells each in
+their present form, 274,000 in all.
 
-.. list-table:: Sizing steps
-   :header-rows: 1
-   :widths: 50 14 36
+Two further steps were measured and not taken. A complex multiplier of
+three one-cycle products at the operands' widths, without the split of
+the second operand, takes 5,843 cells at 23 by 18 bits and would save
+about 70,000 cells. Lane twiddles of 14 bits (Q2.12) in the engine would
+save about 18,000 cells, but they raise the worst per-subcarrier error of
+the channel from 7.8e-4 to 9.4e-4 of the rms, against the limit of 1e-3.
 
-   * - Step
-     - Cells saved
-     - Cost
-   * - Complex multiplier as three products of one cycle each, without the
-       split of the second operand (5,843 cells at 23 by 18 bits)
-     - 61,000
-     - None, the latency stays at 4
-   * - Channel pass twiddles from the combining's tables, tap energy on the
-       shared multipliers
-     - 40,000
-     - None on the coefficients
-   * - Lane twiddles of the engine in 14 bits (Q2.12)
-     - 18,000
-     - Twiddle error near -78 dB, against a channel limit of 50 dB
-   * - Full-pilot table read of the feed with each lane's top bits known
-     - 13,000
-     - None
-
-After these steps the unit is estimated at about 730,000 cells, so the cap
-of 400,000 cells is not met by this structure. The throughput of Section 6
-needs 31 general complex multipliers, which take about 180,000 cells even
-at 5,843 each. The rest of the unit would then have to fit in about
-220,000 cells, against about 480,000 measured for the transform's delay
-lines and tables, the sums, the power profile, the writer and the solve.
-The cap is listed as a known issue with the measured figure.
+The cap of 400,000 cells is therefore not met by this structure. The
+throughput of Section 6 needs 31 general complex multipliers in the engine
+and the combining, which take about 180,000 cells even at 5,843 each. The
+rest of the unit would then have to fit in about 220,000 cells, against
+about 580,000 measured for the transform's delay lines and tables, the
+sums, the power profile, the writer and the solve. The unit is over the
+250,000-cell limit of ``make pnr-joint_est`` and is not laid out.
 
 8. Verification
 ===============
