@@ -366,9 +366,13 @@ A projection sum reads a word and writes it back 2 cycles later. The next
 read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
 (at least 6 cycles for ``Q`` of 2 and 4) or, at ``Q = 0``, with the next
 class, which is complete no sooner than ``W/4`` beats after the previous
-one. Every reader registers the read data before any arithmetic, because
-the read access of the macro takes about 5.1 ns of the 10.4 ns period at
-the slow corner.
+one.
+
+The read access of the macro takes about 5.1 ns of the 10.4 ns period at
+the slow corner. Every reader therefore registers the read data in the
+cycle they arrive, with at most a sign change or the one adder of the
+projection sum before the register, and the writer registers them before
+its squares.
 
 5.3 Table reads
 ---------------

@@ -186,8 +186,8 @@ module ks_joint_est_banks
   end
 
   // The read data take the same levels back in the opposite order. Readers
-  // register this data before any arithmetic, because the macro's read
-  // access takes half the period at the slow corner.
+  // register them with at most one adder in between, because the macro's
+  // read access takes half the period at the slow corner.
   always_comb begin
     logic [ENGINE_LANES-1:0][WIDE_W-1:0] level;
     logic [ENGINE_LANES-1:0][WIDE_W-1:0] next;
