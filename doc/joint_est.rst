@@ -872,7 +872,7 @@ following table.
 
 The integer window samples and the 16-bit bins leave off-centre components
 near 2e-4 in the flat invariant case, in the model as in the unit. The unit
-lands 70 to 79 dB from the model and 62 to 68 dB from the true channel in
+lands 71 to 81 dB from the model and 62 to 68 dB from the true channel in
 the noiseless cases.
 
 The cases cover ``N`` of 64, 128, 256 and 512, ``Q`` of 0, 2 and 4,
