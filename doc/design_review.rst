@@ -272,3 +272,59 @@ below, with ``front_end.rst`` and ``interface.rst`` holding the fixes.
      - The sequencer's dropped and missed events end the freeze and the
        data region.
      - ``front_end_loops`` (freeze ended by ``det_dropped``)
+
+4. Estimator redesign
+=====================
+
+The redesign of the joint estimator for 16 lanes was reviewed in the same
+way. Its findings are listed below.
+
+.. list-table:: Estimator redesign review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The plan's own estimate was 553,500 cells against the cap of
+       400,000, and its sizing steps saved 50,000 at most. The solve and
+       combining rows were low.
+     - Serious
+     - Not fixed. The Gram path holds no multiplier or table, the lane
+       networks replace the crossbars and the table reads are sliced by
+       lane, and the redesign measures 829,933 cells. The 31 general
+       multipliers that the throughput needs take about 180,000 cells at
+       their smallest, so the cap is not reached by this structure. Listed
+       as a known issue.
+     - ``make synth-joint_est`` (known issue ``estimator-budget``)
+   * - E2
+     - ``N`` = 512, ``C`` = 64, ``Q`` = 4, ``L`` = 8, ``b`` = 56, 32
+       pilots at ``7 + 16 i``, all in the last class of the channel pass.
+       28 coefficients drained after the pass, and with a 61-cycle solve
+       the first data symbol came near 650 cycles.
+     - Serious
+     - The classes that hold pilots run first in the channel pass. The
+       solve takes 40 cycles at ``Q = 4`` on two lanes without a
+       reciprocal in the reduction. The allowance at 32 pilots is 352
+       cycles.
+     - ``joint_est`` (rows at 32 pilots, one with every pilot in one class:
+       295 and 293 cycles), ``top-latency-sweep-nobuf`` (worst 591 of 640),
+       ``top-latency-sweep-buf`` (worst 682 of 784)
+   * - E3
+     - ``N`` = 64, ``Q`` = 4, ``L'`` = 16, 16 pilots on odd subcarriers, all
+       in the last class, went over the 200-cycle budget. The plan also
+       named 32 pilots at ``N`` = 64, which is not a legal setting.
+     - Minor
+     - The same class order, and the text gives 16 pilots as the limit at
+       ``N`` = 64.
+     - ``joint_est`` (every pilot in one class: 173 cycles)
+   * - E4
+     - The plan repeated a heading, its pipeline figures did not add up, it
+       said that 16 lanes keep up with the capture at ``Q`` = 4, and it set
+       one macro against the flops of a bank of two.
+     - Minor
+     - Text corrected. The engine latency is given once per ``W``.
+     - None, text only

@@ -311,15 +311,17 @@ sample 584 in the second case, which needs 1,172 samples of training, so 74
 repetitions. This release keeps 64 repetitions, the 768-sample plateau rule
 and the minimum gap below, and limits ``SETTLE`` to 11.
 
-The minimum gap is set by the estimator. At the slowest setting (``N`` =
-512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) the estimator writes its last
-channel entry about 1,230 cycles (4,920 samples) after the last sample of the
-full-pilot symbol. The next confirmation comes no sooner than the header and
-one data symbol (1,280 samples), the gap, the short training (1,024), the
-next prefix (128) and the detection delay (about 190) later, so the gap must
-exceed about 2,300 samples. 3,072 samples leave about 190 cycles of margin.
-At that gap the previous packet has also drained its store slots and
-released its context.
+The estimator bounds the minimum gap from below. At the slowest setting
+(``N`` = 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) it writes its last
+channel entry 554 cycles after the last FFT bin of the full-pilot symbol
+(``make test-joint_est``), which is about 810 cycles (3,250 samples) after
+the symbol's last sample. The next confirmation comes no sooner than the
+header and one data symbol (1,280 samples), the gap, the short training
+(1,024), the next prefix (128) and the detection delay (about 190) later, so
+the gap must exceed about 630 samples. The gap stays at 3,072 samples, the
+figure at which back-to-back packets are tested, which leaves about 610
+cycles of margin for the estimator. At that gap the previous packet has
+also drained its store slots and released its context.
 
 4.4 Full-pilot symbol
 ---------------------

@@ -235,7 +235,14 @@ Q4.12 and saturates at 65535.
 5. Structure
 ============
 
-The unit has the submodules listed below.
+5.1 Submodules
+--------------
+
+The datapath is 16 lanes wide from the bin reads to the channel write-back,
+twice the width of the first implementation. At ``Q = 4`` and ``N = 512``
+the projection jobs take ``(Q + 1) N / 16 = 160`` engine cycles against 128
+beats of capture, so 48 cycles of backlog remain after the last bin at
+``W = 64``, against 208 with 8 lanes. The submodules are listed below.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -244,175 +251,584 @@ The unit has the submodules listed below.
    * - Module
      - Function
    * - ``ks_joint_est_power``
-     - Power profile, 4 lanes, 32 real multiplies of the power by a twiddle
+     - Power profile, 4 lanes, 32 real products of the power by a twiddle
        and 8 squares per cycle
    * - ``ks_joint_est_feed``
-     - Projection jobs, bin reads and pilot rotation
+     - Projection jobs, 16 bin reads per cycle and the pilot rotation
    * - ``ks_joint_est_engine``
-     - Eight-lane ``W``-point inverse transform: an eight-point transform
-       across the lanes, 7 twiddle multipliers, then radix-2
-       delay-feedback stages of span 1 to 8 in each lane (constant
-       multipliers only)
+     - 16-lane ``W``-point inverse transform: a 16-point transform across
+       the lanes with constant multipliers, 15 twiddle multipliers, then
+       radix-2 delay-feedback stages of span 1, 2 and 4 in each lane
    * - ``ks_joint_est_sdf``
-     - One delay-feedback stage
+     - One delay-feedback stage on 16 lanes
    * - ``ks_joint_est_combine``
-     - 8 class-twiddle multipliers, projection sums, channel write-back and
-       pilot coefficients
+     - 16 complex multipliers for the class twiddles, shared with the Gram
+       path, projection sums, channel write-back and pilot coefficients
    * - ``ks_joint_est_gram``
-     - 8 shared complex multipliers for the Gram sums, the taps and the
-       channel pass input, and the tap energy
+     - Operands and sums of the Gram entries, the taps, the channel pass
+       input and the tap energy, on the multipliers of the combining
    * - ``ks_joint_est_solve``
-     - Matrix formation and an in-order ``LDL^H`` micro-sequence on one
-       complex multiply-add and one ``ks_recip``
+     - Matrix formation and the ``LDL^H`` solve on two complex
+       multiply-adds and one ``ks_recip``
    * - ``ks_joint_est_writer``
-     - Coefficient store and drain, 4-lane reciprocal and CSI stream with
-       4 ``ks_recip``
+     - Coefficient store and drain, 4-lane reciprocal and CSI stream
    * - ``ks_joint_est_banks``
-     - Eight banks of ``ks_ram_2p`` with lane crossbars
+     - 16 banks of two-port SRAM macros with the lane-to-bank networks
    * - ``ks_joint_est_cmul``
-     - Complex multiplier of three real products, each taken in two halves
-       of its second operand, latency 4
+     - Complex multiplier of three real products at their operands'
+       widths, latency ``CMUL_LATENCY`` of ``ks_joint_est_pkg``
 
-Both workspaces have 8 banks, and the bank of an index is the XOR of its
-3-bit digits. Any 8 indices that differ only in 3 consecutive bits then fall
-in 8 different banks. This covers the capture (4 consecutive indices), the
-projection reads (8 consecutive), the channel write-back (8 indices ``D``
-apart) and the reciprocal reads (4 consecutive) in the bin workspace, and
-the projection sums (8 consecutive) and the channel pass reads (8 taps
-``W/8`` apart) in the projection workspace. The two workspaces are listed
-below.
+The lane count is ``ENGINE_LANES`` of ``ks_joint_est_pkg``. A job of the
+engine is one ``W``-point transform of one residue class for one component.
+It enters as ``W/16`` consecutive steps of 16 elements, and lane ``l`` of
+step ``s`` holds sequence position ``16 s + l`` of the class. The output
+holds tap ``t = l + 16 s'`` in lane ``l`` of output step ``s'``.
+
+5.2 Workspaces
+--------------
+
+Both workspaces have 16 banks, and the bank of a 9-bit index is the XOR of
+its 4-bit digits (bits 3 to 0, bits 7 to 4 and bit 8). Any 16 indices that
+differ only in 4 consecutive bits then fall in 16 different banks. This
+covers every access of the unit, which are listed below.
+
+.. list-table:: Workspace accesses per cycle
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Access
+     - Lanes
+     - Indices
+   * - Capture
+     - 4
+     - Consecutive sequence positions
+   * - Projection reads
+     - 16
+     - Consecutive sequence positions of one class
+   * - Projection sums, tap writes
+     - 16
+     - Consecutive taps of one component
+   * - Gram and tap reads
+     - 16
+     - Consecutive taps of one component
+   * - Channel pass reads
+     - 16
+     - Taps ``W/16`` apart (bit-reversed step order)
+   * - Channel write-back
+     - 16
+     - Bins ``D`` apart, ``D = N / W``
+   * - Reciprocal reads
+     - 4
+     - Consecutive bins
+
+The word address within a bank is the index without its low 4 bits. The
+projection workspace is addressed by component slot and tap as
+``{slot, t[6:4]}``. Every bank is one column of two ``RM_IHPSG13_2P_64x22``
+macros (one write and one read port, 64 words of 22 bits), instantiated
+through ``ks_ram_2p_macro``, because the flop form of ``ks_ram_2p`` is
+chosen for every bank below 4,096 bits. The workspaces are given in the
+following table.
 
 .. list-table:: Workspaces
    :header-rows: 1
+   :widths: 16 34 20 30
 
    * - Workspace
-     - Size
      - Content
+     - Words used
+     - Macros
    * - Bins
-     - 8 banks of 64 words of 42 bits
-     - Captured bins, then ``H'``
+     - Captured bins, then ``H'`` (42 bits)
+     - 16 banks of 32
+     - 32 of 64 x 22
    * - Projections
-     - 8 banks of 80 words of 36 bits
-     - ``V''`` of up to 5 components for ``t < 128``. The taps overwrite
-       the centre component.
+     - ``V''`` of up to 5 components for ``t < 128``, the taps
+       overwrite the centre component (36 bits)
+     - 16 banks of 40
+     - 32 of 64 x 22
 
-A projection sum reads and writes the same word ``(Q + 1) W / 8`` cycles
-apart. The read-to-write distance of the sum is 2 cycles, so ``W`` is at
-least 32.
+A bank is two 64 x 22 macros of 39,384 um2 each, 78,768 um2 in all. The
+same 32 words of 42 bits in flops take 1,344 flops of 49 um2 with their
+write enables and a share of the read multiplexers, about 110,000 um2, so
+the macros are smaller as well as far fewer cells.
+
+Every access puts lane ``l`` in bank ``rot(rev(l)) XOR c``, where ``rev``
+reverses the four bits of ``l`` or leaves them, ``rot`` rotates them left by
+0 to 3 places and ``c`` is one bank for the cycle. ``rev`` is used only by
+the channel pass reads and ``rot`` by those reads and the channel
+write-back. Each lane therefore reaches its bank through 7 levels of 2-way
+selectors (one reversal, two rotations, four exchanges), and the read data
+return through the same levels in the opposite order. The route is taken
+from the banks of lanes 0 to 2, which are enabled in every access, and an
+assertion checks every enabled lane against it.
+
+A projection sum reads a word and writes it back 2 cycles later. The next
+read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
+(at least 6 cycles for ``Q`` of 2 and 4) or, at ``Q = 0``, with the next
+class, which is complete no sooner than ``W/4`` beats after the previous
+one.
+
+The read access of the macro takes about 5.1 ns of the 10.4 ns period at
+the slow corner. Every reader therefore registers the read data in the
+cycle they arrive, with at most a sign change or the one adder of the
+projection sum before the register, and the writer registers them before
+its squares.
+
+5.3 Table reads
+---------------
+
+The occupied table is read by 16 lanes in the channel write-back. Lane
+``l`` of the channel pass only ever reads bins whose bits
+``log2 D + 3`` to ``log2 D`` equal ``l``, so each lane selects among the
+32 entries of each of the 4 possible values of ``log2 D`` instead of all
+512. In the feed, the top four bits of lane ``l``'s bin are ``l`` reversed,
+and the component moves them by at most one. Each lane therefore reads the
+full-pilot table from three slices of ``N/16`` entries for each ``N``.
+
+5.4 Gram sums
+-------------
+
+The Gram entries of a group of 16 taps are taken column by column. Each
+read of the projection workspace gives the row of one entry, and the
+column is held from the read that started it, so the unit holds one column
+of 16 taps. The read that starts a column serves as its diagonal entry as
+well. The centre column has no diagonal entry, so it costs one read of its
+own. A group takes 15 reads at ``Q = 4`` (14 entries) and 6 at ``Q = 2``
+(5 entries).
+
+5.5 Channel pass order
+----------------------
+
+The channel pass runs the classes that hold pilots first, in ascending
+order, and then the others. The taps are the same for every class, so the
+order does not change ``H'``. The classes with pilots come from bits 3 to 0
+of the pilot positions in the pilot table (the first ``P`` entries), folded
+to ``D`` classes. The coefficients of the first classes then drain, one per
+cycle, while the remaining classes are transformed. With all 32 pilots of
+``N = 512`` in one class of ``W = 64``, the other 7 classes give 28 cycles
+for the 28 coefficients that the class itself cannot send.
+
+5.6 Solve interface
+-------------------
+
+``ks_joint_est_solve`` keeps the ports listed below. The Gram entries and
+the lags are stable from ``start`` until ``done``. ``pbar`` is held from
+``done`` until the next ``start``.
+
+.. list-table:: Solve ports
+   :header-rows: 1
+   :widths: 18 8 28 46
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``start``
+     - in
+     - 1
+     - One-cycle start, only while ``busy`` is low
+   * - ``qhalf``
+     - in
+     - 2
+     - ``Q / 2`` (1 or 2), stable through the solve
+   * - ``gram``
+     - in
+     - ``t_cplx_t [14]``
+     - Gram sums, lower triangle of the off-centre block in row order
+       (entries 0 to 9), then the centre column (10 to 13). ``Q = 2``
+       uses entries 0, 1, 2, 10 and 11.
+   * - ``lag``
+     - in
+     - ``g_cplx_t [5]``
+     - Power-profile lags ``G(0)`` to ``G(4)``
+   * - ``lag_shift``
+     - in
+     - 6, signed
+     - Shift that brings the lags to the scale of the Gram sums
+   * - ``pbar``
+     - out
+     - ``pbar_t [5]``
+     - Components, slot 2 is the centre and is 1
+   * - ``done``
+     - out
+     - 1
+     - One cycle, ``pbar`` valid
+   * - ``busy``
+     - out
+     - 1
+     - From ``start`` to ``done``
+
+The solve is fraction-free on two lanes. Each lane forms
+``(d x - y z) >> s`` on two complex multipliers, with ``d`` the pivot and
+``s`` its leading one plus one, so no reciprocal sits inside the
+reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
+lower lane, loaded in reverse order, removes 3 and 2. Each lane then
+solves its 2 x 2 block in closed form with one reciprocal of the
+determinant. At ``Q = 2`` the upper lane does the closed form alone. It
+takes 40 cycles at ``Q = 4`` and 23 at ``Q = 2`` from ``start`` to
+``done`` with ``CMUL_LATENCY`` at 4, as the unit testbench reports. The
+schedule of Section 6 allows 50 and 24.
+
+5.7 Writer interface
+--------------------
+
+``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
+coefficient input takes up to 16 coefficients per cycle. Its read port
+stays in the form of the 8-bank layout (``bank_of`` of the bin and bits 8
+to 3 of the bin) on lanes 0 to 3, and the top recovers the bin from the
+two fields and maps it to the 16 banks. The read data arrive one cycle
+after the read, as before, and the writer registers them before its
+squares (Section 5.2).
+
+The coefficients enter the writer's store at up to 16 a cycle and leave at
+one a cycle, lowest pilot index first among those ready.
+
+5.8 Complex multiplier
+----------------------
+
+``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
+Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``, and every user
+delays its side information by that constant.
 
 6. Latency
 ==========
 
-The cycle counts below were measured by the unit testbench, from the last
-FFT bin of the symbol to the last pilot coefficient and to the last
-reciprocal beat. The budgets are those of the architecture for the last
-coefficient.
+The schedule below counts cycles from the last FFT bin of the symbol. The
+pipeline of a projection job is the feed (2 cycles), the engine and the
+combining (9 cycles). The engine's latency depends on ``W`` as given in the
+following table.
 
-.. list-table:: Measured cycles
+.. list-table:: Engine latency
    :header-rows: 1
 
-   * - ``N``
-     - ``L'``
-     - ``Q``
-     - Last coefficient
-     - Budget
-     - Last reciprocal
-   * - 512
-     - 64
+   * - ``W``
+     - Lane transform and twiddles
+     - Delay-feedback stages
+     - Engine
+     - Projection pipeline
+   * - 32
+     - 16
      - 2
-     - 360
-     - 320
-     - 503
-   * - 512
-     - 128
-     - 4
-     - 828
-     - 750
-     - 971
+     - 19
+     - 30
    * - 64
      - 16
-     - 4
-     - 273
-     - 200
-     - 304
+     - 6
+     - 23
+     - 34
+   * - 128
+     - 16
+     - 14
+     - 31
+     - 42
 
-All three rows miss their budget, by 13 %, 10 % and 37 %. The time of each
-step after the last bin is given below for the same rows.
+The engine figure includes its input and output registers. With
+``S = Q + 1`` slots, ``D = N / W`` classes and ``G = ceil(L'/16)`` tap
+groups, the steps take the times given in the following table.
 
-.. list-table:: Steps after the last bin, cycles
+.. list-table:: Step times
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Step
+     - Cycles after the previous step
+     - Basis
+   * - Projections
+     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the projection
+       pipeline
+     - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
+       take ``S W/16`` cycles
+   * - Gram sums
+     - ``G R + 11``
+     - ``R`` = 15 reads at ``Q = 4`` and 6 at ``Q = 2`` for each group of
+       16 taps (Section 5.4)
+   * - Solve
+     - At most 50 at ``Q = 4`` and 24 at ``Q = 2``
+     - Section 5.6
+   * - Taps
+     - ``G S + 9``
+     - One slot per cycle, then rounding and the write. The tap energy is
+       formed after the channel pass has taken its inputs (Section 7.2).
+   * - Channel pass
+     - ``N/16 + 7`` plus the engine, 5 and the drain
+     - The drain is what the pilot classes leave queued after the last
+       class (Section 5.5)
+   * - Hand-offs
+     - 8
+     - Start pulses between the steps
+
+The first data symbol of a packet can afford about 360 cycles to the last
+coefficient at ``N = 512``, ``C = 64``, ``Q = 4``, ``L' = 64`` and 16
+pilots, and about 352 with 32 pilots, because the CPE of 32 pilots takes 8
+cycles more. That setting sizes the unit. The other rows keep the budgets
+of the first implementation. The planned counts with the solve at its
+limit, and the counts that ``make test-joint_est`` measures, are given
+below.
+
+.. list-table:: Cycles to the last coefficient
    :header-rows: 1
 
-   * - ``N``, ``Q``
+   * - ``N``, ``Q``, ``L'``, ``P``
      - Projections
      - Gram sums
      - Solve
      - Taps
      - Channel pass
-   * - 512, 2
+     - Planned
+     - Measured
+     - Budget
+   * - 512, 4, 64, 32
+     - 82
+     - 71
+     - 50
+     - 29
+     - 71
+     - 311
+     - 295
+     - 352
+   * - 512, 4, 64, 32 in one class
+     - 82
+     - 71
+     - 50
+     - 29
+     - 71
+     - 311
+     - 293
+     - 352
+   * - 512, 2, 64, 16
+     - 46
+     - 35
+     - 24
+     - 21
+     - 71
+     - 205
+     - 196
+     - 320
+   * - 512, 4, 128, 32
+     - 106
+     - 131
+     - 50
+     - 49
+     - 83
+     - 427
+     - 409
+     - 750
+   * - 64, 4, 16, 8
+     - 42
+     - 26
+     - 50
+     - 14
+     - 39
+     - 179
+     - 165
+     - 200
+   * - 64, 4, 16, 16 in one class
+     - 42
+     - 26
+     - 50
+     - 14
+     - 51
+     - 191
+     - 173
+     - 200
+
+At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
+one class leave 12 coefficients to drain after the other class. At most 16
+pilots are possible there, because at least 48 subcarriers carry data. The
+last reciprocal follows the last coefficient by ``N/4`` beats and the
+writer's pipeline of about 16 cycles.
+
+The cycle counts that the first implementation measured are kept for
+comparison in the following table.
+
+.. list-table:: Measured cycles of the first implementation
+   :header-rows: 1
+
+   * - ``N``, ``Q``, ``L'``
+     - Projections
+     - Gram sums
+     - Solve
+     - Taps
+     - Channel pass
+     - Last coefficient
+   * - 512, 2, 64
      - 119
      - 54
      - 45
      - 38
      - 104
-   * - 512, 4
+     - 360
+   * - 512, 4, 128
      - 276
      - 240
      - 99
      - 94
      - 117
-   * - 64, 4
+     - 828
+   * - 64, 4, 16
      - 63
      - 44
      - 99
      - 24
      - 40
-
-At ``N = 512`` the projections are limited by the engine, which needs
-``(Q + 1) N / 8`` cycles, and the Gram sums by the 8 shared multipliers. At
-``N = 64`` the solve dominates. Its steps depend on each other through four
-reciprocals of 6 cycles, each followed by a scaling and an update of 6
-cycles.
+     - 273
 
 7. Resources
 ============
 
-The multipliers are listed below. The general complex multipliers take
-three real products, each in two halves, so that none is wider than about
-22 by 11 bits.
+7.1 First implementation
+------------------------
 
-.. list-table:: Multipliers
+The first implementation was synthesized alone with every module kept
+(``make synth-joint_est SYNTH_KEEP=all``), which gives the cells of each
+module. Its cells are given in the following table, with the multipliers,
+delay-feedback stages, reciprocals and RAM wrappers counted in the module
+that holds them.
+
+.. list-table:: Cells of the first implementation by module
    :header-rows: 1
 
-   * - Place
-     - General complex
-     - Other
-   * - Engine
-     - 7
-     - Constant factors ``1/sqrt(2)``, ``cos(pi/8)``, ``sin(pi/8)`` in the
-       lane transform and the stages of span 4 and 8
-   * - Class combining
-     - 8
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - Workspace RAMs (flops)
+     - 16 ``ks_ram_2p``
+     - 200,216
+     - 45,168
+   * - ``ks_joint_est_engine``
+     - 7 ``cmul``, 4 ``sdf``
+     - 145,735
+     - 20,546
+   * - ``ks_joint_est_gram``
+     - 8 ``cmul``
+     - 118,599
+     - 11,176
+   * - ``ks_joint_est_combine``
+     - 8 ``cmul``
+     - 113,692
+     - 6,664
+   * - ``ks_joint_est_power``
      -
-   * - Gram sums, taps, channel pass input
-     - 8
-     - 16 squares for the tap energy
-   * - Solve
-     - 1
-     - 1 reciprocal
-   * - Power profile
+     - 81,533
+     - 4,251
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 72,009
+     - 5,839
+   * - ``ks_joint_est_solve``
+     - 1 ``cmul``, 1 ``ks_recip``
+     - 55,572
+     - 4,437
+   * - ``ks_joint_est_feed``
      -
-     - 32 real products by a twiddle, 8 squares
-   * - Reciprocal stream
+     - 14,960
+     - 344
+   * - ``ks_joint_est_banks`` (crossbars)
+     - 2
+     - 13,407
+     - 48
+   * - ``ks_joint_est`` (top)
      -
-     - 4 reciprocals and 1 for the energy, 8 squares, 16 real products, 4
-       of them by a constant
+     - 4,244
+     - 70
+   * - Total
+     -
+     - 819,967
+     - 98,603
 
-The workspaces hold about 44 kbit in flops, because every bank is below the
-size at which ``ks_ram_2p`` maps to SRAM macros. Synthesized alone at the
-slow corner, the unit has about 830,000 cells, of which 99,000 are
-registers, and 11.7 mm2 of cell area. The 96 MHz clock is missed by 0.03 ns,
-which is inside the accuracy of the pre-layout estimate. The latest path is
-a half product of a class-combining multiplier.
+The flat run of ``make synth-joint_est`` gives 826,517 cells and 98,915
+registers. Casting both operands to the product width costs nothing in
+synthesis: a signed product of 22 by 11 bits into 33 bits takes 941 cells
+and the same arrival time in both forms, and a complex multiplier of 23 by
+18 bits takes 7,506 cells in the first implementation's form either way. The same
+multiplier as three products without the split into halves takes 5,843
+cells and meets the clock. The workspace flops are a quarter of the unit,
+and the 24 general complex multipliers a fifth.
+
+7.2 Redesign
+------------
+
+The redesign holds 33 general complex multipliers: 15 lane twiddles in the
+engine, 16 class twiddles in the combining and two in the solve. The Gram
+sums, the taps, the channel pass input and the tap energy run on the 16
+combining multipliers, which are idle once the projections are complete,
+and the channel pass twiddles come from the combining's tables, so
+``ks_joint_est_gram`` holds no multiplier and no table. The tap energy,
+``h conj(h)``, is formed after the channel pass has taken its last input,
+while the engine still works on the last classes, so it adds no cycles to
+the coefficients. The redesign was synthesized alone with every module
+kept (``make synth-joint_est SYNTH_KEEP=all``), and its cells are given in
+the following table.
+
+.. list-table:: Cells of the redesign by module
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - ``ks_joint_est_engine``
+     - 15 ``cmul``, 3 ``sdf``
+     - 238,969
+     - 30,708
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 215,796
+     - 14,809
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 94,854
+     - 6,885
+   * - ``ks_joint_est_power``
+     - 
+     - 91,624
+     - 5,283
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 89,832
+     - 6,683
+   * - ``ks_joint_est_gram``
+     - 
+     - 45,151
+     - 6,964
+   * - ``ks_joint_est_banks``
+     - 2, with 64 macros
+     - 30,849
+     - 11
+   * - ``ks_joint_est_feed``
+     - 
+     - 12,944
+     - 648
+   * - ``ks_joint_est`` (top)
+     - 
+     - 6,860
+     - 79
+   * - Total
+     - 
+     - 827,215
+     - 72,070
+
+The flat run of ``make synth-joint_est`` gives 829,933 cells and 71,906
+registers, 13.3 mm2 with the macros, and meets 96 MHz by 0.18 ns by the
+layout estimate. The workspace flops are gone, but the doubled lanes cost
+about as much as they saved. The 33 multipliers take 8,100 cells each in
+their present form, 274,000 in all.
+
+Two further steps were measured and not taken. A complex multiplier of
+three one-cycle products at the operands' widths, without the split of
+the second operand, takes 5,843 cells at 23 by 18 bits and would save
+about 70,000 cells. Lane twiddles of 14 bits (Q2.12) in the engine would
+save about 18,000 cells, but they raise the worst per-subcarrier error of
+the channel from 7.8e-4 to 9.4e-4 of the rms, against the limit of 1e-3.
+
+The cap of 400,000 cells is therefore not met by this structure. The
+throughput of Section 6 needs 31 general complex multipliers in the engine
+and the combining, which take about 180,000 cells even at 5,843 each. The
+rest of the unit would then have to fit in about 220,000 cells, against
+about 580,000 measured for the transform's delay lines and tables, the
+sums, the power profile, the writer and the solve. The unit is over the
+250,000-cell limit of ``make pnr-joint_est`` and is not laid out.
 
 8. Verification
 ===============
@@ -451,16 +867,21 @@ following table.
    * - Channel of exactly ``L`` taps, ``b > 0``, no noise
      - Channel 50 dB below the true one
    * - Cycles to the last coefficient
-     - Reported against the budget, fails above twice the budget
+     - Reported against the budget, fails above twice the budget. The
+       budget rows are those of Section 6.
 
 The integer window samples and the 16-bit bins leave off-centre components
 near 2e-4 in the flat invariant case, in the model as in the unit. The unit
-lands 70 to 79 dB from the model and 62 to 68 dB from the true channel in
+lands 71 to 81 dB from the model and 62 to 68 dB from the true channel in
 the noiseless cases.
 
 The cases cover ``N`` of 64, 128, 256 and 512, ``Q`` of 0, 2 and 4,
 ``L'`` up to 128, guard-banded and full occupied tables, gaps on both input
 streams, two full-pilot symbols, context 1, another context's symbol while
 busy, and a reset during the projections and during the reciprocal stream.
+Two budget rows place every pilot in one class of the channel pass (32
+pilots at ``7 + 16 i`` for ``N`` = 512, 16 on the odd subcarriers for
+``N`` = 64). The testbench also reports the cycles of the solve from its
+start to its result, read from inside the unit.
 The same testbench also passes from a random start state of every register
 of the unit. That run has no make target.

@@ -152,7 +152,7 @@ minutes each, most of it in the partitions of the multipliers.
 
 A mutant that changes a reset value is equivalent only from reset. Its
 proof reads a harness that holds the unit in reset for its first cycle
-(``derot_framer_from_reset.sv`` and ``joint_est_gram_from_reset.sv``), and
+(``derot_framer_from_reset.sv``), and
 the registers that differ, with the signals decoded from them, are left
 unmatched. They are then compared over time by ABC's PDR engine through sby
 instead of cycle by cycle. The harness ties ``clk_core`` of the framer to
@@ -165,11 +165,12 @@ interpolator proof fails when the shift comparison is inverted.
 5. Results
 ==========
 
-Of the 42 rows, 34 are killed, 7 are proved equivalent and 1 is waived.
+Of the 42 rows, 35 are killed, 6 are proved equivalent and 1 is waived.
 The first draw gave three rows to each unit except the register block, which
 drew none. M32 to M39 come from a draw of eight rows from the front end
 after its loops were added, and M40 to M43 from a draw of four after the
-loops were changed for the review. The rows are listed below, with the file
+loops were changed for the review. M44 replaces M14, whose line the
+estimator redesign removed. The rows are listed below, with the file
 under ``rtl/<unit>/`` and the test as the name after ``make test-``.
 
 .. list-table:: Mutants
@@ -267,16 +268,9 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - ``slot <= slot - 1'b1;``
      - ``joint_est``
      - killed
-   * - M14
-     - ``joint_est``
-     - ``ks_joint_est_gram.sv:571``
-     - ``tap_write_last_q <= 1'b0;``
-     - ``tap_write_last_q <= 1'b1;``
-     - ``joint_est``
-     - equivalent
    * - M15
      - ``joint_est``
-     - ``ks_joint_est_power.sv:38``
+     - ``ks_joint_est_power.sv:49``
      - ``assign idle = ~|valid_q & ~in_valid;``
      - ``assign idle = ~|valid_q | ~in_valid;``
      - ``joint_est``
@@ -477,6 +471,13 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - ``- SPLIT_W'(square_q_q[3]);``
      - ``front_end_loops``
      - killed
+   * - M44
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:482``
+     - ``else if (issue) pc <= pc + 1'b1;``
+     - ``else if (issue) pc <= pc - 1'b1;``
+     - ``joint_est``
+     - killed
 
 
 6. Survivors
@@ -515,8 +516,10 @@ The first run of the 30 drawn rows killed 20. Nine mutants survived and one
        rounded to nearest, ties to even, and compared bit for bit, because
        the NumPy comparison allows a few LSBs.
    * - M14
-     - Proved equivalent. The flag set in reset shifts through the energy
-       pipeline beside an empty valid bit and never completes the taps.
+     - Proved equivalent on the first Gram unit. The tap energy later moved
+       to the shared multipliers and the completion flag is now formed from
+       the last tap write, so the row's line is gone and it left the table.
+       M44 was drawn in its place and is killed.
    * - M15
      - Proved equivalent on the lag outputs. The idle flag of
        ``ks_joint_est_power`` reaches only the assertion

@@ -34,9 +34,6 @@ module ks_joint_est
     $error("ks_joint_est: built for N up to %0d and Q up to %0d", NMAX, QMAX);
   end
 
-  localparam int H_DEPTH = NMAX / BANKS;
-  localparam int V_DEPTH = V_SLOTS * (TAP_MAX / BANKS);
-
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,
     S_INPUT   = 3'd1,
@@ -230,27 +227,28 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Workspaces
   // ---------------------------------------------------------------------------
-  logic     [ENGINE_LANES-1:0]             h_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] h_wr_bank;
-  logic     [ENGINE_LANES-1:0][       5:0] h_wr_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]             h_wr_data;
-  logic     [ENGINE_LANES-1:0]             h_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] h_rd_bank;
-  logic     [ENGINE_LANES-1:0][       5:0] h_rd_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]             h_rd_data;
+  logic     [ENGINE_LANES-1:0]                h_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_wr_addr;
+  h_cplx_t  [ENGINE_LANES-1:0]                h_wr_data;
+  logic     [ENGINE_LANES-1:0]                h_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_rd_addr;
+  h_cplx_t  [ENGINE_LANES-1:0]                h_rd_data;
 
-  logic     [ENGINE_LANES-1:0]             v_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_wr_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] v_wr_addr;
-  v_lanes_t                                v_wr_data;
-  logic     [ENGINE_LANES-1:0]             v_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_rd_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] v_rd_addr;
-  v_lanes_t                                v_rd_data;
+  logic     [ENGINE_LANES-1:0]                v_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_wr_addr;
+  v_lanes_t                                   v_wr_data;
+  logic     [ENGINE_LANES-1:0]                v_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_rd_addr;
+  v_lanes_t                                   v_rd_data;
 
   ks_joint_est_banks #(
-    .WIDTH($bits(h_cplx_t)),
-    .DEPTH(H_DEPTH)
+    .WIDTH      ($bits(h_cplx_t)),
+    .WRITE_TURNS(1'b1),
+    .READ_TURNS (1'b0)
   ) u_bins (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -265,8 +263,9 @@ module ks_joint_est
   );
 
   ks_joint_est_banks #(
-    .WIDTH($bits(v_cplx_t)),
-    .DEPTH(V_DEPTH)
+    .WIDTH      ($bits(v_cplx_t)),
+    .WRITE_TURNS(1'b0),
+    .READ_TURNS (1'b1)
   ) u_projections (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -283,13 +282,13 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Projection feed and engine
   // ---------------------------------------------------------------------------
-  logic                                     feed_busy;
-  logic      [ENGINE_LANES-1:0]             feed_rd_en;
-  logic      [ENGINE_LANES-1:0][BANK_W-1:0] feed_rd_bank;
-  logic      [ENGINE_LANES-1:0][       5:0] feed_rd_addr;
-  logic                                     feed_valid;
-  job_tag_t                                 feed_tag;
-  in_lanes_t                                feed_data;
+  logic                                        feed_busy;
+  logic      [ENGINE_LANES-1:0]                feed_rd_en;
+  logic      [ENGINE_LANES-1:0][WS_BANK_W-1:0] feed_rd_bank;
+  logic      [ENGINE_LANES-1:0][WS_ADDR_W-1:0] feed_rd_addr;
+  logic                                        feed_valid;
+  job_tag_t                                    feed_tag;
+  in_lanes_t                                   feed_data;
 
   ks_joint_est_feed u_feed (
     .clk      (clk),
@@ -339,27 +338,48 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Combining and channel write-back
   // ---------------------------------------------------------------------------
-  logic     [ENGINE_LANES-1:0]              combine_v_wr_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_v_wr_bank;
-  logic     [ENGINE_LANES-1:0][        6:0] combine_v_wr_addr;
-  v_lanes_t                                 combine_v_wr_data;
-  logic     [ENGINE_LANES-1:0]              combine_v_rd_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_v_rd_bank;
-  logic     [ENGINE_LANES-1:0][        6:0] combine_v_rd_addr;
-  logic     [ENGINE_LANES-1:0]              combine_h_wr_en;
-  logic     [ENGINE_LANES-1:0][ BANK_W-1:0] combine_h_wr_bank;
-  logic     [ENGINE_LANES-1:0][        5:0] combine_h_wr_addr;
-  h_cplx_t  [ENGINE_LANES-1:0]              combine_h_wr_data;
-  logic     [ENGINE_LANES-1:0]              coef_en;
-  logic     [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot;
-  bin_t     [ENGINE_LANES-1:0]              coef_value;
-  logic                                     projection_done;
-  logic                                     channel_done;
-  logic                                     combine_busy;
+  logic        [ENGINE_LANES-1:0]                combine_v_wr_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_wr_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_wr_addr;
+  v_lanes_t                                      combine_v_wr_data;
+  logic        [ENGINE_LANES-1:0]                combine_v_rd_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_v_rd_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_v_rd_addr;
+  logic        [ENGINE_LANES-1:0]                combine_h_wr_en;
+  logic        [ENGINE_LANES-1:0][WS_BANK_W-1:0] combine_h_wr_bank;
+  logic        [ENGINE_LANES-1:0][WS_ADDR_W-1:0] combine_h_wr_addr;
+  h_cplx_t     [ENGINE_LANES-1:0]                combine_h_wr_data;
+  logic        [ENGINE_LANES-1:0]                coef_en;
+  logic        [ENGINE_LANES-1:0][  PILOT_W-1:0] coef_pilot;
+  bin_t        [ENGINE_LANES-1:0]                coef_value;
+  logic                                          projection_done;
+  logic                                          channel_done;
+  logic                                          combine_busy;
+
+  logic                                          mul_valid;
+  logic signed [     MUL_A_W-1:0]                mul_a_re          [ENGINE_LANES];
+  logic signed [     MUL_A_W-1:0]                mul_a_im          [ENGINE_LANES];
+  logic signed [     MUL_B_W-1:0]                mul_b_re          [ENGINE_LANES];
+  logic signed [     MUL_B_W-1:0]                mul_b_im          [ENGINE_LANES];
+  logic signed [     MUL_P_W-1:0]                mul_re            [ENGINE_LANES];
+  logic signed [     MUL_P_W-1:0]                mul_im            [ENGINE_LANES];
+  logic                                          mul_turn;
+  logic                                          turn_valid;
+  logic        [             8:0]                turn_angle        [ENGINE_LANES];
 
   ks_joint_est_combine u_combine (
     .clk            (clk),
     .rst_n          (rst_n),
+    .ext_valid      (mul_valid),
+    .ext_a_re       (mul_a_re),
+    .ext_a_im       (mul_a_im),
+    .ext_b_re       (mul_b_re),
+    .ext_b_im       (mul_b_im),
+    .ext_turn       (mul_turn),
+    .ext_angle_valid(turn_valid),
+    .ext_angle      (turn_angle),
+    .mul_re         (mul_re),
+    .mul_im         (mul_im),
     .log2n          (log2n_q),
     .wlog           (wlog_q),
     .scale          (scale_q),
@@ -391,50 +411,74 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Gram sums, taps and channel transform feed
   // ---------------------------------------------------------------------------
-  logic                                    start_gram;
-  logic                                    start_taps;
-  logic                                    start_channel;
-  pbar_t    [      SLOT_W+1:0]             pbar;
-  logic     [ENGINE_LANES-1:0]             gram_rd_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] gram_rd_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] gram_rd_addr;
-  logic     [ENGINE_LANES-1:0]             gram_wr_en;
-  logic     [ENGINE_LANES-1:0][BANK_W-1:0] gram_wr_bank;
-  logic     [ENGINE_LANES-1:0][       6:0] gram_wr_addr;
-  v_lanes_t                                gram_wr_data;
-  t_cplx_t  [GRAM_ENTRIES-1:0]             gram;
-  logic     [         E_W-1:0]             energy;
-  logic                                    gram_done;
-  logic                                    taps_done;
-  logic                                    gram_busy;
+  logic                                       start_gram;
+  logic                                       start_taps;
+  logic                                       start_channel;
+  pbar_t    [      SLOT_W+1:0]                pbar;
+  logic     [ENGINE_LANES-1:0]                gram_rd_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_rd_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_rd_addr;
+  logic     [ENGINE_LANES-1:0]                gram_wr_en;
+  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_wr_bank;
+  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_wr_addr;
+  v_lanes_t                                   gram_wr_data;
+  t_cplx_t  [GRAM_ENTRIES-1:0]                gram;
+  logic     [         E_W-1:0]                energy;
+  logic                                       gram_done;
+  logic                                       taps_done;
+  logic                                       energy_done;
+  logic                                       energy_ready;
+  logic                                       gram_busy;
+
+  // Pilot positions modulo 16, which give the classes that hold pilots
+  logic     [            15:0]                pilot_residues;
+
+  always_comb begin
+    pilot_residues = '0;
+    for (int p = 0; p < PILOT_MAX; p++) begin
+      if (6'(p) < pilots_q) pilot_residues[pilot_table[p].position[3:0]] = 1'b1;
+    end
+  end
 
   ks_joint_est_gram u_gram (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .log2n        (log2n_q),
-    .wlog         (wlog_q),
-    .qhalf        (qhalf_q),
-    .taps         (taps_q),
-    .start_gram   (start_gram),
-    .start_taps   (start_taps),
-    .start_channel(start_channel),
-    .pbar         (pbar),
-    .rd_en        (gram_rd_en),
-    .rd_bank      (gram_rd_bank),
-    .rd_addr      (gram_rd_addr),
-    .rd_data      (v_rd_data),
-    .wr_en        (gram_wr_en),
-    .wr_bank      (gram_wr_bank),
-    .wr_addr      (gram_wr_addr),
-    .wr_data      (gram_wr_data),
-    .out_valid    (channel_valid),
-    .out_tag      (channel_tag),
-    .out_data     (channel_data),
-    .gram         (gram),
-    .energy       (energy),
-    .gram_done    (gram_done),
-    .taps_done    (taps_done),
-    .busy         (gram_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .log2n         (log2n_q),
+    .wlog          (wlog_q),
+    .qhalf         (qhalf_q),
+    .taps          (taps_q),
+    .pilot_residues(pilot_residues),
+    .start_gram    (start_gram),
+    .start_taps    (start_taps),
+    .start_channel (start_channel),
+    .pbar          (pbar),
+    .rd_en         (gram_rd_en),
+    .rd_bank       (gram_rd_bank),
+    .rd_addr       (gram_rd_addr),
+    .rd_data       (v_rd_data),
+    .wr_en         (gram_wr_en),
+    .wr_bank       (gram_wr_bank),
+    .wr_addr       (gram_wr_addr),
+    .wr_data       (gram_wr_data),
+    .mul_valid     (mul_valid),
+    .mul_a_re      (mul_a_re),
+    .mul_a_im      (mul_a_im),
+    .mul_b_re      (mul_b_re),
+    .mul_b_im      (mul_b_im),
+    .mul_turn      (mul_turn),
+    .turn_valid    (turn_valid),
+    .turn_angle    (turn_angle),
+    .mul_re        (mul_re),
+    .mul_im        (mul_im),
+    .out_valid     (channel_valid),
+    .out_tag       (channel_tag),
+    .out_data      (channel_data),
+    .gram          (gram),
+    .energy        (energy),
+    .gram_done     (gram_done),
+    .taps_done     (taps_done),
+    .energy_done   (energy_done),
+    .busy          (gram_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -481,7 +525,7 @@ module ks_joint_est
     .coef_pilot   (coef_pilot),
     .coef_value   (coef_value),
     .channel_done (channel_done),
-    .energy_valid (taps_done),
+    .energy_valid (energy_done),
     .energy       (energy),
     .start_inverse(start_inverse),
     .rd_en        (writer_rd_en),
@@ -510,17 +554,34 @@ module ks_joint_est
       h_wr_en = '0;
       for (int l = 0; l < LANES; l++) begin
         h_wr_en[l]      = 1'b1;
-        h_wr_bank[l]    = bank_of({fft_beat.beat, 2'(l)});
-        h_wr_addr[l]    = 6'({fft_beat.beat, 2'(l)} >> 3);
+        h_wr_bank[l]    = ws_bank_of({fft_beat.beat, 2'(l)});
+        h_wr_addr[l]    = WS_ADDR_W'({fft_beat.beat, 2'(l)} >> LANE_BITS);
         h_wr_data[l].re = H_W'(fft_beat.lane[l].i);
         h_wr_data[l].im = H_W'(fft_beat.lane[l].q);
       end
     end
   end
 
-  assign h_rd_en   = state == S_INVERSE ? writer_rd_en : feed_rd_en;
-  assign h_rd_bank = state == S_INVERSE ? writer_rd_bank : feed_rd_bank;
-  assign h_rd_addr = state == S_INVERSE ? writer_rd_addr : feed_rd_addr;
+  // The writer addresses a bin in the eight-bank form
+  logic [ENGINE_LANES-1:0][8:0] writer_bin;
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++)
+    writer_bin[l] = bin_of(writer_rd_bank[l], writer_rd_addr[l]);
+  end
+
+  always_comb begin
+    h_rd_en   = feed_rd_en;
+    h_rd_bank = feed_rd_bank;
+    h_rd_addr = feed_rd_addr;
+    if (state == S_INVERSE) begin
+      h_rd_en = writer_rd_en;
+      for (int l = 0; l < ENGINE_LANES; l++) begin
+        h_rd_bank[l] = ws_bank_of(writer_bin[l]);
+        h_rd_addr[l] = WS_ADDR_W'(writer_bin[l][8:LANE_BITS]);
+      end
+    end
+  end
 
   assign v_wr_en   = state == S_INPUT ? combine_v_wr_en : gram_wr_en;
   assign v_wr_bank = state == S_INPUT ? combine_v_wr_bank : gram_wr_bank;
@@ -533,6 +594,24 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   // Phase sequence
   // ---------------------------------------------------------------------------
+  // The tap energy is formed after the channel pass has taken its inputs, and
+  // its reciprocal must be in the writer before the first CSI. The stream
+  // waits until the reciprocal's latency has passed since the energy.
+  localparam int ENERGY_WAIT = 8;
+
+  logic [ENERGY_WAIT-1:0] energy_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_age   <= '0;
+      energy_ready <= 1'b0;
+    end else begin
+      energy_age <= {energy_age[ENERGY_WAIT-2:0], energy_done};
+      if (start) energy_ready <= 1'b0;
+      else if (energy_age[ENERGY_WAIT-1]) energy_ready <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= S_IDLE;
@@ -580,7 +659,7 @@ module ks_joint_est
         end
         S_CHANNEL: if (channel_done) state <= S_COEF;
         S_COEF: begin
-          if (coef_done && !coef_valid) begin
+          if (coef_done && !coef_valid && energy_ready) begin
             start_inverse <= 1'b1;
             state         <= S_INVERSE;
           end

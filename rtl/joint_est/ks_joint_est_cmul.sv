@@ -5,8 +5,9 @@
 module ks_joint_est_cmul
   import ks_joint_est_pkg::*;
 #(
-  parameter int A_W = 18,
-  parameter int B_W = 18
+  parameter int A_W   = 18,
+  parameter int B_W   = 18,
+  parameter int PARTS = 3
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -22,34 +23,30 @@ module ks_joint_est_cmul
   localparam int P_W = A_W + B_W + 2;
 
   // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd).
-  // The sums are registered ahead of the multipliers at their exact widths,
-  // and each product is taken in two halves of its second operand, which
-  // keeps every multiplier inside one cycle at the slow corner.
-  localparam int LOW_W = (B_W + 1) / 2;
-  localparam int HIGH_W = B_W + 1 - LOW_W;
+  // Each is taken in PARTS parts of its second operand, the lower ones
+  // unsigned and the top one signed. Three parts keep the whole estimator
+  // inside the clock at the slow corner, where two parts missed on the
+  // signed high half and one part on the whole product. Fewer parts save
+  // cells where a user's own synthesis shows the slack.
+  localparam int PART_W = (B_W + 1) / PARTS;
+  localparam int TOP_W = B_W + 1 - (PARTS - 1) * PART_W;
+  localparam int PART_P_W = A_W + PART_W + 2;
 
-  logic        [       2:0] en_q;
-  logic signed [   A_W-1:0] a_re_q;
-  logic signed [   A_W-1:0] a_im_q;
-  logic signed [     A_W:0] a_sum_q;
-  logic signed [     B_W:0] b_re_q;
-  logic signed [     B_W:0] b_diff_q;
-  logic signed [     B_W:0] b_sum_q;
-  logic signed [   P_W-1:0] both_low_q;
-  logic signed [   P_W-1:0] both_high_q;
-  logic signed [   P_W-1:0] real_low_q;
-  logic signed [   P_W-1:0] real_high_q;
-  logic signed [   P_W-1:0] imag_low_q;
-  logic signed [   P_W-1:0] imag_high_q;
-  logic signed [   P_W-1:0] both_q;
-  logic signed [   P_W-1:0] real_q;
-  logic signed [   P_W-1:0] imag_q;
-  logic signed [   LOW_W:0] both_low;
-  logic signed [   LOW_W:0] real_low;
-  logic signed [   LOW_W:0] imag_low;
-  logic signed [HIGH_W-1:0] both_high;
-  logic signed [HIGH_W-1:0] real_high;
-  logic signed [HIGH_W-1:0] imag_high;
+  typedef logic signed [PART_P_W-1:0] part_product_t;
+
+  logic          [    2:0] en_q;
+  logic signed   [A_W-1:0] a_re_q;
+  logic signed   [A_W-1:0] a_im_q;
+  logic signed   [  A_W:0] a_sum_q;
+  logic signed   [  B_W:0] b_re_q;
+  logic signed   [  B_W:0] b_diff_q;
+  logic signed   [  B_W:0] b_sum_q;
+  part_product_t           both_part_q[PARTS];
+  part_product_t           real_part_q[PARTS];
+  part_product_t           imag_part_q[PARTS];
+  logic signed   [P_W-1:0] both_q;
+  logic signed   [P_W-1:0] real_q;
+  logic signed   [P_W-1:0] imag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) en_q <= '0;
@@ -68,31 +65,31 @@ module ks_joint_est_cmul
     end
   end
 
-  // The low half is unsigned and the high half carries the sign
-  assign both_low  = $signed({1'b0, b_re_q[LOW_W-1:0]});
-  assign real_low  = $signed({1'b0, b_diff_q[LOW_W-1:0]});
-  assign imag_low  = $signed({1'b0, b_sum_q[LOW_W-1:0]});
-  assign both_high = b_re_q[B_W:LOW_W];
-  assign real_high = b_diff_q[B_W:LOW_W];
-  assign imag_high = b_sum_q[B_W:LOW_W];
-
+  // Part products
   always_ff @(posedge clk) begin
     if (en_q[0]) begin
-      both_low_q  <= P_W'(a_sum_q) * P_W'(both_low);
-      both_high_q <= P_W'(a_sum_q) * P_W'(both_high);
-      real_low_q  <= P_W'(a_re_q) * P_W'(real_low);
-      real_high_q <= P_W'(a_re_q) * P_W'(real_high);
-      imag_low_q  <= P_W'(a_im_q) * P_W'(imag_low);
-      imag_high_q <= P_W'(a_im_q) * P_W'(imag_high);
+      for (int k = 0; k < PARTS - 1; k++) begin
+        both_part_q[k] <= a_sum_q * $signed({1'b0, b_re_q[k*PART_W+:PART_W]});
+        real_part_q[k] <= a_re_q * $signed({1'b0, b_diff_q[k*PART_W+:PART_W]});
+        imag_part_q[k] <= a_im_q * $signed({1'b0, b_sum_q[k*PART_W+:PART_W]});
+      end
+      both_part_q[PARTS-1] <= a_sum_q * $signed(b_re_q[B_W-:TOP_W]);
+      real_part_q[PARTS-1] <= a_re_q * $signed(b_diff_q[B_W-:TOP_W]);
+      imag_part_q[PARTS-1] <= a_im_q * $signed(b_sum_q[B_W-:TOP_W]);
     end
   end
+
+  function automatic logic signed [P_W-1:0] joined(input part_product_t parts[PARTS]);
+    joined = '0;
+    for (int k = 0; k < PARTS; k++) joined += P_W'(parts[k]) <<< (k * PART_W);
+  endfunction
 
   // Products
   always_ff @(posedge clk) begin
     if (en_q[1]) begin
-      both_q <= (both_high_q <<< LOW_W) + both_low_q;
-      real_q <= (real_high_q <<< LOW_W) + real_low_q;
-      imag_q <= (imag_high_q <<< LOW_W) + imag_low_q;
+      both_q <= joined(both_part_q);
+      real_q <= joined(real_part_q);
+      imag_q <= joined(imag_part_q);
     end
   end
 
@@ -106,6 +103,10 @@ module ks_joint_est_cmul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if (PARTS < 1 || B_W + 1 < PARTS) begin : g_parameter_check
+    $error("ks_joint_est_cmul: PARTS must be from 1 to B_W + 1");
+  end
+
   // verilator lint_off SYNCASYNCNET
   a_operands_known :
   assert property (@(posedge clk) disable iff (!rst_n) en |-> !$isunknown(

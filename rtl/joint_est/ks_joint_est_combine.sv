@@ -14,26 +14,38 @@ module ks_joint_est_combine
   input occ_table_t                 occ_table,
   input pilot_table_t               pilot_table,
 
+  // Shared multipliers, for the Gram path while no projection runs
+  input  logic                      ext_valid,
+  input  logic signed [MUL_A_W-1:0] ext_a_re       [ENGINE_LANES],
+  input  logic signed [MUL_A_W-1:0] ext_a_im       [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_re       [ENGINE_LANES],
+  input  logic signed [MUL_B_W-1:0] ext_b_im       [ENGINE_LANES],
+  input  logic                      ext_turn,
+  input  logic                      ext_angle_valid,
+  input  logic        [        8:0] ext_angle      [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_re         [ENGINE_LANES],
+  output logic signed [MUL_P_W-1:0] mul_im         [ENGINE_LANES],
+
   // Engine output
   input logic       in_valid,
   input job_tag_t   in_tag,
   input out_lanes_t in_data,
 
   // Projection workspace
-  output logic     [ENGINE_LANES-1:0]             v_wr_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_wr_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] v_wr_addr,
-  output v_lanes_t                                v_wr_data,
-  output logic     [ENGINE_LANES-1:0]             v_rd_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] v_rd_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] v_rd_addr,
-  input  v_lanes_t                                v_rd_data,
+  output logic     [ENGINE_LANES-1:0]                v_wr_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_wr_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_wr_addr,
+  output v_lanes_t                                   v_wr_data,
+  output logic     [ENGINE_LANES-1:0]                v_rd_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] v_rd_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] v_rd_addr,
+  input  v_lanes_t                                   v_rd_data,
 
   // Channel workspace
-  output logic    [ENGINE_LANES-1:0]             h_wr_en,
-  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] h_wr_bank,
-  output logic    [ENGINE_LANES-1:0][       5:0] h_wr_addr,
-  output h_cplx_t [ENGINE_LANES-1:0]             h_wr_data,
+  output logic    [ENGINE_LANES-1:0]                h_wr_en,
+  output logic    [ENGINE_LANES-1:0][WS_BANK_W-1:0] h_wr_bank,
+  output logic    [ENGINE_LANES-1:0][WS_ADDR_W-1:0] h_wr_addr,
+  output h_cplx_t [ENGINE_LANES-1:0]                h_wr_data,
 
   // Pilot coefficients
   output logic [ENGINE_LANES-1:0]              coef_en,
@@ -70,7 +82,7 @@ module ks_joint_est_combine
   logic       [STEP_W-1:0] last_step;
 
   assign class_step = 9'(in_tag.cls) - 9'(in_tag.slot) + 9'd2;
-  assign last_step  = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step  = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
@@ -108,13 +120,25 @@ module ks_joint_est_combine
   logic signed [NARROW_W-1:0]      class_re_q    [L];
   logic signed [NARROW_W-1:0]      class_im_q    [L];
 
+  // The channel pass input takes its twiddles from the same tables, one
+  // cycle after its angle, so its angle wins over an engine output of the
+  // channel pass, which needs none
+  logic                            ext_angle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ext_angle_q <= 1'b0;
+    else ext_angle_q <= ext_angle_valid;
+  end
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
       in_tag_q  <= in_tag;
       in_data_q <= in_data;
-      for (int l = 0; l < L; l++) begin
-        angle_q[l] <= 9'((class_step * {2'b0, in_tag.step, 3'(l)}) << (4'd9 - log2n));
-      end
+    end
+    for (int l = 0; l < L; l++) begin
+      if (ext_angle_valid) angle_q[l] <= ext_angle[l];
+      else if (in_valid)
+        angle_q[l] <= 9'((class_step * {1'b0, in_tag.step, 4'(l)}) << (4'd9 - log2n));
     end
   end
 
@@ -130,6 +154,8 @@ module ks_joint_est_combine
         class_re_q[l] <= prescale(in_data_q[l].re);
         class_im_q[l] <= prescale(in_data_q[l].im);
       end
+    end
+    if ((in_valid_q && !in_tag_q.hpass) || ext_angle_q) begin
       for (int l = 0; l < L; l++) factor_q[l] <= twiddle(angle_q[l]);
     end
   end
@@ -137,33 +163,61 @@ module ks_joint_est_combine
   // ---------------------------------------------------------------------------
   // Projection products
   // ---------------------------------------------------------------------------
-  logic                                     project_q;
-  logic        [ACC_STAGES-1:0]             acc_valid;
-  job_tag_t                                 acc_tag   [ACC_STAGES];
-  logic signed [    PROD_W-1:0]             prod_re   [         L];
-  logic signed [    PROD_W-1:0]             prod_im   [         L];
-  v_lanes_t                                 scaled_q;
-  v_lanes_t                                 sum_q;
-  logic        [         L-1:0][BANK_W-1:0] lane_bank [ACC_STAGES];
-  logic        [         L-1:0][       6:0] lane_addr [ACC_STAGES];
+  logic                                        project_q;
+  logic        [ACC_STAGES-1:0]                acc_valid;
+  job_tag_t                                    acc_tag   [ACC_STAGES];
+  logic signed [    PROD_W-1:0]                prod_re   [         L];
+  logic signed [    PROD_W-1:0]                prod_im   [         L];
+  v_lanes_t                                    scaled_q;
+  v_lanes_t                                    sum_q;
+  logic        [         L-1:0][WS_BANK_W-1:0] lane_bank [ACC_STAGES];
+  logic        [         L-1:0][WS_ADDR_W-1:0] lane_addr [ACC_STAGES];
 
   assign project_q = class_valid_q;
 
+  logic signed [MUL_A_W-1:0] mul_a_re[L];
+  logic signed [MUL_A_W-1:0] mul_a_im[L];
+  logic signed [MUL_B_W-1:0] mul_b_re[L];
+  logic signed [MUL_B_W-1:0] mul_b_im[L];
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      if (project_q) begin
+        mul_a_re[l] = MUL_A_W'(class_re_q[l]);
+        mul_a_im[l] = MUL_A_W'(class_im_q[l]);
+        mul_b_re[l] = MUL_B_W'(factor_q[l].re);
+        mul_b_im[l] = MUL_B_W'(factor_q[l].im);
+      end else begin
+        mul_a_re[l] = ext_a_re[l];
+        mul_a_im[l] = ext_a_im[l];
+        mul_b_re[l] = ext_turn ? MUL_B_W'(factor_q[l].re) : ext_b_re[l];
+        mul_b_im[l] = ext_turn ? MUL_B_W'(factor_q[l].im) : ext_b_im[l];
+      end
+    end
+  end
+
   for (genvar l = 0; l < L; l++) begin : g_class
     ks_joint_est_cmul #(
-      .A_W(NARROW_W),
-      .B_W(TW_W)
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
     ) u_cmul (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (project_q),
-      .a_re (class_re_q[l]),
-      .a_im (class_im_q[l]),
-      .b_re (factor_q[l].re),
-      .b_im (factor_q[l].im),
-      .p_re (prod_re[l]),
-      .p_im (prod_im[l])
+      .en   (project_q | ext_valid),
+      .a_re (mul_a_re[l]),
+      .a_im (mul_a_im[l]),
+      .b_re (mul_b_re[l]),
+      .b_im (mul_b_im[l]),
+      .p_re (mul_re[l]),
+      .p_im (mul_im[l])
     );
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      prod_re[l] = PROD_W'(mul_re[l]);
+      prod_im[l] = PROD_W'(mul_im[l]);
+    end
   end
 
   // Tag pipeline beside the multiplier, then the read of the running sum
@@ -176,8 +230,8 @@ module ks_joint_est_combine
     acc_tag[0] <= class_tag_q;
     for (int s = 1; s < ACC_STAGES; s++) acc_tag[s] <= acc_tag[s-1];
     for (int l = 0; l < L; l++) begin
-      lane_bank[0][l] <= bank_of({2'b0, class_tag_q.step, 3'(l)});
-      lane_addr[0][l] <= {class_tag_q.slot, class_tag_q.step};
+      lane_bank[0][l] <= ws_bank_of({1'b0, class_tag_q.step, 4'(l)});
+      lane_addr[0][l] <= {class_tag_q.slot, class_tag_q.step[2:0]};
     end
     for (int s = 1; s < ACC_STAGES; s++) begin
       lane_bank[s] <= lane_bank[s-1];
@@ -259,8 +313,8 @@ module ks_joint_est_combine
     end
   end
 
-  logic [L-1:0][BANK_W-1:0] write_bank_q;
-  logic [L-1:0][       6:0] write_addr_q;
+  logic [L-1:0][WS_BANK_W-1:0] write_bank_q;
+  logic [L-1:0][WS_ADDR_W-1:0] write_addr_q;
 
   always_ff @(posedge clk) begin
     if (acc_valid[ADD_STAGE]) begin
@@ -307,6 +361,7 @@ module ks_joint_est_combine
     return H_W'(value);
   endfunction
 
+  occ_entry_t               lane_entry [L];
   logic signed [WIDE_W-1:0] wide_re    [L];
   logic signed [WIDE_W-1:0] wide_im    [L];
   logic        [       8:0] channel_bin[L];
@@ -315,7 +370,42 @@ module ks_joint_est_combine
     for (int l = 0; l < L; l++) begin
       wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
       wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
-      channel_bin[l] = 9'(in_tag_q.cls) + 9'({2'b0, in_tag_q.step, 3'(l)} << class_bits);
+      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step, 4'(l)} << class_bits);
+    end
+  end
+
+  // Lane l only reads bins whose four bits above the class are l, so its
+  // table read is built with those bits constant, 32 entries for each of
+  // the four class widths instead of all 512
+  localparam int SLICE = NMAX / ENGINE_LANES;
+
+  occ_entry_t [3:0][SLICE-1:0] lane_slice[L];
+  logic       [3:0][      4:0] lane_key  [L];
+
+  // The slices are wiring, with constant indices
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int width = 1; width <= 4; width++) begin
+        for (int key = 0; key < SLICE; key++) begin
+          lane_slice[l][width-1][key] = occ_table[((key >> width) << (width + 4)) | (l << width)
+                                                  | (key & ((1 << width) - 1))];
+        end
+      end
+      lane_key[l][0] = {channel_bin[l][8:5], channel_bin[l][0]};
+      lane_key[l][1] = {channel_bin[l][8:6], channel_bin[l][1:0]};
+      lane_key[l][2] = {channel_bin[l][8:7], channel_bin[l][2:0]};
+      lane_key[l][3] = {channel_bin[l][8], channel_bin[l][3:0]};
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      case (class_bits)
+        4'd1:    lane_entry[l] = lane_slice[l][0][lane_key[l][0]];
+        4'd2:    lane_entry[l] = lane_slice[l][1][lane_key[l][1]];
+        4'd3:    lane_entry[l] = lane_slice[l][2][lane_key[l][2]];
+        default: lane_entry[l] = lane_slice[l][3][lane_key[l][3]];
+      endcase
     end
   end
 
@@ -335,8 +425,8 @@ module ks_joint_est_combine
         channel_value_q[l].re <= saturate_h((wide_re[l] + channel_half) >>> channel_drop);
         channel_value_q[l].im <= saturate_h((wide_im[l] + channel_half) >>> channel_drop);
         channel_bin_q[l]      <= channel_bin[l];
-        pilot_q[l]            <= occ_table[channel_bin[l]].kind == SC_PILOT;
-        pilot_index_q[l]      <= occ_table[channel_bin[l]].pilot;
+        pilot_q[l]            <= lane_entry[l].kind == SC_PILOT;
+        pilot_index_q[l]      <= lane_entry[l].pilot;
       end
     end
   end
@@ -344,8 +434,8 @@ module ks_joint_est_combine
   always_comb begin
     for (int l = 0; l < L; l++) begin
       h_wr_en[l]   = store_q;
-      h_wr_bank[l] = bank_of(channel_bin_q[l]);
-      h_wr_addr[l] = channel_bin_q[l][8:3];
+      h_wr_bank[l] = ws_bank_of(channel_bin_q[l]);
+      h_wr_addr[l] = WS_ADDR_W'(channel_bin_q[l][8:LANE_BITS]);
       h_wr_data[l] = channel_value_q[l];
     end
   end
@@ -442,8 +532,18 @@ module ks_joint_est_combine
   assert property (@(posedge clk) disable iff (!rst_n)
     v_wr_en[0] && v_rd_en[0] |-> v_wr_addr[0] != v_rd_addr[0] || v_wr_bank[0] != v_rd_bank[0]);
 
+  a_lane_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    channel_q |-> class_bits >= 4'd1 && class_bits <= 4'd4);
+
   a_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && channel_q));
+
+  a_multipliers_shared_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(project_q && ext_valid));
+
+  a_angles_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ext_angle_valid && in_valid && !in_tag.hpass));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -17,10 +17,10 @@ module ks_joint_est_feed
   output logic                 busy,
 
   // Bank reads
-  output logic    [ENGINE_LANES-1:0]             rd_en,
-  output logic    [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
-  output logic    [ENGINE_LANES-1:0][       5:0] rd_addr,
-  input  h_cplx_t [ENGINE_LANES-1:0]             rd_data,
+  output logic    [ENGINE_LANES-1:0]                rd_en,
+  output logic    [ENGINE_LANES-1:0][WS_BANK_W-1:0] rd_bank,
+  output logic    [ENGINE_LANES-1:0][WS_ADDR_W-1:0] rd_addr,
+  input  h_cplx_t [ENGINE_LANES-1:0]                rd_data,
 
   // Engine input
   output logic      out_valid,
@@ -49,7 +49,7 @@ module ks_joint_est_feed
   assign last_block = CLASS_W'((1 << class_bits) - 1);
   assign first_slot = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot = SLOT_W'(2) + SLOT_W'(qhalf);
-  assign last_step = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   // Block b is complete once (b + 1) W / 4 beats are written
   assign needed = (BEAT_W + 1)'((9'(block) + 9'd1) << (wlog - 3'd2));
@@ -84,7 +84,7 @@ module ks_joint_est_feed
   // ---------------------------------------------------------------------------
   // Bin reads and pilot codes
   // ---------------------------------------------------------------------------
-  // Sequence index 8 step + l of block b holds bin bitrev(index). The product
+  // Sequence index 16 step + l of block b holds bin bitrev(index). The product
   // for component q at that bin uses the pilot of subcarrier bin - q.
   job_tag_t                            tag_q;
   logic        [ENGINE_LANES-1:0][1:0] code_q;
@@ -92,21 +92,60 @@ module ks_joint_est_feed
   logic signed [             3:0]      component;
   logic        [             8:0]      index       [ENGINE_LANES];
   logic        [             8:0]      bin         [ENGINE_LANES];
-  logic        [             8:0]      subcarrier  [ENGINE_LANES];
-  logic        [             8:0]      size_mask;
 
-  assign size_mask   = 9'((1 << log2n) - 1);
   assign block_class = CLASS_W'(reverse_bits(9'(block), class_bits));
   assign component   = 4'(slot) - 4'sd2;
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      index[l]      = 9'((9'(block) << wlog) + {2'b0, step, 3'(l)});
-      bin[l]        = reverse_bits(index[l], log2n);
-      subcarrier[l] = (bin[l] - 9'($signed(component))) & size_mask;
-      rd_en[l]      = issue;
-      rd_bank[l]    = bank_of(index[l]);
-      rd_addr[l]    = index[l][8:3];
+      index[l]   = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
+      bin[l]     = reverse_bits(index[l], log2n);
+      rd_en[l]   = issue;
+      rd_bank[l] = ws_bank_of(index[l]);
+      rd_addr[l] = WS_ADDR_W'(index[l][8:LANE_BITS]);
+    end
+  end
+
+  // The top four bits of lane l's bin are l reversed, and the component
+  // moves them by at most one, so each lane reads three slices of the
+  // table for each N instead of all 512 entries
+  logic [ENGINE_LANES-1:0][1:0] lane_code;
+
+  localparam int SLICE = NMAX / ENGINE_LANES;
+
+  // Slice s of size n holds the entries whose top four bits are those of
+  // the lane moved by s - 1. The slices are wiring, with constant indices.
+  logic [3:0][2:0][SLICE-1:0][1:0] code_slice[ENGINE_LANES];
+  logic [3:0][9:0]                 moved     [ENGINE_LANES];
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      for (int size = 0; size < 4; size++) begin
+        for (int move = 0; move < 3; move++) begin
+          for (int low = 0; low < SLICE; low++) begin
+            int top;
+            top = (((l & 1) << 3) | ((l & 2) << 1) | ((l & 4) >> 1) | ((l & 8) >> 3)) + move - 1;
+            code_slice[l][size][move][low] = low < (1 << (size + 2))
+                ? fp_table[((top & 15) << (size + 2)) | low] : 2'd0;
+          end
+        end
+        moved[l][size] = 10'(bin[l] & 9'((1 << (size + 2)) - 1)) - 10'(component);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      logic [1:0] size;
+      logic [9:0] shifted;
+      logic [8:0] low_mask;
+      size     = 2'(log2n - 4'd6);
+      shifted  = moved[l][size];
+      low_mask = 9'((9'd1 << (4'(size) + 4'd2)) - 9'd1);
+      if (shifted[9]) lane_code[l] = code_slice[l][size][0][5'(shifted[8:0]&low_mask)];
+      else if (shifted[8:0] > low_mask)
+        lane_code[l] = code_slice[l][size][2][5'(shifted[8:0]&low_mask)];
+      else lane_code[l] = code_slice[l][size][1][5'(shifted[8:0])];
     end
   end
 
@@ -118,12 +157,12 @@ module ks_joint_est_feed
   always_ff @(posedge clk) begin
     if (issue) begin
       tag_q.hpass <= 1'b0;
-      tag_q.slot  <= slot;
-      tag_q.cls   <= block_class;
+      tag_q.slot <= slot;
+      tag_q.cls <= block_class;
       tag_q.first <= block == '0;
-      tag_q.last  <= block == last_block && slot == last_slot;
-      tag_q.step  <= step;
-      for (int l = 0; l < ENGINE_LANES; l++) code_q[l] <= fp_table[subcarrier[l]];
+      tag_q.last <= block == last_block && slot == last_slot;
+      tag_q.step <= step;
+      code_q <= lane_code;
     end
   end
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_gram.sv
-// Window energies, channel taps and channel transform feed
+// Gram sums, channel taps and channel transform feed
 // =============================================================================
 module ks_joint_est_gram
   import ks_joint_est_pkg::*;
@@ -11,20 +11,33 @@ module ks_joint_est_gram
   input logic  [       2:0] wlog,
   input logic  [       1:0] qhalf,
   input logic  [ TAP_W-1:0] taps,
+  input logic  [      15:0] pilot_residues,
   input logic               start_gram,
   input logic               start_taps,
   input logic               start_channel,
   input pbar_t [SLOT_W+1:0] pbar,
 
   // Projection workspace
-  output logic     [ENGINE_LANES-1:0]             rd_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] rd_addr,
-  input  v_lanes_t                                rd_data,
-  output logic     [ENGINE_LANES-1:0]             wr_en,
-  output logic     [ENGINE_LANES-1:0][BANK_W-1:0] wr_bank,
-  output logic     [ENGINE_LANES-1:0][       6:0] wr_addr,
-  output v_lanes_t                                wr_data,
+  output logic     [ENGINE_LANES-1:0]                rd_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] rd_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] rd_addr,
+  input  v_lanes_t                                   rd_data,
+  output logic     [ENGINE_LANES-1:0]                wr_en,
+  output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] wr_bank,
+  output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] wr_addr,
+  output v_lanes_t                                   wr_data,
+
+  // Shared multipliers
+  output logic                      mul_valid,
+  output logic signed [MUL_A_W-1:0] mul_a_re  [ENGINE_LANES],
+  output logic signed [MUL_A_W-1:0] mul_a_im  [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0] mul_b_re  [ENGINE_LANES],
+  output logic signed [MUL_B_W-1:0] mul_b_im  [ENGINE_LANES],
+  output logic                      mul_turn,
+  output logic                      turn_valid,
+  output logic        [        8:0] turn_angle[ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0] mul_re    [ENGINE_LANES],
+  input  logic signed [MUL_P_W-1:0] mul_im    [ENGINE_LANES],
 
   // Engine input
   output logic      out_valid,
@@ -35,65 +48,66 @@ module ks_joint_est_gram
   output logic    [         E_W-1:0] energy,
   output logic                       gram_done,
   output logic                       taps_done,
+  output logic                       energy_done,
   output logic                       busy
 );
 
   localparam int L = ENGINE_LANES;
   localparam int A_W = V_W + 1;
   localparam int P_W = A_W + PBAR_W + 1;
-  localparam int TREE_W = P_W + 3;
-  localparam int SQUARE_W = 2 * V_W;
+  localparam int TREE_W = P_W + LANE_BITS;
 
   typedef enum logic [1:0] {
     MODE_GRAM    = 2'd0,
     MODE_TAPS    = 2'd1,
-    MODE_CHANNEL = 2'd2
+    MODE_CHANNEL = 2'd2,
+    MODE_ENERGY  = 2'd3
   } mode_e;
 
   // ---------------------------------------------------------------------------
-  // Entry tables
+  // Gram read order
   // ---------------------------------------------------------------------------
   // Entries 0 to 9 are the lower triangle of the off-centre block in row
   // order, 10 to 13 the centre column. Q = 2 uses entries 0, 1, 2, 10, 11.
-  function automatic logic [GRAM_INDEX_W-1:0] entry_of(input logic [1:0] half,
-                                                       input logic [GRAM_INDEX_W-1:0] position);
+  // Each read of a group of taps gives the row of one entry, and the column
+  // is held from an earlier read of the same group. The entries are taken
+  // column by column, so one column is held at a time. A read that starts a
+  // column loads it, and the diagonal entry then uses the read twice.
+  typedef struct packed {
+    logic [SLOT_W-1:0]       slot;
+    logic [GRAM_INDEX_W-1:0] entry;
+    logic                    load;
+    logic                    product;
+  } gram_read_t;
+
+  function automatic gram_read_t gram_read(input logic [1:0] half,
+                                           input logic [GRAM_INDEX_W-1:0] index);
     if (half == 2'd1) begin
-      case (position)
-        4'd3:    return 4'd10;
-        4'd4:    return 4'd11;
-        default: return position;
+      case (index)
+        4'd0:    return '{slot: 3'd2, entry: 4'd0, load: 1'b1, product: 1'b0};
+        4'd1:    return '{slot: 3'd1, entry: 4'd10, load: 1'b0, product: 1'b1};
+        4'd2:    return '{slot: 3'd3, entry: 4'd11, load: 1'b0, product: 1'b1};
+        4'd3:    return '{slot: 3'd1, entry: 4'd0, load: 1'b1, product: 1'b1};
+        4'd4:    return '{slot: 3'd3, entry: 4'd1, load: 1'b0, product: 1'b1};
+        default: return '{slot: 3'd3, entry: 4'd2, load: 1'b1, product: 1'b1};
       endcase
     end
-    return position;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] slot_of(input logic [1:0] half, input logic [1:0] index);
-    if (half == 2'd1) return index == 2'd0 ? 3'd1 : 3'd3;
     case (index)
-      2'd0:    return 3'd0;
-      2'd1:    return 3'd1;
-      2'd2:    return 3'd3;
-      default: return 3'd4;
-    endcase
-  endfunction
-
-  // Row and column of each entry, with column 4 for the centre component
-  function automatic logic [4:0] pair_of(input logic [GRAM_INDEX_W-1:0] index);
-    case (index)
-      4'd0:    return {2'd0, 3'd0};
-      4'd1:    return {2'd1, 3'd0};
-      4'd2:    return {2'd1, 3'd1};
-      4'd3:    return {2'd2, 3'd0};
-      4'd4:    return {2'd2, 3'd1};
-      4'd5:    return {2'd2, 3'd2};
-      4'd6:    return {2'd3, 3'd0};
-      4'd7:    return {2'd3, 3'd1};
-      4'd8:    return {2'd3, 3'd2};
-      4'd9:    return {2'd3, 3'd3};
-      4'd10:   return {2'd0, 3'd4};
-      4'd11:   return {2'd1, 3'd4};
-      4'd12:   return {2'd2, 3'd4};
-      default: return {2'd3, 3'd4};
+      4'd0:    return '{slot: 3'd2, entry: 4'd0, load: 1'b1, product: 1'b0};
+      4'd1:    return '{slot: 3'd0, entry: 4'd10, load: 1'b0, product: 1'b1};
+      4'd2:    return '{slot: 3'd1, entry: 4'd11, load: 1'b0, product: 1'b1};
+      4'd3:    return '{slot: 3'd3, entry: 4'd12, load: 1'b0, product: 1'b1};
+      4'd4:    return '{slot: 3'd4, entry: 4'd13, load: 1'b0, product: 1'b1};
+      4'd5:    return '{slot: 3'd0, entry: 4'd0, load: 1'b1, product: 1'b1};
+      4'd6:    return '{slot: 3'd1, entry: 4'd1, load: 1'b0, product: 1'b1};
+      4'd7:    return '{slot: 3'd3, entry: 4'd3, load: 1'b0, product: 1'b1};
+      4'd8:    return '{slot: 3'd4, entry: 4'd6, load: 1'b0, product: 1'b1};
+      4'd9:    return '{slot: 3'd1, entry: 4'd2, load: 1'b1, product: 1'b1};
+      4'd10:   return '{slot: 3'd3, entry: 4'd4, load: 1'b0, product: 1'b1};
+      4'd11:   return '{slot: 3'd4, entry: 4'd7, load: 1'b0, product: 1'b1};
+      4'd12:   return '{slot: 3'd3, entry: 4'd5, load: 1'b1, product: 1'b1};
+      4'd13:   return '{slot: 3'd4, entry: 4'd8, load: 1'b0, product: 1'b1};
+      default: return '{slot: 3'd4, entry: 4'd9, load: 1'b1, product: 1'b1};
     endcase
   endfunction
 
@@ -121,7 +135,6 @@ module ks_joint_est_gram
   logic  [      SLOT_W-1:0] first_slot;
   logic  [      SLOT_W-1:0] last_slot;
   logic  [GRAM_INDEX_W-1:0] last_cycle;
-  logic  [GRAM_INDEX_W-1:0] period_end;
   logic  [             4:0] gram_groups;
   logic  [             4:0] tap_groups;
   logic  [     CLASS_W-1:0] last_job;
@@ -130,27 +143,75 @@ module ks_joint_est_gram
 
   assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
-  assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES - 1) : GRAM_INDEX_W'(4);
-  assign gram_groups = 5'((9'(taps) + 9'd7) >> 3);
-
-  // The first period only loads, so it ends once the last slot has landed
-  assign period_end  = group == '0 ? GRAM_INDEX_W'(2 * qhalf + 1) : last_cycle;
+  assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES) : GRAM_INDEX_W'(5);
+  assign gram_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS);
   assign tap_groups  = gram_groups;
   assign class_bits  = log2n - 4'(wlog);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
-  assign last_step   = STEP_W'((1 << (wlog - 3'd3)) - 1);
+  assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
-  logic load_issue;
-  logic compute_issue;
+  logic gram_issue;
+  logic energy_issue;
   logic tap_issue;
   logic channel_issue;
 
+  // ---------------------------------------------------------------------------
+  // Channel pass order
+  // ---------------------------------------------------------------------------
+  // The classes that hold pilots run first, so their coefficients drain
+  // while the other classes are transformed. The taps are the same for every
+  // class, so the order is free.
+  localparam int CLASSES = 16;
+
+  logic [CLASSES-1:0] class_in_use;
+  logic [CLASSES-1:0] class_pilots;
+  logic [CLASSES-1:0] class_left;
+  logic [CLASSES-1:0] class_left_next;
+  logic [CLASS_W-1:0] class_now;
+  logic [CLASS_W-1:0] class_next;
+
+  // Residue j of 16 lies in class j mod D
+  always_comb begin
+    for (int d = 0; d < CLASSES; d++) begin
+      class_in_use[d] = d <= int'(last_job);
+      class_pilots[d] = 1'b0;
+      for (int j = 0; j < CLASSES; j++) begin
+        if ((j & int'(last_job)) == d && pilot_residues[j]) class_pilots[d] = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [CLASS_W-1:0] lowest(input logic [CLASSES-1:0] set);
+    logic [CLASS_W-1:0] index;
+    index = '0;
+    for (int d = CLASSES - 1; d >= 0; d--) begin
+      if (set[d]) index = CLASS_W'(d);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    logic [CLASSES-1:0] pool;
+    pool = start_channel ? class_in_use : class_left;
+    class_next = |(pool & class_pilots) ? lowest(pool & class_pilots) : lowest(pool);
+    class_left_next = pool & ~(CLASSES'(1) << class_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_now  <= '0;
+      class_left <= '0;
+    end else if (start_channel || (channel_issue && step == last_step && job != last_job)) begin
+      class_now  <= class_next;
+      class_left <= class_left_next;
+    end
+  end
+
   // Period p loads group p and multiplies group p - 1
-  assign load_issue    = running && mode == MODE_GRAM && group < gram_groups
-                         && cycle <= GRAM_INDEX_W'(2 * qhalf);
-  assign compute_issue = running && mode == MODE_GRAM && group != '0;
+  assign gram_issue = running && mode == MODE_GRAM;
   assign tap_issue = running && mode == MODE_TAPS;
   assign channel_issue = running && mode == MODE_CHANNEL;
+  assign energy_issue = running && mode == MODE_ENERGY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,10 +234,10 @@ module ks_joint_est_gram
       case (mode)
         MODE_GRAM: begin
           cycle <= cycle + 1'b1;
-          if (cycle == period_end) begin
+          if (cycle == last_cycle) begin
             cycle <= '0;
             group <= group + 1'b1;
-            if (group == gram_groups) running <= 1'b0;
+            if (group == gram_groups - 1'b1) running <= 1'b0;
           end
         end
         MODE_TAPS: begin
@@ -187,13 +248,21 @@ module ks_joint_est_gram
             if (group == tap_groups - 1'b1) running <= 1'b0;
           end
         end
-        default: begin
+        // The tap energy follows the channel pass on the same multipliers
+        MODE_CHANNEL: begin
           step <= step + 1'b1;
           if (step == last_step) begin
             step <= '0;
             job  <= job + 1'b1;
-            if (job == last_job) running <= 1'b0;
+            if (job == last_job) begin
+              mode  <= MODE_ENERGY;
+              group <= '0;
+            end
           end
+        end
+        default: begin
+          group <= group + 1'b1;
+          if (group == tap_groups - 1'b1) running <= 1'b0;
         end
       endcase
     end
@@ -202,41 +271,50 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Workspace reads
   // ---------------------------------------------------------------------------
-  logic [SLOT_W-1:0] read_slot;
-  logic [       6:0] read_tap  [L];
+  gram_read_t              gram_now;
+  logic       [SLOT_W-1:0] read_slot;
+  logic       [       6:0] read_tap  [L];
 
-  assign read_slot = mode == MODE_GRAM ? first_slot + SLOT_W'(cycle)
-                   : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
+  assign gram_now = gram_read(qhalf, cycle);
+  assign read_slot = mode == MODE_GRAM ? gram_now.slot : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
+
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({2'b0, step, 3'(l)}, 4'(wlog)));
-      else read_tap[l] = {group[3:0], 3'(l)};
-      rd_en[l]   = load_issue | tap_issue | channel_issue;
-      rd_bank[l] = bank_of({2'b0, read_tap[l]});
-      rd_addr[l] = {read_slot, read_tap[l][6:3]};
+      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({1'b0, step, 4'(l)}, 4'(wlog)));
+      else read_tap[l] = {group[2:0], 4'(l)};
+      rd_en[l]   = gram_issue | tap_issue | channel_issue | energy_issue;
+      rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
+      rd_addr[l] = {read_slot, read_tap[l][6:4]};
     end
   end
 
   // Read-side tags
-  logic                  load_q;
-  logic                  tap_q;
-  logic                  channel_q;
-  logic     [SLOT_W-1:0] read_slot_q;
-  logic                  buffer_q;
-  logic                  tap_first_q;
-  logic                  tap_last_q;
-  logic     [       3:0] group_q;
-  job_tag_t              channel_tag_q;
-  logic     [       6:0] read_tap_q    [L];
+  logic                        gram_q;
+  logic                        tap_q;
+  logic                        channel_q;
+  logic     [      SLOT_W-1:0] read_slot_q;
+  logic     [GRAM_INDEX_W-1:0] gram_entry_q;
+  logic                        gram_load_q;
+  logic                        gram_product_q;
+  logic                        gram_last_q;
+  logic                        tap_first_q;
+  logic                        tap_last_q;
+  logic     [             3:0] group_q;
+  logic                        energy_q;
+  logic                        energy_last_q;
+  job_tag_t                    channel_tag_q;
+  logic     [             6:0] read_tap_q     [L];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_q    <= 1'b0;
+      gram_q    <= 1'b0;
       tap_q     <= 1'b0;
       channel_q <= 1'b0;
+      energy_q  <= 1'b0;
     end else begin
-      load_q    <= load_issue;
+      gram_q    <= gram_issue;
+      energy_q  <= energy_issue;
       tap_q     <= tap_issue;
       channel_q <= channel_issue;
     end
@@ -244,7 +322,11 @@ module ks_joint_est_gram
 
   always_ff @(posedge clk) begin
     read_slot_q <= read_slot;
-    buffer_q <= group[0];
+    gram_entry_q <= gram_now.entry;
+    gram_load_q <= gram_now.load;
+    gram_product_q <= gram_now.product;
+    gram_last_q <= group == gram_groups - 1'b1 && cycle == last_cycle;
+    energy_last_q <= group == tap_groups - 1'b1;
     tap_first_q <= slot == first_slot;
     tap_last_q <= slot == last_slot;
     group_q <= group[3:0];
@@ -252,7 +334,7 @@ module ks_joint_est_gram
     channel_tag_q <= '{
       hpass: 1'b1,
       slot: SLOT_W'(TAP_SLOT),
-      cls: job,
+      cls: class_now,
       first: job == '0,
       last: job == last_job,
       step: step
@@ -260,33 +342,17 @@ module ks_joint_est_gram
   end
 
   // ---------------------------------------------------------------------------
-  // Group buffers
+  // Held column
   // ---------------------------------------------------------------------------
-  v_cplx_t buffer[2][SLOT_W+2][L];
+  v_lanes_t column_q;
 
   always_ff @(posedge clk) begin
-    if (load_q) begin
-      for (int l = 0; l < L; l++) buffer[buffer_q][in_slots(read_slot_q)][l] <= rd_data[l];
-    end
+    if (gram_q && gram_load_q) column_q <= rd_data;
   end
 
   // ---------------------------------------------------------------------------
   // Multiplier operands
   // ---------------------------------------------------------------------------
-  logic     [GRAM_INDEX_W-1:0] entry;
-  logic     [             4:0] pair;
-  logic     [      SLOT_W-1:0] row_slot;
-  logic     [      SLOT_W-1:0] column_slot;
-  logic                        compute_buffer;
-  logic     [             7:0] group_base;
-  twiddle_t                    factor         [L];
-
-  assign entry          = entry_of(qhalf, cycle);
-  assign pair           = pair_of(entry);
-  assign row_slot       = slot_of(qhalf, pair[4:3]);
-  assign column_slot    = pair[2] ? 3'd2 : slot_of(qhalf, pair[1:0]);
-  assign compute_buffer = ~group[0];
-  assign group_base     = {group - 5'd1, 3'd0};
 
   logic                           op_valid;
   logic signed [         A_W-1:0] op_a_re  [L];
@@ -296,28 +362,31 @@ module ks_joint_est_gram
   logic        [GRAM_INDEX_W-1:0] op_entry;
   logic                           op_last;
 
+  // The channel pass twiddles come from the combining's tables, which take
+  // the angle in the cycle of the read
+  assign turn_valid = channel_issue;
+
   always_comb begin
-    for (int l = 0; l < L; l++) begin
-      factor[l] = twiddle(9'((9'(channel_tag_q.cls) * {2'b0, read_tap_q[l]}) << (4'd9 - log2n)));
-    end
+    for (int l = 0; l < L; l++)
+    turn_angle[l] = 9'((9'(class_now) * {2'b0, read_tap[l]}) << (4'd9 - log2n));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= compute_issue | tap_q | channel_q;
+    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q | energy_q;
   end
 
   // Lanes past the window multiply zero
   always_ff @(posedge clk) begin
-    op_entry <= entry;
-    op_last  <= group == gram_groups && cycle == last_cycle;
+    op_entry <= gram_entry_q;
+    op_last  <= energy_q ? energy_last_q : gram_last_q;
     for (int l = 0; l < L; l++) begin
-      if (compute_issue) begin
+      if (gram_q) begin
         v_cplx_t row;
         v_cplx_t column;
-        row    = buffer[compute_buffer][in_slots(row_slot)][l];
-        column = buffer[compute_buffer][in_slots(column_slot)][l];
-        if (9'(group_base) + 9'(l) < 9'(taps)) begin
+        row    = rd_data[l];
+        column = gram_load_q ? rd_data[l] : column_q[l];
+        if (9'(read_tap_q[l]) < 9'(taps)) begin
           op_a_re[l] <= A_W'(row.re);
           op_a_im[l] <= -A_W'(row.im);
           op_b_re[l] <= PBAR_W'(column.re);
@@ -328,6 +397,11 @@ module ks_joint_est_gram
           op_b_re[l] <= '0;
           op_b_im[l] <= '0;
         end
+      end else if (energy_q) begin
+        op_a_re[l] <= A_W'(rd_data[l].re);
+        op_a_im[l] <= A_W'(rd_data[l].im);
+        op_b_re[l] <= PBAR_W'(rd_data[l].re);
+        op_b_im[l] <= -PBAR_W'(rd_data[l].im);
       end else if (tap_q) begin
         op_a_re[l] <= A_W'(rd_data[l].re);
         op_a_im[l] <= A_W'(rd_data[l].im);
@@ -342,8 +416,8 @@ module ks_joint_est_gram
           op_a_re[l] <= '0;
           op_a_im[l] <= '0;
         end
-        op_b_re[l] <= PBAR_W'(factor[l].re);
-        op_b_im[l] <= PBAR_W'(factor[l].im);
+        op_b_re[l] <= '0;
+        op_b_im[l] <= '0;
       end
     end
   end
@@ -351,24 +425,22 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Multipliers
   // ---------------------------------------------------------------------------
+  // The products are those of the combining's multipliers, which are idle
+  // once the projections are complete. Every product fits in P_W bits.
   logic signed [P_W-1:0] prod_re[L];
   logic signed [P_W-1:0] prod_im[L];
 
-  for (genvar l = 0; l < L; l++) begin : g_mac
-    ks_joint_est_cmul #(
-      .A_W(A_W),
-      .B_W(PBAR_W)
-    ) u_cmul (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (op_valid),
-      .a_re (op_a_re[l]),
-      .a_im (op_a_im[l]),
-      .b_re (op_b_re[l]),
-      .b_im (op_b_im[l]),
-      .p_re (prod_re[l]),
-      .p_im (prod_im[l])
-    );
+  assign mul_valid = op_valid;
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      mul_a_re[l] = MUL_A_W'(op_a_re[l]);
+      mul_a_im[l] = MUL_A_W'(op_a_im[l]);
+      mul_b_re[l] = MUL_B_W'(op_b_re[l]);
+      mul_b_im[l] = MUL_B_W'(op_b_im[l]);
+      prod_re[l]  = P_W'(mul_re[l]);
+      prod_im[l]  = P_W'(mul_im[l]);
+    end
   end
 
   // Side information beside the multiplier
@@ -377,6 +449,7 @@ module ks_joint_est_gram
   logic     [        SIDE-1:0] side_gram;
   logic     [        SIDE-1:0] side_tap;
   logic     [        SIDE-1:0] side_channel;
+  logic     [        SIDE-1:0] side_energy;
   logic     [GRAM_INDEX_W-1:0] side_entry   [SIDE];
   logic     [        SIDE-1:0] side_last;
   logic     [        SIDE-1:0] side_first;
@@ -386,6 +459,7 @@ module ks_joint_est_gram
   logic                        op_gram;
   logic                        op_tap;
   logic                        op_channel;
+  logic                        op_energy;
   logic                        op_first;
   logic                        op_final;
   logic     [             3:0] op_group;
@@ -396,18 +470,24 @@ module ks_joint_est_gram
       op_gram      <= 1'b0;
       op_tap       <= 1'b0;
       op_channel   <= 1'b0;
+      op_energy    <= 1'b0;
       side_gram    <= '0;
       side_tap     <= '0;
       side_channel <= '0;
+      side_energy  <= '0;
     end else begin
-      op_gram      <= compute_issue;
+      op_gram      <= gram_q & gram_product_q;
       op_tap       <= tap_q;
       op_channel   <= channel_q;
+      op_energy    <= energy_q;
       side_gram    <= {side_gram[SIDE-2:0], op_gram};
       side_tap     <= {side_tap[SIDE-2:0], op_tap};
       side_channel <= {side_channel[SIDE-2:0], op_channel};
+      side_energy  <= {side_energy[SIDE-2:0], op_energy};
     end
   end
+
+  assign mul_turn = op_channel;
 
   always_ff @(posedge clk) begin
     op_first <= tap_first_q;
@@ -433,49 +513,67 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Gram sums
   // ---------------------------------------------------------------------------
-  logic signed [      TREE_W-1:0] pair_re    [4];
-  logic signed [      TREE_W-1:0] pair_im    [4];
-  logic signed [      TREE_W-1:0] quad_re    [2];
-  logic signed [      TREE_W-1:0] quad_im    [2];
-  logic signed [         T_W-1:0] total_re;
-  logic signed [         T_W-1:0] total_im;
-  logic        [             2:0] tree_valid;
-  logic        [GRAM_INDEX_W-1:0] tree_entry [3];
-  logic        [             2:0] tree_last;
+  // Adder tree over the lanes, one level a cycle
+  localparam int TREE_LEVELS = LANE_BITS;
 
+  logic signed [TREE_W-1:0] level_re[TREE_LEVELS][L/2];
+  logic signed [TREE_W-1:0] level_im[TREE_LEVELS][L/2];
+  logic signed [   T_W-1:0] total_re;
+  logic signed [   T_W-1:0] total_im;
+  logic [TREE_LEVELS-1:0] tree_valid;
+  logic [GRAM_INDEX_W-1:0] tree_entry[TREE_LEVELS];
+  logic [TREE_LEVELS-1:0] tree_last;
+  logic [TREE_LEVELS-1:0] tree_energy;
+
+  // The tap energy, h conj(h), takes the same tree as the Gram sums
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tree_valid <= '0;
-    else tree_valid <= {tree_valid[1:0], side_gram[SIDE-1]};
+    if (!rst_n) begin
+      tree_valid  <= '0;
+      tree_energy <= '0;
+    end else begin
+      tree_valid  <= {tree_valid[TREE_LEVELS-2:0], side_gram[SIDE-1] | side_energy[SIDE-1]};
+      tree_energy <= {tree_energy[TREE_LEVELS-2:0], side_energy[SIDE-1]};
+    end
   end
 
   always_ff @(posedge clk) begin
     tree_entry[0] <= side_entry[SIDE-1];
-    tree_entry[1] <= tree_entry[0];
-    tree_entry[2] <= tree_entry[1];
-    tree_last     <= {tree_last[1:0], side_last[SIDE-1]};
-    for (int i = 0; i < 4; i++) begin
-      pair_re[i] <= TREE_W'(prod_re[2*i]) + TREE_W'(prod_re[2*i+1]);
-      pair_im[i] <= TREE_W'(prod_im[2*i]) + TREE_W'(prod_im[2*i+1]);
+    for (int v = 1; v < TREE_LEVELS; v++) tree_entry[v] <= tree_entry[v-1];
+    tree_last <= {tree_last[TREE_LEVELS-2:0], side_last[SIDE-1]};
+    for (int i = 0; i < L / 2; i++) begin
+      level_re[0][i] <= TREE_W'(prod_re[2*i]) + TREE_W'(prod_re[2*i+1]);
+      level_im[0][i] <= TREE_W'(prod_im[2*i]) + TREE_W'(prod_im[2*i+1]);
     end
-    for (int i = 0; i < 2; i++) begin
-      quad_re[i] <= pair_re[2*i] + pair_re[2*i+1];
-      quad_im[i] <= pair_im[2*i] + pair_im[2*i+1];
+    for (int v = 1; v < TREE_LEVELS; v++) begin
+      for (int i = 0; i < (L >> (v + 1)); i++) begin
+        level_re[v][i] <= level_re[v-1][2*i] + level_re[v-1][2*i+1];
+        level_im[v][i] <= level_im[v-1][2*i] + level_im[v-1][2*i+1];
+      end
     end
-    total_re <= T_W'(quad_re[0] + quad_re[1]);
-    total_im <= T_W'(quad_im[0] + quad_im[1]);
   end
+
+  assign total_re = T_W'(level_re[TREE_LEVELS-1][0]);
+  assign total_im = T_W'(level_im[TREE_LEVELS-1][0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram      <= '0;
       gram_done <= 1'b0;
     end else begin
-      gram_done <= tree_valid[2] & tree_last[2];
+      gram_done <= tree_valid[TREE_LEVELS-1] & ~tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_gram) begin
         gram <= '0;
-      end else if (tree_valid[2]) begin
-        gram[in_entries(tree_entry[2])].re <= gram[in_entries(tree_entry[2])].re + total_re;
-        gram[in_entries(tree_entry[2])].im <= gram[in_entries(tree_entry[2])].im + total_im;
+      end else if (tree_valid[TREE_LEVELS-1] && !tree_energy[TREE_LEVELS-1]) begin
+        gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].re <= gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].re + total_re;
+        gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].im <= gram[in_entries(
+          tree_entry[TREE_LEVELS-1]
+        )].im + total_im;
       end
     end
   end
@@ -533,7 +631,7 @@ module ks_joint_est_gram
     if (tap_sum_q) begin
       tap_write_group_q <= tap_group_q;
       for (int l = 0; l < L; l++) begin
-        if (9'({tap_group_q, 3'(l)}) < 9'(taps)) begin
+        if (9'({tap_group_q, 4'(l)}) < 9'(taps)) begin
           tap_value_q[l].re <= round_tap(tap_acc_re[l]);
           tap_value_q[l].im <= round_tap(tap_acc_im[l]);
         end else begin
@@ -546,8 +644,8 @@ module ks_joint_est_gram
   always_comb begin
     for (int l = 0; l < L; l++) begin
       wr_en[l]   = tap_write_q;
-      wr_bank[l] = bank_of({2'b0, tap_write_group_q, 3'(l)});
-      wr_addr[l] = {3'(TAP_SLOT), tap_write_group_q};
+      wr_bank[l] = ws_bank_of({1'b0, tap_write_group_q, 4'(l)});
+      wr_addr[l] = {3'(TAP_SLOT), tap_write_group_q[2:0]};
     end
   end
 
@@ -556,43 +654,18 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Tap energy
   // ---------------------------------------------------------------------------
-  logic [SQUARE_W-1:0] square_q         [L];
-  logic [  SQUARE_W:0] energy_pair      [4];
-  logic [SQUARE_W+1:0] energy_quad      [2];
-  logic [SQUARE_W+2:0] energy_beat;
-  logic [         4:0] energy_valid;
-  logic [         3:0] energy_last;
-  logic                tap_write_last_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_valid     <= '0;
-      energy_last      <= '0;
-      tap_write_last_q <= 1'b0;
-      energy           <= '0;
-      taps_done        <= 1'b0;
+      taps_done   <= 1'b0;
+      energy      <= '0;
+      energy_done <= 1'b0;
     end else begin
-      tap_write_last_q <= tap_sum_q && tap_group_q == 4'(tap_groups - 1'b1);
-      energy_valid     <= {energy_valid[3:0], tap_write_q};
-      energy_last      <= {energy_last[2:0], tap_write_last_q};
-      taps_done        <= energy_valid[3] & energy_last[3];
+      taps_done <= tap_write_q && tap_write_group_q == 4'(tap_groups - 1'b1);
+      energy_done <= tree_valid[TREE_LEVELS-1] & tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_taps) energy <= '0;
-      else if (energy_valid[3]) energy <= energy + E_W'(energy_beat);
+      else if (tree_valid[TREE_LEVELS-1] && tree_energy[TREE_LEVELS-1])
+        energy <= energy + E_W'(total_re);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      square_q[l] <= SQUARE_W'(tap_value_q[l].re * tap_value_q[l].re)
-                   + SQUARE_W'(tap_value_q[l].im * tap_value_q[l].im);
-    end
-    for (int i = 0; i < 4; i++) begin
-      energy_pair[i] <= (SQUARE_W + 1)'(square_q[2*i]) + (SQUARE_W + 1)'(square_q[2*i+1]);
-    end
-    for (int i = 0; i < 2; i++) begin
-      energy_quad[i] <= (SQUARE_W + 2)'(energy_pair[2*i]) + (SQUARE_W + 2)'(energy_pair[2*i+1]);
-    end
-    energy_beat <= (SQUARE_W + 3)'(energy_quad[0]) + (SQUARE_W + 3)'(energy_quad[1]);
   end
 
   // ---------------------------------------------------------------------------
@@ -621,8 +694,8 @@ module ks_joint_est_gram
     end
   end
 
-  assign busy = running | load_q | tap_q | channel_q | op_valid | (|side_gram) | (|side_tap)
-              | (|side_channel) | (|tree_valid) | tap_sum_q | tap_write_q | (|energy_valid)
+  assign busy = running | gram_q | tap_q | channel_q | energy_q | op_valid | (|side_gram) | (|side_tap)
+              | (|side_channel) | (|tree_valid) | (|side_energy) | tap_sum_q | tap_write_q
               | out_valid;
 
   // ---------------------------------------------------------------------------
