@@ -85,13 +85,18 @@ module tb_front_end;
   // Energy model
   // ---------------------------------------------------------------------------
   longint beat_powers   [$];
+  longint beat_sums_i   [$];
+  longint beat_sums_q   [$];
   longint window_power;
+  longint window_sum_i;
+  longint window_sum_q;
   longint block_recent;
   longint reference;
   bit     lock_held;
   int     window_beats;
   bit     step_level;
   int     wake_count;
+  int     mean_only_count;
   int     step_count;
   int     step_pulses;
 
@@ -112,18 +117,37 @@ module tb_front_end;
   // falls, that window. It returns to the block rule at the next block end.
   function automatic void energy_model(beat_t b);
     longint  power;
+    longint  sum_i;
+    longint  sum_q;
     bit      wake;
     bit      level;
     bit      block_end;
     energy_t e;
 
     power = 0;
-    for (int l = 0; l < LANES; l++) power += longint'(b.i[l]) * b.i[l] + longint'(b.q[l]) * b.q[l];
+    sum_i = 0;
+    sum_q = 0;
+    for (int l = 0; l < LANES; l++) begin
+      power += longint'(b.i[l]) * b.i[l] + longint'(b.q[l]) * b.q[l];
+      sum_i += b.i[l];
+      sum_q += b.q[l];
+    end
     beat_powers.push_back(power);
+    beat_sums_i.push_back(sum_i);
+    beat_sums_q.push_back(sum_q);
     window_power += power;
-    if (beat_powers.size() > WINDOW_BEATS) window_power -= beat_powers.pop_front();
+    window_sum_i += sum_i;
+    window_sum_q += sum_q;
+    if (beat_powers.size() > WINDOW_BEATS) begin
+      window_power -= beat_powers.pop_front();
+      window_sum_i -= beat_sums_i.pop_front();
+      window_sum_q -= beat_sums_q.pop_front();
+    end
 
-    wake    = window_power > longint'(sync_set.energy_thresh) * 64;
+    // Power about the window mean
+    wake    = window_power * 64 - window_sum_i * window_sum_i - window_sum_q * window_sum_q
+            > longint'(sync_set.energy_thresh) * 4096;
+    if (window_power > longint'(sync_set.energy_thresh) * 64 && !wake) mean_only_count++;
     level   = wake && window_power * 256 > longint'(sync_set.step_thresh) * reference;
     e.wake  = wake;
     e.step  = level && !step_level;
@@ -273,6 +297,18 @@ module tb_front_end;
     end
   endtask
 
+  task automatic drive_offset(int offset_i, int offset_q, real rms, int beats);
+    int i_in[LANES];
+    int q_in[LANES];
+    repeat (beats) begin
+      for (int l = 0; l < LANES; l++) begin
+        i_in[l] = offset_i + noise(rms);
+        q_in[l] = offset_q + noise(rms);
+      end
+      drive(i_in, q_in);
+    end
+  endtask
+
   int corner[    6] = '{-2048, -2047, -1, 0, 1, 2047};
   int i_in  [LANES];
   int q_in  [LANES];
@@ -284,6 +320,9 @@ module tb_front_end;
     accepted               = 0;
     cycle                  = 0;
     window_power           = 0;
+    window_sum_i           = 0;
+    window_sum_q           = 0;
+    mean_only_count        = 0;
     block_recent           = 0;
     reference              = 0;
     lock_held              = 1'b0;
@@ -416,6 +455,30 @@ module tb_front_end;
     end
     idle(LATENCY + ENERGY_LATENCY + 2);
 
+    // An offset of 8 times the wake level over weak noise wakes nothing once
+    // it fills the window, and noise of the same power does
+    begin
+      int wakes_before;
+      drive_offset(40, -40, 4.0, 20);
+      idle(LATENCY + ENERGY_LATENCY + 2);
+      wakes_before = wake_count;
+      drive_offset(40, -40, 4.0, 200);
+      idle(LATENCY + ENERGY_LATENCY + 2);
+      if (wake_count != wakes_before || mean_only_count == 0) begin
+        $error("energy: offset over the wake level gave %0d wake beats, %0d held off by the mean",
+               wake_count - wakes_before, mean_only_count);
+        errors++;
+      end
+      drive_offset(40, -40, 40.0, 100);
+      idle(LATENCY + ENERGY_LATENCY + 2);
+      if (wake_count == wakes_before) begin
+        $error("energy: noise over the wake level beside the offset gave no wake");
+        errors++;
+      end
+      drive_level(4.0, 100);
+      idle(LATENCY + ENERGY_LATENCY + 2);
+    end
+
     // Reset in mid-traffic, then a beat in the first cycle after it
     drive_level(50.0, 40);
     @(negedge clk);
@@ -426,8 +489,12 @@ module tb_front_end;
     energy_beats.delete();
     energy_due.delete();
     beat_powers.delete();
+    beat_sums_i.delete();
+    beat_sums_q.delete();
     accepted     = 0;
     window_power = 0;
+    window_sum_i = 0;
+    window_sum_q = 0;
     block_recent = 0;
     reference    = 0;
     lock_held    = 1'b0;

@@ -19,10 +19,14 @@ module tb_front_end_agc;
   logic                      clip;
   logic                      window_valid;
   logic       [WINDOW_W-1:0] window_power;
+  logic                      window_wake;
   logic       [  GAIN_W-1:0] gain;
   logic       [  TIME_W-1:0] settle_stamp;
   agc_state_e                state;
   logic       [         8:0] level;
+
+  // Windows without a mean, so the wake is the power rule
+  assign window_wake = window_power > (WINDOW_W'(energy_thresh) << 6);
 
   ks_front_end_agc #(
     .WINDOW_W(WINDOW_W),
@@ -31,13 +35,13 @@ module tb_front_end_agc;
     .clk          (clk),
     .rst_n        (rst_n),
     .fe_set       (fe_set),
-    .energy_thresh(energy_thresh),
     .in_valid     (in_valid),
     .in_stamp     (in_stamp),
     .clip_valid   (clip_valid),
     .clip         (clip),
     .window_valid (window_valid),
     .window_power (window_power),
+    .window_wake  (window_wake),
     .power_step   (1'b0),
     .false_alarm  (1'b0),
     .framing      (1'b0),

@@ -235,6 +235,9 @@ module ks_front_end
   // ---------------------------------------------------------------------------
   logic                window_valid;
   logic [WINDOW_W-1:0] window_power;
+  logic                window_wake;
+  logic                power_wake;
+  logic                offset_wake;
   logic                split_valid;
   logic [ SPLIT_W-1:0] split_i;
   logic [ SPLIT_W-1:0] split_q;
@@ -252,6 +255,9 @@ module ks_front_end
     .step_thresh  (sync_set.step_thresh),
     .locked       (locked),
     .energy_wake  (energy_wake),
+    .power_wake   (power_wake),
+    .offset_wake  (offset_wake),
+    .window_wake  (window_wake),
     .power_step   (power_step),
     .split_valid  (split_valid),
     .split_i      (split_i),
@@ -291,7 +297,8 @@ module ks_front_end
     .false_alarm  (false_alarm),
     .det_dropped  (det_dropped),
     .power_step   (power_step),
-    .energy_wake  (energy_wake),
+    .power_wake   (power_wake),
+    .offset_wake  (offset_wake),
     .agc_state    (agc_state),
     .settle_stamp (settle_stamp),
     .out_valid    (out_valid_q),
@@ -369,13 +376,13 @@ module ks_front_end
     .clk          (clk),
     .rst_n        (rst_n),
     .fe_set       (fe_set),
-    .energy_thresh(sync_set.energy_thresh),
     .in_valid     (in_valid),
     .in_stamp     (count_q),
     .clip_valid   (valid_in_q),
     .clip         (clip),
     .window_valid (window_valid),
     .window_power (window_power),
+    .window_wake  (window_wake),
     .power_step   (power_step),
     .false_alarm  (false_alarm),
     .framing      (framing),

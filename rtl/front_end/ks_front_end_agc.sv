@@ -14,13 +14,13 @@ module ks_front_end_agc
   // The DC and IQ fields of the settings belong to the other loops.
   input  fe_set_t                   fe_set,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic       [        15:0] energy_thresh,
   input  logic                      in_valid,
   input  logic       [  TIME_W-1:0] in_stamp,
   input  logic                      clip_valid,
   input  logic                      clip,
   input  logic                      window_valid,
   input  logic       [WINDOW_W-1:0] window_power,
+  input  logic                      window_wake,
   input  logic                      power_step,
   input  logic                      false_alarm,
   input  logic                      framing,
@@ -146,10 +146,8 @@ module ks_front_end_agc
   logic                      fresh_in;
   logic                      fresh_window;
   logic                      above_wake;
-  window_t                   wake_level;
 
-  assign wake_level = window_t'(energy_thresh) << 6;
-  assign above_wake = window_power > wake_level;
+  assign above_wake = window_wake;
   assign fresh_in = settle_count_q == '0;
   assign fresh_window = window_valid && fresh_pipe_q[LATENCY]
                       && fresh_count_q >= FRESH_W'(WINDOW_BEATS - 1);

@@ -22,7 +22,8 @@ module ks_front_end_control
   input  logic                     false_alarm,
   input  logic                     det_dropped,
   input  logic                     power_step,
-  input  logic                     energy_wake,
+  input  logic                     power_wake,
+  input  logic                     offset_wake,
   input  agc_state_e               agc_state,
   input  logic        [TIME_W-1:0] settle_stamp,
   input  logic                     out_valid,
@@ -105,6 +106,7 @@ module ks_front_end_control
   logic agc_quiet;
   logic settled;
   logic quiet;
+  logic offset;
   logic data_beat;
   logic dc_accept;
   logic iq_accept;
@@ -115,9 +117,13 @@ module ks_front_end_control
   // not yet removed raises the level itself. The trigger keeps the training
   // out of its blocks instead.
   assign quiet     = !searching && !locked && !framing && agc_quiet && settled;
-  assign idle      = quiet && !energy_wake;
+  // An offset that outweighs the spread of the window triggers the lag-16
+  // autocorrelation itself, so such beats are taken during a search too. A
+  // training cannot raise its own mean that far.
+  assign offset    = offset_wake && !locked && !framing && agc_quiet && settled;
+  assign idle      = quiet && !power_wake;
   assign data_beat = region_q && elapsed_t'(out_stamp - data_start_q) >= 0;
-  assign dc_accept = !frozen_q && (quiet || dc_train);
+  assign dc_accept = !frozen_q && (quiet || offset || dc_train);
   assign iq_accept = idle || data_beat;
 
   // ---------------------------------------------------------------------------
@@ -180,7 +186,7 @@ module ks_front_end_control
     frozen_q && out_valid |-> !dc_commit);
 
   a_idle_not_packet : assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> quiet && !locked && !framing && !energy_wake);
+    idle |-> quiet && !locked && !framing && !power_wake);
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

@@ -17,6 +17,9 @@ module ks_front_end_energy
   input  logic    [        15:0] step_thresh,
   input  logic                   locked,
   output logic                   energy_wake,
+  output logic                   power_wake,
+  output logic                   offset_wake,
+  output logic                   window_wake,
   output logic                   power_step,
   output logic                   split_valid,
   output logic    [ SPLIT_W-1:0] split_i,
@@ -37,12 +40,20 @@ module ks_front_end_energy
   localparam int MEAN_SHIFT = 6;
   localparam int STEP_FRAC = 8;
   localparam int BLOCK_W = $clog2(WINDOW_BEATS);
+  localparam int BEAT_SUM_W = SAMPLE_W + 2;
+  localparam int MEAN_W = BEAT_SUM_W + $clog2(WINDOW_BEATS);
+  localparam int MEAN_SQUARE_W = 2 * MEAN_W - 1;
+  localparam int SPREAD_W = WINDOW_W + MEAN_SHIFT + 1;
 
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [HALF_W-1:0] half_t;
   typedef logic [BEAT_POWER_W-1:0] beat_power_t;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [REF_W-1:0] reference_t;
+  typedef logic signed [BEAT_SUM_W-1:0] beat_sum_t;
+  typedef logic signed [MEAN_W-1:0] mean_t;
+  typedef logic [MEAN_SQUARE_W-1:0] mean_square_t;
+  typedef logic [SPREAD_W-1:0] spread_t;
 
   function automatic square_t square(logic signed [SAMPLE_W-1:0] value);
     logic signed [SQUARE_W:0] extended;
@@ -151,6 +162,57 @@ module ks_front_end_energy
   end
 
   // ---------------------------------------------------------------------------
+  // Window mean
+  // ---------------------------------------------------------------------------
+  // The wake level compares the power about the window's mean, so a DC
+  // offset that the loop has not yet removed wakes neither the synchronizer
+  // nor the AGC. The path runs one stage ahead of the power window to meet it.
+  beat_sum_t                       beat_sum_i_q;
+  beat_sum_t                       beat_sum_q_q;
+  beat_sum_t    [WINDOW_BEATS-1:0] mean_history_i_q;
+  beat_sum_t    [WINDOW_BEATS-1:0] mean_history_q_q;
+  mean_t                           mean_i_q;
+  mean_t                           mean_q_q;
+  mean_square_t                    mean_square_i_q;
+  mean_square_t                    mean_square_q_q;
+  spread_t                         mean_power_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_sum_i_q     <= '0;
+      beat_sum_q_q     <= '0;
+      mean_history_i_q <= '0;
+      mean_history_q_q <= '0;
+      mean_i_q         <= '0;
+      mean_q_q         <= '0;
+      mean_square_i_q  <= '0;
+      mean_square_q_q  <= '0;
+      mean_power_q     <= '0;
+    end else begin
+      if (in_valid) begin
+        beat_sum_i_q <= beat_sum_t'(in_lanes[0].i) + beat_sum_t'(in_lanes[1].i)
+                      + beat_sum_t'(in_lanes[2].i) + beat_sum_t'(in_lanes[3].i);
+        beat_sum_q_q <= beat_sum_t'(in_lanes[0].q) + beat_sum_t'(in_lanes[1].q)
+                      + beat_sum_t'(in_lanes[2].q) + beat_sum_t'(in_lanes[3].q);
+      end
+
+      if (valid_square_q) begin
+        mean_history_i_q <= {mean_history_i_q[WINDOW_BEATS-2:0], beat_sum_i_q};
+        mean_history_q_q <= {mean_history_q_q[WINDOW_BEATS-2:0], beat_sum_q_q};
+        mean_i_q <= mean_i_q + mean_t'(beat_sum_i_q) - mean_t'(mean_history_i_q[WINDOW_BEATS-1]);
+        mean_q_q <= mean_q_q + mean_t'(beat_sum_q_q) - mean_t'(mean_history_q_q[WINDOW_BEATS-1]);
+      end
+
+      if (valid_half_q) begin
+        mean_square_i_q <= mean_square_t'(mean_i_q * mean_i_q);
+        mean_square_q_q <= mean_square_t'(mean_q_q * mean_q_q);
+      end
+
+      if (valid_beat_q) mean_power_q <= spread_t'(mean_square_i_q) + spread_t'(mean_square_q_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Step reference
   // ---------------------------------------------------------------------------
   // Unlocked, the reference moves to the block before the newest one at every
@@ -205,22 +267,32 @@ module ks_front_end_energy
   logic    step_level;
   logic    step_level_q;
   logic    energy_wake_q;
+  logic    power_wake_q;
+  logic    offset_wake_q;
   logic    power_step_q;
+  logic    loud;
   window_t wake_level;
+  spread_t spread;
 
   assign wake_level = window_t'(energy_thresh) << MEAN_SHIFT;
-  assign wake       = window_q > wake_level;
+  assign loud       = window_q > wake_level;
+  assign spread     = (spread_t'(window_q) << MEAN_SHIFT) - mean_power_q;
+  assign wake       = spread > (spread_t'(energy_thresh) << (2 * MEAN_SHIFT));
   assign step_level = wake && ((reference_t'(window_q) << STEP_FRAC) > step_reference_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       energy_wake_q <= 1'b0;
+      power_wake_q  <= 1'b0;
+      offset_wake_q <= 1'b0;
       step_level_q  <= 1'b0;
       power_step_q  <= 1'b0;
     end else begin
       power_step_q <= 1'b0;
       if (valid_window_q) begin
         energy_wake_q <= wake;
+        power_wake_q  <= loud;
+        offset_wake_q <= (spread_t'(mean_power_q) << 2) > spread;
         step_level_q  <= step_level;
         power_step_q  <= step_level && !step_level_q && !mask_window_q;
       end
@@ -228,6 +300,9 @@ module ks_front_end_energy
   end
 
   assign energy_wake  = energy_wake_q;
+  assign power_wake   = power_wake_q;
+  assign offset_wake  = offset_wake_q;
+  assign window_wake  = wake;
   assign power_step   = power_step_q;
   assign split_valid  = valid_half_q;
   assign split_i      = split_i_q;
@@ -249,6 +324,9 @@ module ks_front_end_energy
 
   a_reference_held : assert property (@(posedge clk) disable iff (!rst_n)
     lock_held_q && locked |=> $stable(step_reference_q));
+
+  a_spread_positive : assert property (@(posedge clk) disable iff (!rst_n)
+    valid_window_q |-> mean_power_q <= spread_t'(window_q) << MEAN_SHIFT);
 
   a_window_bound : assert property (@(posedge clk) disable iff (!rst_n)
     window_q <= window_t'(WINDOW_BEATS) * window_t'({BEAT_POWER_W{1'b1}}));

@@ -45,6 +45,9 @@ module ks_front_end_iq
   localparam int NORM_SHIFT_W = $clog2(SUM_W);
   localparam int GAIN_TOP = 32767;
   localparam int DELAY = 2;
+  localparam int BLOCK_MSB = 20;
+  localparam int BLOCK_POWER_W = BLOCK_W + 1;
+  localparam int BLOCK_SHIFT_W = $clog2(BLOCK_POWER_W) + 1;
 
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [BEAT_CROSS_W-1:0] beat_cross_t;
@@ -53,6 +56,8 @@ module ks_front_end_iq
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic [NORM_SHIFT_W-1:0] shift_t;
+  typedef logic [BLOCK_POWER_W-1:0] block_power_t;
+  typedef logic signed [BLOCK_SHIFT_W-1:0] block_shift_t;
 
   localparam sum_t TERM_MAX = sum_t'((1 <<< (TERM_W - 1)) - 1);
   localparam sum_t TERM_MIN = -sum_t'(1 <<< (TERM_W - 1));
@@ -70,6 +75,21 @@ module ks_front_end_iq
       if (value[b]) amount = shift_t'(b - NORM_MSB);
     end
     return amount;
+  endfunction
+
+  // Leading one of the block power, less the target position
+  function automatic block_shift_t block_shift(block_power_t value);
+    block_shift_t amount;
+    amount = -block_shift_t'(BLOCK_MSB);
+    for (int b = 1; b < BLOCK_POWER_W; b++) begin
+      if (value[b]) amount = block_shift_t'(b - BLOCK_MSB);
+    end
+    return amount;
+  endfunction
+
+  function automatic sum_t scale_block(block_t value, block_shift_t amount);
+    if (amount >= 0) return sum_t'(value) >>> amount;
+    return sum_t'(value) <<< (-amount);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -144,6 +164,32 @@ module ks_front_end_iq
   end
 
   // ---------------------------------------------------------------------------
+  // Block weight
+  // ---------------------------------------------------------------------------
+  // Every block is scaled to about the same power before it enters the window,
+  // so that the few loud packet blocks at the AGC target cannot outweigh the
+  // idle noise. The held sums stay put for a whole block, which leaves two
+  // cycles for the shift before the next commit reads them.
+  block_shift_t block_shift_q;
+  sum_t         scaled_i_q;
+  sum_t         scaled_q_q;
+  sum_t         scaled_c_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_shift_q <= '0;
+      scaled_i_q    <= '0;
+      scaled_q_q    <= '0;
+      scaled_c_q    <= '0;
+    end else begin
+      block_shift_q <= block_shift(block_power_t'(held_i_q) + block_power_t'(held_q_q));
+      scaled_i_q    <= scale_block(held_i_q, block_shift_q);
+      scaled_q_q    <= scale_block(held_q_q, block_shift_q);
+      scaled_c_q    <= scale_block(held_c_q, block_shift_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window sums and update
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -210,9 +256,9 @@ module ks_front_end_iq
       case (step_q)
         SUM: begin
           if (take) begin
-            power_i_q   <= power_i_q + sum_t'(held_i_q);
-            power_q_q   <= power_q_q + sum_t'(held_q_q);
-            cross_sum_q <= cross_sum_q + sum_t'(held_c_q);
+            power_i_q   <= power_i_q + scaled_i_q;
+            power_q_q   <= power_q_q + scaled_q_q;
+            cross_sum_q <= cross_sum_q + scaled_c_q;
             blocks_q    <= blocks_q + 1'b1;
             if (blocks_q + 1'b1 >= blocks_needed) step_q <= NORMALIZE;
           end
