@@ -551,7 +551,7 @@ module tb_front_end_loops;
   logic signed [15:0] packet_gain;
   logic signed [15:0] packet_phase;
 
-  task automatic packet(real level, int data_samples);
+  task automatic packet(real level, int data_samples, bit repeated_data = 1'b0);
     longint fp_start;
     source      = SOURCE_CHIRP;
     amplitude   = level;
@@ -574,8 +574,9 @@ module tb_front_end_loops;
     locked    = 1'b1;
     framing   = 1'b1;
     run(144 - 16 - 48 - 1);
-    source    = SOURCE_GAUSS;
-    amplitude = level * 0.6;
+    source      = repeated_data ? SOURCE_PILOT : SOURCE_GAUSS;
+    amplitude   = level * 0.6;
+    pilot_index = 0;
     run(data_samples / 4);
     locked = 1'b0;
     source = SOURCE_NONE;
@@ -616,6 +617,62 @@ module tb_front_end_loops;
     check(applies >= 2, "iq never updated between packets");
     check(data_commits >= 24, $sformatf("%0d data blocks committed in 24 packets", data_commits));
     check(image_db() < -38.0, $sformatf("iq with packets reads an image of %.1f dB", image_db()));
+  endtask
+
+  // Packets 39 dB over the idle noise whose data repeat the same improper
+  // pattern in every packet. Weighted by power, the packets alone would set
+  // the estimate, near an image of -27 dB.
+  task automatic test_iq_loud_packets();
+    reset_all();
+    noise_sigma            = 15.0;
+    sync_set.energy_thresh = 16'd12000;
+    fe_set.iq_window       = 4'd4;
+    fe_set.iq_en           = 1'b1;
+    static_set.log2n       = 4'd9;
+    for (int p = 0; p < 24; p++) begin
+      packet(1400.0, 512, 1'b1);
+      run(768);
+    end
+    $display("iq with loud packets: image %.1f dB, gain %0d phase %0d", image_db(),
+             fe_status.iq_gain, fe_status.iq_phase);
+    check(image_db() < -38.0, $sformatf("iq with loud packets reads an image of %.1f dB",
+                                        image_db()));
+  endtask
+
+  // An offset eight times the wake level that the synchronizer keeps
+  // searching on. The offset path stops once the mean falls under a quarter
+  // of the spread, and the quiet path ends the work after the search.
+  task automatic test_dc_search();
+    int error_i;
+    int error_q;
+    int wakes;
+
+    reset_all();
+    noise_sigma            = 10.0;
+    true_dc_i              = 40;
+    true_dc_q              = -40;
+    sync_set.energy_thresh = 16'd600;
+    fe_set.dc_shift        = 3'd3;
+    searching_tb           = 1'b1;
+    run(BLOCK_BEATS);
+    fe_set.dc_en = 1'b1;
+    wakes        = 0;
+    for (int n = 0; n < 120 * BLOCK_BEATS; n++) begin
+      beat();
+      if (energy_wake) wakes++;
+    end
+    error_i = int'(fe_status.dc_i) - true_dc_i;
+    error_q = int'(fe_status.dc_q) - true_dc_q;
+    $display("dc during a search: error %0d %0d, %0d wake beats", error_i, error_q, wakes);
+    check(wakes == 0, $sformatf("offset gave %0d wake beats", wakes));
+    check(error_i * error_i + error_q * error_q <= 50, $sformatf(
+          "dc during a search: error %0d %0d over a quarter of the spread", error_i, error_q));
+    searching_tb = 1'b0;
+    run(150 * BLOCK_BEATS);
+    error_i = int'(fe_status.dc_i) - true_dc_i;
+    error_q = int'(fe_status.dc_q) - true_dc_q;
+    check(magnitude(real'(error_i)) <= 1.0 && magnitude(real'(error_q)) <= 1.0, $sformatf(
+          "dc after the search: error %0d %0d", error_i, error_q));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1031,6 +1088,8 @@ module tb_front_end_loops;
     test_dc();
     test_iq_convergence();
     test_iq_packets();
+    test_iq_loud_packets();
+    test_dc_search();
     test_agc_steps();
     test_agc_worst(8);
     test_agc_worst(11);
