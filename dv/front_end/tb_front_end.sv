@@ -75,7 +75,7 @@ module tb_front_end;
     longint stamp;
   } beat_t;
 
-  beat_t  expected_beats[$];
+  beat_t  expected_beats  [$];
   longint accepted;
   int     errors;
   int     beats_checked;
@@ -84,9 +84,9 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Energy model
   // ---------------------------------------------------------------------------
-  longint beat_powers   [$];
-  longint beat_sums_i   [$];
-  longint beat_sums_q   [$];
+  longint beat_powers     [$];
+  longint beat_sums_i     [$];
+  longint beat_sums_q     [$];
   longint window_power;
   longint window_sum_i;
   longint window_sum_q;

@@ -635,8 +635,8 @@ module tb_front_end_loops;
     end
     $display("iq with loud packets: image %.1f dB, gain %0d phase %0d", image_db(),
              fe_status.iq_gain, fe_status.iq_phase);
-    check(image_db() < -38.0, $sformatf("iq with loud packets reads an image of %.1f dB",
-                                        image_db()));
+    check(image_db() < -38.0, $sformatf("iq with loud packets reads an image of %.1f dB", image_db()
+          ));
   endtask
 
   // An offset eight times the wake level that the synchronizer keeps

@@ -166,7 +166,8 @@ module ks_front_end_energy
   // ---------------------------------------------------------------------------
   // The wake level compares the power about the window's mean, so a DC
   // offset that the loop has not yet removed wakes neither the synchronizer
-  // nor the AGC. The path runs one stage ahead of the power window to meet it.
+  // nor the AGC. The mean path starts at the input register, one stage ahead
+  // of the power path, so that both windows are ready in the same cycle.
   beat_sum_t                       beat_sum_i_q;
   beat_sum_t                       beat_sum_q_q;
   beat_sum_t    [WINDOW_BEATS-1:0] mean_history_i_q;
