@@ -97,7 +97,7 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - Corrected beat with its time stamp
    * - ``energy_wake``
      - out
-     - Level, windowed power above the wake threshold
+     - Level, windowed power about its mean above the wake threshold
    * - ``power_step``
      - out
      - One-cycle pulse on a rise of the windowed power, never caused by a
@@ -154,7 +154,10 @@ the beat since reset, so it advances by four per beat and wraps at ``2^32``.
 
 The detector works on the corrected output samples. After every output beat
 ``k`` it forms the power ``W(k)``, the sum of ``I^2 + Q^2`` over the 64 samples
-of the last 16 beats. Counting beats from reset, the beats 16m to 16m + 15
+of the last 16 beats, and the sums ``S_i(k)`` and ``S_q(k)`` of ``I`` and ``Q``
+over the same samples. The spread
+``V(k) = 64 W(k) - S_i(k)^2 - S_q(k)^2`` is 4096 times the power of the
+window about its own mean. Counting beats from reset, the beats 16m to 16m + 15
 make block ``m``, and ``B(m)`` is ``W`` at the last beat of the block. The
 running reference ``R(k)`` is the power of the block before the newest block
 that is complete before beat ``k``, so it is at least 64 samples older than
@@ -178,8 +181,8 @@ The outputs follow the rules below, with every product exact.
    * - Output
      - Rule
    * - ``energy_wake``
-     - ``W(k) > 64 * energy_thresh``, that is a mean power above
-       ``energy_thresh`` in LSB^2
+     - ``V(k) > 4096 * energy_thresh``, that is a power about the window
+       mean above ``energy_thresh`` in LSB^2
    * - step level
      - ``energy_wake`` and ``256 * W(k) > step_thresh * R(k)``, that is a power
        above ``step_thresh / 256`` times the reference (``step_thresh`` is
@@ -187,6 +190,11 @@ The outputs follow the rules below, with every product exact.
    * - ``power_step``
      - Step level at beat ``k`` and not at the beat before, unless the beat
        is masked
+
+The wake level ignores the window mean, so a DC offset that the DC loop has
+not yet removed wakes neither the synchronizer nor the AGC. The mean of the
+short training costs 0.28 dB of its power. A step of the offset wakes the
+detector only while the window straddles it, for at most 16 beats.
 
 A beat is masked while its window reaches back before the settle of the
 last change of ``rf_gain``, that is while its time stamp is less than
@@ -215,7 +223,7 @@ running reference would end a packet on the recovery after a low block.
 ------------------
 
 Every output beat is classed by the conditions below. The DC loop learns
-from quiet beats and the IQ estimate from idle and data beats.
+from quiet and offset beats and the IQ estimate from idle and data beats.
 
 .. list-table:: Sample classes
    :header-rows: 1
@@ -228,13 +236,19 @@ from quiet beats and the IQ estimate from idle and data beats.
        listening or held by ``AGC_FREEZE``, and the time stamp is at least
        ``settle_stamp + 256``
    * - Idle
-     - Quiet, and ``energy_wake`` low
+     - Quiet, and the window power under the wake level
+       (``W <= 64 * energy_thresh``, the mean included)
+   * - Offset
+     - ``locked`` and ``framing`` low, the AGC as for quiet, settled as for
+       quiet, and the window mean above a quarter of the spread
+       (``4 (S_i^2 + S_q^2) > V``), whether or not ``searching`` is high
    * - Data
      - The data region is open and the time stamp is at least the data
        start of the confirmed packet
 
 The short training and the full-pilot symbols are in none of these
-classes. The DC loop does not wait for a low wake level, because an offset
+classes. The chirp of the training has a mean power of 1/15 of its spread,
+so it is never an offset beat by itself. The DC loop does not wait for a low wake level, because an offset
 that is not yet removed raises the windowed power itself and would hold the
 loop off for good. The trigger keeps the training out of its blocks
 instead.
@@ -289,7 +303,18 @@ at the reset value (``SHIFT`` 3, a time constant of about 3,900 samples).
 ``SHIFT`` 0 still converges, with overshoot. In steady state the applied
 offset dithers between the two integers around the true offset.
 
-The loop accepts quiet blocks. With ``DC_TRAIN`` set it accepts every block
+The loop accepts quiet and offset blocks. An offset whose power is above the
+wake level makes the synchronizer trigger on its lag-16 autocorrelation, and
+the search would keep every block from being quiet. Offset blocks are
+therefore taken during a search, until the residual power ``|e|^2`` falls
+under a quarter of the noise power, after which the quiet blocks finish the
+work. With noise power ``P`` the offset path needs about
+``ln(|e0| / sqrt(P / 4)) / 0.069`` blocks at ``SHIFT`` 3 from a residual
+``e0``, 29 blocks (7,400 samples) for 40/-40 LSB over noise of 24 dB. The
+synchronizer can give false alarms on the offset until then. No programming
+order is needed.
+
+With ``DC_TRAIN`` set it accepts every block
 outside the packet freeze, so it tracks during the short training. The chirp
 of the training has a mean of a quarter of its amplitude, so with
 ``DC_TRAIN`` set the estimate moves towards that component, by ``0.25 A (1 -
@@ -309,6 +334,14 @@ samples of committed idle and data blocks it sums::
 
     p_i = sum out.i^2,   p_q = sum out.q^2,   c = sum out.i * out.q
 
+Every committed block enters these sums scaled by ``2^(20 - b)``, with ``b``
+the position of the leading one of the block's own ``p_i + p_q`` (arithmetic
+shifts, right for ``b > 20``). Each block thus carries the same weight within
+a factor of two, whatever its level. Without the scaling a packet block at
+the AGC target, about 33 dB over the idle noise, would outweigh every idle
+block of the window, and the header and pilot content that repeats in every
+packet would set the estimate.
+
 With ``e`` the position of the leading one of ``p_i`` and
 ``s = max(e - 14, 0)``, the normalized terms are
 ``D = sat17((p_i - p_q) >> s)`` and ``X = sat17(c >> s)``, with arithmetic
@@ -325,6 +358,14 @@ error, to first order, and never overshoots. With ``SHIFT`` 0 the image
 falls by at least 6 dB per window until the statistics' own noise, about
 ``1 / sqrt(M)`` in ``c / p_i``, is reached. At the reset window of 65,536
 samples that floor is an image near -50 dB.
+
+Packet blocks whose content has a fixed improper part add a bias. With
+``K_p`` of the ``K = M / 256`` blocks of a window taken from packets, and
+``rho`` the improper part of those blocks (``|sum x^2| / sum |x|^2``), the
+bias in ``c / p_i`` and ``(p_i - p_q) / p_i`` is at most ``2 rho K_p / K``.
+A balanced front end stays within ``4 / sqrt(M)`` of the identity as long
+as ``2 rho K_p / K`` stays under ``3 / sqrt(M)``, which holds for the
+packets of ``make test-top-loops-iq-balanced``.
 
 The update is computed at the end of a window, and the new values are
 applied at the first idle beat after it. The next window starts after the
@@ -377,7 +418,7 @@ through the states below.
    * - Off
      - ``AGC_EN`` clear, ``rf_gain`` is ``FE_GAIN.GAIN``
    * - Listen
-     - At a fresh window above the wake level (``W > 64 * energy_thresh``)
+     - At a fresh window above the wake level (``V > 4096 * energy_thresh``)
        the state becomes coarse, and the window measured is the next one,
        disjoint from the one that woke it
    * - Coarse
@@ -426,7 +467,7 @@ ignores the events while set.
      - Listen, word set to ``FE_GAIN.GAIN``
    * - ``false_alarm``
      - Listen, word set to ``FE_GAIN.GAIN``
-   * - Signal loss: 16 consecutive windows with ``W <= 64 * energy_thresh``
+   * - Signal loss: 16 consecutive windows with ``V <= 4096 * energy_thresh``
        or with ``16 W`` under ``W_hold``, the first fresh window of this
        freeze (12 dB down)
      - Listen, word set to ``FE_GAIN.GAIN``
@@ -444,8 +485,12 @@ with the word kept, and a step in listen or coarse is the rise of the packet
 being acquired and is ignored.
 
 The releases to ``FE_GAIN.GAIN`` start the next acquisition from the gain
-that software set for listening, the highest at which the noise floor stays
-under the wake level. The signal-loss release comes within 168 samples of a
+that software set for listening. Software must choose ``FE_GAIN.GAIN`` as
+the highest word at which the mean noise power is at least 3 dB under
+``energy_thresh``. The power of a 64-sample window of Gaussian noise then
+exceeds the wake level with a probability of ``1.7e-10``, against 0.06 at a
+margin of 0.8 dB, where the AGC would wake every few windows and the DC and
+IQ loops would never see two clean blocks. The signal-loss release comes within 168 samples of a
 packet's last sample, long before a header that is decoded late ends the
 framing, and it also ends a freeze whose detection was dropped or missed.
 The release without a trigger ends a freeze on noise or on a burst that no
@@ -531,8 +576,9 @@ offsets and coefficients (both saturation limits), rounding ties on both
 signs, 20,000 random beats with random settings and input gaps, noise bursts
 at several step ratios, a signal with a 9 dB dip and a stronger signal after
 it, once unlocked and once locked (the recovery must give a step only
-unlocked), and a reset in mid-traffic followed by a beat in the first cycle
-after it. The correction settings change only while the pipeline is empty.
+unlocked), an offset eight times the wake level over weak noise (no wake once
+the window is inside it) and noise of that power beside it, and a reset in
+mid-traffic followed by a beat in the first cycle after it. The correction settings change only while the pipeline is empty.
 
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
@@ -578,6 +624,14 @@ IQ apply outside an idle beat) run throughout.
        data at 27 dB over the noise, image under -38 dB, at least one data
        block committed per packet, and no change of the applied values from
        the training to the end of framing
+   * - IQ with loud packets
+     - 24 packets 39 dB over the idle noise whose data repeat the same
+       improper pattern, image under -38 dB (-27 dB without the block
+       scaling of Section 7)
+   * - DC during a search
+     - Offset of 40/-40 LSB over noise of 23 dB with ``searching`` held
+       high, no wake beat, residual under a quarter of the noise power, then
+       within 1 LSB once the search ends
    * - AGC steps
      - Weak and clipping packets at ``SETTLE`` 0, 1, 8 and 13, frozen by
        beat ``S + 72`` and ``2 S + 58``, at most a coarse and a fine step,

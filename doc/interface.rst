@@ -482,6 +482,11 @@ follows, and the loops are specified for this model.
      - Rounding to the nearest integer and saturation to -2048 and +2047 on
        each component
 
+With the AGC enabled, software sets ``FE_GAIN`` to the highest word at which
+the mean noise power is at least 3 dB under ``ENERGY_THRESH``. With less
+margin the noise alone crosses the wake level, the AGC leaves listen and the
+DC and IQ loops are held off.
+
 The AGC sets the mean sample power after correction to ``TARGET`` within
 0.7 dB for a signal of constant envelope, such as the short training, 30 dB
 or more over the noise, unless the word reaches 0 or 63. Its gain word is
@@ -522,7 +527,11 @@ of acquisition.
      - The DC loop is frozen from confirmation to the packet's end or abort,
        a false alarm, a power step or a dropped or missed detection.
        Neither learns from the short training or the full-pilot symbols,
-       and the applied IQ correction changes only between packets.
+       and the applied IQ correction changes only between packets. An
+       offset over the wake level is removed in any programming order,
+       because the wake level ignores the window mean and the DC loop takes
+       offset-dominated blocks during a search. The synchronizer can give
+       false alarms on such an offset until it is removed.
 
 6. Numerical formats
 ====================

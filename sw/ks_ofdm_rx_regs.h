@@ -153,7 +153,7 @@
 #define KS_OFDM_RX_FE_IQ_IQ_PHASE_SHIFT                  16u
 #define KS_OFDM_RX_FE_IQ_IQ_PHASE_MASK                   0xFFFF0000u
 
-/* FE_GAIN: Receive gain word. It is driven on rf_gain while the AGC is disabled, and it is the gain that the AGC starts from and returns to at a release. */
+/* FE_GAIN: Receive gain word. It is driven on rf_gain while the AGC is disabled, and it is the gain that the AGC starts from and returns to at a release. With the AGC enabled it must be the highest word at which the mean noise power is at least 3 dB under ENERGY_THRESH. */
 #define KS_OFDM_RX_FE_GAIN_OFFSET                        0x0058u
 #define KS_OFDM_RX_FE_GAIN_RESET                         0x00000000u
 #define KS_OFDM_RX_FE_GAIN_GAIN_SHIFT                    0u
