@@ -325,6 +325,10 @@ module ks_front_end_iq
   a_frozen_holds : assert property (@(posedge clk) disable iff (!rst_n)
     $past(enable && freeze) |-> $stable(gain_q) && $stable(phase_q));
 
+  a_block_scaled : assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> $stable(held_i_q) && $stable(held_q_q) && $stable(held_c_q)
+      && $past($stable(held_i_q) && $stable(held_q_q) && $stable(held_c_q)));
+
   a_block_count : assert property (@(posedge clk) disable iff (!rst_n)
     blocks_q <= blocks_needed || step_q != SUM);
   // verilator lint_on SYNCASYNCNET
