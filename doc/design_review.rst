@@ -272,3 +272,31 @@ below, with ``front_end.rst`` and ``interface.rst`` holding the fixes.
      - The sequencer's dropped and missed events end the freeze and the
        data region.
      - ``front_end_loops`` (freeze ended by ``det_dropped``)
+   * - L11
+     - The IQ sums weighted every sample by its power, so packet blocks at
+       the AGC target, 33 dB over the idle noise, set the estimate and
+       their repeated header and pilots pulled a balanced front end to an
+       image near -18 dB.
+     - Serious
+     - Every committed block is scaled to the same power before it enters
+       the window sums, and the bias of packet blocks is bounded in
+       ``front_end.rst`` Section 7.
+     - ``front_end_loops`` (IQ with loud packets),
+       ``top-loops-iq-balanced``
+   * - L12
+     - ``FE_GAIN`` was to put the mean noise just under the wake level, where
+       64-sample noise windows cross it every few windows, so the AGC kept
+       waking and the DC and IQ loops never updated.
+     - Serious
+     - ``FE_GAIN`` must leave 3 dB between the mean noise power and
+       ``ENERGY_THRESH``.
+     - ``top-loops-idle`` (3.8 dB of margin)
+   * - L13
+     - A DC offset over the wake level woke the AGC and the synchronizer,
+       so the DC loop never saw a quiet block and the offset stayed,
+       with false alarms and records from noise.
+     - Serious
+     - The wake level compares the window power about its mean, and the DC
+       loop takes offset-dominated blocks during a search.
+     - ``front_end`` (offset wakes nothing), ``front_end_loops`` (DC
+       during a search), ``top-loops-idle-wake`` (second half)
