@@ -48,6 +48,7 @@ module ks_front_end_iq
   localparam int BLOCK_MSB = 20;
   localparam int BLOCK_POWER_W = BLOCK_W + 1;
   localparam int BLOCK_SHIFT_W = $clog2(BLOCK_POWER_W) + 1;
+  localparam int SCALED_W = BLOCK_MSB + 2;
 
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [BEAT_CROSS_W-1:0] beat_cross_t;
@@ -58,6 +59,7 @@ module ks_front_end_iq
   typedef logic [NORM_SHIFT_W-1:0] shift_t;
   typedef logic [BLOCK_POWER_W-1:0] block_power_t;
   typedef logic signed [BLOCK_SHIFT_W-1:0] block_shift_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
 
   localparam sum_t TERM_MAX = sum_t'((1 <<< (TERM_W - 1)) - 1);
   localparam sum_t TERM_MIN = -sum_t'(1 <<< (TERM_W - 1));
@@ -87,9 +89,11 @@ module ks_front_end_iq
     return amount;
   endfunction
 
-  function automatic sum_t scale_block(block_t value, block_shift_t amount);
-    if (amount >= 0) return sum_t'(value) >>> amount;
-    return sum_t'(value) <<< (-amount);
+  // The scaled block power is under 2^(BLOCK_MSB + 1), which bounds all three
+  // terms
+  function automatic scaled_t scale_block(block_t value, block_shift_t amount);
+    if (amount >= 0) return scaled_t'(sum_t'(value) >>> amount);
+    return scaled_t'(sum_t'(value) <<< (-amount));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -171,9 +175,9 @@ module ks_front_end_iq
   // idle noise. The held sums stay put for a whole block, which leaves two
   // cycles for the shift before the next commit reads them.
   block_shift_t block_shift_q;
-  sum_t         scaled_i_q;
-  sum_t         scaled_q_q;
-  sum_t         scaled_c_q;
+  scaled_t      scaled_i_q;
+  scaled_t      scaled_q_q;
+  scaled_t      scaled_c_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,9 +260,9 @@ module ks_front_end_iq
       case (step_q)
         SUM: begin
           if (take) begin
-            power_i_q   <= power_i_q + scaled_i_q;
-            power_q_q   <= power_q_q + scaled_q_q;
-            cross_sum_q <= cross_sum_q + scaled_c_q;
+            power_i_q   <= power_i_q + sum_t'(scaled_i_q);
+            power_q_q   <= power_q_q + sum_t'(scaled_q_q);
+            cross_sum_q <= cross_sum_q + sum_t'(scaled_c_q);
             blocks_q    <= blocks_q + 1'b1;
             if (blocks_q + 1'b1 >= blocks_needed) step_q <= NORMALIZE;
           end
@@ -328,6 +332,9 @@ module ks_front_end_iq
   a_block_scaled : assert property (@(posedge clk) disable iff (!rst_n)
     take |-> $stable(held_i_q) && $stable(held_q_q) && $stable(held_c_q)
       && $past($stable(held_i_q) && $stable(held_q_q) && $stable(held_c_q)));
+
+  a_scaled_range : assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> scaled_i_q >= 0 && scaled_q_q >= 0);
 
   a_block_count : assert property (@(posedge clk) disable iff (!rst_n)
     blocks_q <= blocks_needed || step_q != SUM);
