@@ -359,13 +359,16 @@ falls by at least 6 dB per window until the statistics' own noise, about
 ``1 / sqrt(M)`` in ``c / p_i``, is reached. At the reset window of 65,536
 samples that floor is an image near -50 dB.
 
-Packet blocks whose content has a fixed improper part add a bias. With
-``K_p`` of the ``K = M / 256`` blocks of a window taken from packets, and
-``rho`` the improper part of those blocks (``|sum x^2| / sum |x|^2``), the
-bias in ``c / p_i`` and ``(p_i - p_q) / p_i`` is at most ``2 rho K_p / K``.
-A balanced front end stays within ``4 / sqrt(M)`` of the identity as long
-as ``2 rho K_p / K`` stays under ``3 / sqrt(M)``, which holds for the
-packets of ``make test-top-loops-iq-balanced``.
+Packet blocks whose content has a fixed improper part add a bias. Let
+``K_p`` of the ``K = M / 256`` blocks of a window come from packets, with
+``rho`` the improper part of those blocks (``|sum x^2| / sum |x|^2``).
+Because the scaled power of every block lies between ``2^20`` and ``2^21``,
+the fixed point moves, to first order, by at most ``2 rho K_p / K`` of unity
+in ``iq_gain`` (unity 16384) and in ``iq_phase`` (unity 32768). A balanced
+front end stays within ``4 / sqrt(M)`` of the identity while that bias
+stays under ``3 / sqrt(M)``, which holds for the packets of
+``make test-top-loops-iq-balanced`` (worst error 180 in gain and 608 in
+phase against limits of 512 and 1024).
 
 The update is computed at the end of a window, and the new values are
 applied at the first idle beat after it. The next window starts after the
