@@ -240,8 +240,8 @@ from quiet and offset beats and the IQ estimate from idle and data beats.
        (``W <= 64 * energy_thresh``, the mean included)
    * - Offset
      - ``locked`` and ``framing`` low, the AGC as for quiet, settled as for
-       quiet, and the window mean above a quarter of the spread
-       (``4 (S_i^2 + S_q^2) > V``), whether or not ``searching`` is high
+       quiet, and the window mean above an eighth of the spread
+       (``8 (S_i^2 + S_q^2) > V``), whether or not ``searching`` is high
    * - Data
      - The data region is open and the time stamp is at least the data
        start of the confirmed packet
@@ -306,11 +306,12 @@ offset dithers between the two integers around the true offset.
 The loop accepts quiet and offset blocks. An offset whose power is above the
 wake level makes the synchronizer trigger on its lag-16 autocorrelation, and
 the search would keep every block from being quiet. Offset blocks are
-therefore taken during a search, until the residual power ``|e|^2`` falls
-under a quarter of the noise power, after which the quiet blocks finish the
-work. With noise power ``P`` the offset path needs about
-``ln(|e0| / sqrt(P / 4)) / 0.069`` blocks at ``SHIFT`` 3 from a residual
-``e0``, 29 blocks (7,400 samples) for 40/-40 LSB over noise of 24 dB. The
+therefore taken during a search while the residual power ``|e|^2`` is above
+about an eighth of the noise power ``P``. Because every window of a block
+must pass, the offset path stops a little above that, but under ``P / 4``,
+and the quiet blocks finish the work. The offset path needs about
+``ln(|e0| / sqrt(P / 8)) / 0.069`` blocks at ``SHIFT`` 3 from a residual
+``e0``, 34 blocks (8,700 samples) for 40/-40 LSB over noise of 24 dB. The
 synchronizer can give false alarms on the offset until then. No programming
 order is needed.
 

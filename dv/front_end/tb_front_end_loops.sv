@@ -640,8 +640,9 @@ module tb_front_end_loops;
   endtask
 
   // An offset eight times the wake level that the synchronizer keeps
-  // searching on. The offset path stops once the mean falls under a quarter
-  // of the spread, and the quiet path ends the work after the search.
+  // searching on. The offset path runs down to about an eighth of the noise
+  // power, so it must leave less than a quarter, and the quiet path ends the
+  // work after the search.
   task automatic test_dc_search();
     int error_i;
     int error_q;
@@ -666,7 +667,7 @@ module tb_front_end_loops;
     $display("dc during a search: error %0d %0d, %0d wake beats", error_i, error_q, wakes);
     check(wakes == 0, $sformatf("offset gave %0d wake beats", wakes));
     check(error_i * error_i + error_q * error_q <= 50, $sformatf(
-          "dc during a search: error %0d %0d over a quarter of the spread", error_i, error_q));
+          "dc during a search: error %0d %0d over a quarter of the noise power", error_i, error_q));
     searching_tb = 1'b0;
     run(150 * BLOCK_BEATS);
     error_i = int'(fe_status.dc_i) - true_dc_i;

@@ -117,7 +117,7 @@ module ks_front_end_control
   // not yet removed raises the level itself. The trigger keeps the training
   // out of its blocks instead.
   assign quiet     = !searching && !locked && !framing && agc_quiet && settled;
-  // An offset that outweighs the spread of the window triggers the lag-16
+  // An offset large against the spread of the window triggers the lag-16
   // autocorrelation itself, so such beats are taken during a search too. A
   // training cannot raise its own mean that far.
   assign offset    = offset_wake && !locked && !framing && agc_quiet && settled;

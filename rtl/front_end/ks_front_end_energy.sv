@@ -293,7 +293,7 @@ module ks_front_end_energy
       if (valid_window_q) begin
         energy_wake_q <= wake;
         power_wake_q  <= loud;
-        offset_wake_q <= (spread_t'(mean_power_q) << 2) > spread;
+        offset_wake_q <= (spread_t'(mean_power_q) << 3) > spread;
         step_level_q  <= step_level;
         power_step_q  <= step_level && !step_level_q && !mask_window_q;
       end
