@@ -153,15 +153,16 @@ the beat since reset, so it advances by four per beat and wraps at ``2^32``.
 ==================
 
 The detector works on the corrected output samples. After every output beat
-``k`` it forms the power ``W(k)``, the sum of ``I^2 + Q^2`` over the 64 samples
-of the last 16 beats, and the sums ``S_i(k)`` and ``S_q(k)`` of ``I`` and ``Q``
-over the same samples. The spread
+``k`` it forms the power ``W(k)``, the sum of ``I^2 + Q^2`` over the 64
+samples of the last 16 beats, and the sums ``S_i(k)`` and ``S_q(k)`` of
+``I`` and ``Q`` over the same samples. The spread
 ``V(k) = 64 W(k) - S_i(k)^2 - S_q(k)^2`` is 4096 times the power of the
-window about its own mean. Counting beats from reset, the beats 16m to 16m + 15
-make block ``m``, and ``B(m)`` is ``W`` at the last beat of the block. The
-running reference ``R(k)`` is the power of the block before the newest block
-that is complete before beat ``k``, so it is at least 64 samples older than
-the window of ``W(k)``, and zero until two blocks are complete.
+window about its own mean. Counting beats from reset, the beats 16m to
+16m + 15 make block ``m``, and ``B(m)`` is ``W`` at the last beat of the
+block. The running reference ``R(k)`` is the power of the block before the
+newest block that is complete before beat ``k``, so it is at least 64
+samples older than the window of ``W(k)``, and zero until two blocks are
+complete.
 
 While a packet is locked the reference is held instead. ``locked`` is read in
 the cycle before the outputs of a beat change. The first beat ``k0`` that sees
@@ -246,12 +247,12 @@ from quiet and offset beats and the IQ estimate from idle and data beats.
      - The data region is open and the time stamp is at least the data
        start of the confirmed packet
 
-The short training and the full-pilot symbols are in none of these
-classes. The chirp of the training has a mean power of 1/15 of its spread,
-so it is never an offset beat by itself. The DC loop does not wait for a low wake level, because an offset
-that is not yet removed raises the windowed power itself and would hold the
-loop off for good. The trigger keeps the training out of its blocks
-instead.
+The short training and the full-pilot symbols are in none of these classes.
+The chirp of the training has a mean power of 1/15 of its spread, so it is
+never an offset beat by itself. The DC loop does not wait for a low wake
+level, because an offset that is not yet removed raises the windowed power
+itself and would hold the loop off for good. The trigger keeps the training
+out of its blocks instead.
 
 The data start is ``det_start + F (N + C) + 16``, with ``F`` the full-pilot
 count (``two_fp`` plus one) sampled at ``det_valid``. It skips the header's
@@ -494,11 +495,11 @@ the highest word at which the mean noise power is at least 3 dB under
 ``energy_thresh``. The power of a 64-sample window of Gaussian noise then
 exceeds the wake level with a probability of ``1.7e-10``, against 0.06 at a
 margin of 0.8 dB, where the AGC would wake every few windows and the DC and
-IQ loops would never see two clean blocks. The signal-loss release comes within 168 samples of a
-packet's last sample, long before a header that is decoded late ends the
-framing, and it also ends a freeze whose detection was dropped or missed.
-The release without a trigger ends a freeze on noise or on a burst that no
-training follows.
+IQ loops would never see two clean blocks. The signal-loss release comes
+within 168 samples of a packet's last sample, long before a header that is
+decoded late ends the framing, and it also ends a freeze whose detection was
+dropped or missed. The release without a trigger ends a freeze on noise or
+on a burst that no training follows.
 
 8.4 Timing
 ----------
@@ -580,9 +581,10 @@ offsets and coefficients (both saturation limits), rounding ties on both
 signs, 20,000 random beats with random settings and input gaps, noise bursts
 at several step ratios, a signal with a 9 dB dip and a stronger signal after
 it, once unlocked and once locked (the recovery must give a step only
-unlocked), an offset eight times the wake level over weak noise (no wake once
-the window is inside it) and noise of that power beside it, and a reset in
-mid-traffic followed by a beat in the first cycle after it. The correction settings change only while the pipeline is empty.
+unlocked), an offset eight times the wake level over weak noise (no wake
+once the window is inside it) and noise of that power beside it, and a reset
+in mid-traffic followed by a beat in the first cycle after it. The
+correction settings change only while the pipeline is empty.
 
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
