@@ -193,14 +193,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M02
      - ``front_end``
-     - ``ks_front_end_energy.sv:109``
+     - ``ks_front_end_energy.sv:120``
      - ``+ half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``- half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``front_end``
      - killed
    * - M03
      - ``front_end``
-     - ``ks_front_end_energy.sv:146``
+     - ``ks_front_end_energy.sv:157``
      - ``block_beat_q <= block_beat_q + 1'b1;``
      - ``block_beat_q <= block_beat_q - 1'b1;``
      - ``front_end``
@@ -410,28 +410,28 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M35
      - ``front_end``
-     - ``ks_front_end_agc.sv:196``
+     - ``ks_front_end_agc.sv:194``
      - ``if (level_valid_q && !kill) last_level_q <= level_q;``
      - ``if (level_valid_q || !kill) last_level_q <= level_q;``
      - ``front_end_agc``
      - killed
    * - M36
      - ``front_end``
-     - ``ks_front_end_agc.sv:264``
+     - ``ks_front_end_agc.sv:262``
      - ``assign framing_end = framing_q && !framing && owned_q;``
      - ``assign framing_end = framing_q || !framing && owned_q;``
      - ``front_end_loops``
      - killed
    * - M37
      - ``front_end``
-     - ``ks_front_end_agc.sv:342``
+     - ``ks_front_end_agc.sv:340``
      - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
      - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
      - ``front_end``
      - killed
    * - M38
      - ``front_end``
-     - ``ks_front_end_agc.sv:372``
+     - ``ks_front_end_agc.sv:370``
      - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``front_end_loops``
@@ -445,14 +445,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - equivalent
    * - M40
      - ``front_end``
-     - ``ks_front_end_agc.sv:295``
+     - ``ks_front_end_agc.sv:293``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(clip_amount));``
      - ``front_end_loops``
      - killed
    * - M41
      - ``front_end``
-     - ``ks_front_end_agc.sv:410``
+     - ``ks_front_end_agc.sv:408``
      - ``hold_valid_q <= 1'b1;``
      - ``hold_valid_q <= 1'b0;``
      - ``front_end_loops``
@@ -466,7 +466,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M43
      - ``front_end``
-     - ``ks_front_end_energy.sv:114``
+     - ``ks_front_end_energy.sv:125``
      - ``+ SPLIT_W'(square_q_q[3]);``
      - ``- SPLIT_W'(square_q_q[3]);``
      - ``front_end_loops``
