@@ -21,6 +21,9 @@ localparam real CLIP_POWER_DB    = 66.2;
 localparam int  IDLE_GAIN        = 50;
 localparam real IDLE_NOISE_DB    = 24.0;
 
+// Margin of the listening word under the wake level
+localparam real LISTEN_MARGIN_DB = 3.0;
+
 // Settled-from limit of the short training for the coarse CFO sum, and the
 // signal-loss release after a packet's last sample
 localparam int  SETTLED_LIMIT    = 436;
@@ -189,8 +192,8 @@ class ks_tb_loop_tests extends ks_tb_tests;
       "loops_settle":         settle_worst();
       "loops_gain_range":     gain_range();
       "loops_level_step":     level_step();
-      "loops_idle":           idle(1'b0);
-      "loops_idle_wake":      idle(1'b1);
+      "loops_idle":           idle();
+      "loops_idle_wake":      idle_wake();
       "loops_reset":          reset_converging();
       "loops_accuracy":       accuracy_loops(200);
       "loops_accuracy_short": accuracy_loops(10);
@@ -612,63 +615,204 @@ class ks_tb_loop_tests extends ks_tb_tests;
   // ---------------------------------------------------------------------------
   // Idle listening with the loops running
   // ---------------------------------------------------------------------------
-  // Without wake, the noise is 3.8 dB under the wake level and the DC offset
-  // small, and the AGC must never leave listen. With wake, FE_GAIN is the
-  // highest word whose noise floor is under the wake level (53), and then a
-  // DC offset of 40 LSB raises the windowed power over the wake level at the
-  // start. Noise windows may then wake the AGC, but the DC loop and the IQ
-  // estimate must still converge.
-  task automatic idle(bit wake);
+  // The noise is 3.8 dB under the wake level and the DC offset small, and the
+  // AGC must never leave listen
+  task automatic idle();
+    ks_tb_packet sent[$];
+    ks_tb_pkt_cfg none[$];
+    expect_e outcomes[$];
+    ks_tb_rf_draw rf_draw = new_draw(8, 50, 300);
+    string what = "idle";
+    longint unsigned first_cycle;
+    int alarms;
+    int words[$];
+    int start;
+
+    set_noise(IDLE_NOISE_DB, IDLE_GAIN);
+    setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
+    env.programmer.read_counter(COUNT_FALSE_ALARMS, alarms);
+    first_cycle = env.vif.cycle;
+    start = env.source.position;
+    env.send(none, outcomes, 0, 400000, sent);
+    env.drain(2000);
+    if (env.scoreboard.records != 0) begin
+      env.scoreboard.fail($sformatf("%s: %0d records from noise", what, env.scoreboard.records));
+    end
+    env.expect_counter(COUNT_PACKETS, 0, 0, "CNT_PACKETS");
+    env.expect_counter(COUNT_FALSE_ALARMS, alarms, alarms, "CNT_FALSE_ALARMS");
+    foreach (env.source.gain_cycle[g]) begin
+      if (env.source.gain_cycle[g] > first_cycle && env.source.gain_value[g] != fe_gain) begin
+        $display("[%0d] %s: rf_gain first left FE_GAIN at cycle %0d, to %0d", env.vif.cycle,
+                 what, env.source.gain_cycle[g], env.source.gain_value[g]);
+        break;
+      end
+    end
+    env.source.gains_between(first_cycle + 20000, env.vif.cycle, words);
+    $display("[%0d] %s: rf_gain took %p in the last %0d cycles", env.vif.cycle, what, words,
+             env.vif.cycle - first_cycle - 20000);
+    if (words.size() != 1 || words[0] != fe_gain) begin
+      env.scoreboard.fail($sformatf("%s: rf_gain took %p, expected %0d throughout", what, words,
+                                    fe_gain));
+    end
+    check_listening(what);
+    check_dc_readback(what);
+    check_iq_readback(start + 200000, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Idle at the listening word, then an offset over the wake level
+  // ---------------------------------------------------------------------------
+  // Highest word whose mean noise lies LISTEN_MARGIN_DB or more under
+  // ENERGY_THRESH, for noise of power_db at word
+  function int listening_word(real power_db, int word);
+    real wake_db = db10(real'(env.programmer.sync_energy[15:0]));
+    for (int g = GAIN_MAX; g > 0; g--) begin
+      if (power_db + (g - word) <= wake_db - LISTEN_MARGIN_DB) return g;
+    end
+    return 0;
+  endfunction
+
+  // Air position of the last read before the DC readback shows a residual
+  // offset power under an eighth of the noise power. Each rail of the
+  // applied offset can lie half an LSB from the estimate, so half an LSB is
+  // added to each residual.
+  function int offset_removed(real noise_power, int from_position);
+    for (int p = 1; p < monitor.polls.size(); p++) begin
+      real residual_i;
+      real residual_q;
+      if (monitor.polls[p-1].position < from_position) continue;
+      residual_i = abs_real(ks_tb_loop_monitor::signed12(monitor.polls[p].dc[11:0])
+                            - env.source.rf.dc_i) + 0.5;
+      residual_q = abs_real(ks_tb_loop_monitor::signed12(monitor.polls[p].dc[27:16])
+                            - env.source.rf.dc_q) + 0.5;
+      if (residual_i ** 2 + residual_q ** 2 <= noise_power / 8.0) begin
+        return monitor.polls[p-1].position;
+      end
+    end
+    return -1;
+  endfunction
+
+  // rf_gain at FE_GAIN from a cycle on
+  function void check_gain_held(longint unsigned first_cycle, string what);
+    foreach (env.source.gain_cycle[g]) begin
+      if (env.source.gain_cycle[g] > first_cycle && env.source.gain_value[g] != fe_gain) begin
+        env.scoreboard.fail($sformatf("%s: rf_gain left FE_GAIN %0d for %0d at cycle %0d", what,
+                                      fe_gain, env.source.gain_value[g],
+                                      env.source.gain_cycle[g]));
+        break;
+      end
+    end
+    show_share(first_cycle, what);
+  endfunction
+
+  task automatic idle_wake();
     ks_tb_packet sent[$];
     ks_tb_pkt_cfg none[$];
     expect_e outcomes[$];
     ks_tb_rf_draw rf_draw;
+    string what;
+    longint unsigned first_cycle;
+    int word = listening_word(IDLE_NOISE_DB, IDLE_GAIN);
     int alarms;
-    int words[$];
-    int phases = wake ? 2 : 1;
+    int allowed;
+    int start;
+    int removed;
+    int search_window = env.programmer.sync_search[11:0];
+    bit done;
 
-    for (int phase = 0; phase < phases; phase++) begin
-      string what = !wake ? "idle" : phase == 0 ? "idle at the highest FE_GAIN" :
-          "idle with a DC offset over the wake level";
-      longint unsigned first_cycle;
-      int start;
-      rf_draw = new_draw(wake && phase == 1 ? 40 : 8, 50, 300);
-      if (wake && phase == 1 && !rf_draw.randomize() with {dc_i == 40; dc_q == -40;}) begin
-        $fatal(1, "front-end draw did not randomize");
+    // Noise alone at the listening word
+    what = "idle at the listening word";
+    rf_draw = new_draw(8, 50, 300);
+    set_noise(IDLE_NOISE_DB + (word - IDLE_GAIN), word);
+    setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
+    $display("[%0d] %s: FE_GAIN %0d, noise %0.2f dB under the wake level", env.vif.cycle, what,
+             fe_gain, db10(real'(env.programmer.sync_energy[15:0])) - noise_db);
+    env.programmer.read_counter(COUNT_FALSE_ALARMS, alarms);
+    first_cycle = env.vif.cycle;
+    start = env.source.position;
+    env.send(none, outcomes, 0, 400000, sent);
+    env.drain(2000);
+    if (env.scoreboard.records != 0) begin
+      env.scoreboard.fail($sformatf("%s: %0d records from noise", what, env.scoreboard.records));
+    end
+    env.expect_counter(COUNT_PACKETS, 0, 0, "CNT_PACKETS");
+    env.expect_counter(COUNT_FALSE_ALARMS, alarms, alarms, "CNT_FALSE_ALARMS");
+    check_gain_held(first_cycle, what);
+    check_listening(what);
+    check_dc_readback(what);
+    check_iq_readback(start + 200000, what);
+
+    // Offset of 40/-40 LSB over the wake level, loops enabled while receiving
+    what = "idle with a DC offset over the wake level";
+    rf_draw = new_draw(40, 50, 300);
+    if (!rf_draw.randomize() with {dc_i == 40; dc_q == -40;}) begin
+      $fatal(1, "front-end draw did not randomize");
+    end
+    set_noise(IDLE_NOISE_DB + (word - IDLE_GAIN), word);
+    env.apb.write(REG_FE_LOOP, 0);
+    setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
+    env.programmer.read_counter(COUNT_FALSE_ALARMS, alarms);
+    first_cycle = env.vif.cycle;
+    start = env.source.position;
+    removed = -1;
+    allowed = -1;
+    done = 1'b0;
+    fork
+      begin
+        env.send(none, outcomes, 0, 400000, sent);
+        done = 1'b1;
       end
-      set_noise(IDLE_NOISE_DB + (wake && phase == 0 ? 3 : 0),
-                IDLE_GAIN + (wake && phase == 0 ? 3 : 0));
-      if (phase == 1) env.apb.write(REG_FE_LOOP, 0);
-      setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
-      env.programmer.read_counter(COUNT_FALSE_ALARMS, alarms);
-      first_cycle = env.vif.cycle;
-      start = env.source.position;
-      env.send(none, outcomes, 0, 400000, sent);
-      env.drain(2000);
-      if (env.scoreboard.records != 0) begin
-        env.scoreboard.fail($sformatf("%s: %0d records from noise", what, env.scoreboard.records));
-      end
-      env.expect_counter(COUNT_PACKETS, 0, 0, "CNT_PACKETS");
-      env.expect_counter(COUNT_FALSE_ALARMS, alarms, alarms, "CNT_FALSE_ALARMS");
-      foreach (env.source.gain_cycle[g]) begin
-        if (env.source.gain_cycle[g] > first_cycle && env.source.gain_value[g] != fe_gain) begin
-          $display("[%0d] %s: rf_gain first left FE_GAIN at cycle %0d, to %0d", env.vif.cycle,
-                   what, env.source.gain_cycle[g], env.source.gain_value[g]);
-          break;
+
+      // False alarms located in time
+      begin
+        int count = alarms;
+        while (!done) begin
+          int value;
+          repeat (4 * POLL_CYCLES) @(posedge env.vif.clk);
+          env.programmer.read_counter(COUNT_FALSE_ALARMS, value);
+          if (value != count) begin
+            $display("[%0d] %s: %0d false alarms by air %0d, %0d samples after FE_LOOP",
+                     env.vif.cycle, what, value - alarms, env.source.position,
+                     env.source.position - start);
+            count = value;
+          end
         end
       end
-      env.source.gains_between(first_cycle + 20000, env.vif.cycle, words);
-      $display("[%0d] %s: rf_gain took %p in the last %0d cycles", env.vif.cycle, what, words,
-               env.vif.cycle - first_cycle - 20000);
-      if (!wake && (words.size() != 1 || words[0] != fe_gain)) begin
-        env.scoreboard.fail($sformatf("%s: rf_gain took %p, expected %0d throughout", what, words,
-                                      fe_gain));
+
+      // A search that began before the removal can end in a false alarm up
+      // to a search window later, so the counter is taken there
+      begin
+        int seen = monitor.polls.size();
+        while (!done && removed < 0) begin
+          @(posedge env.vif.clk);
+          if (monitor.polls.size() != seen) begin
+            seen = monitor.polls.size();
+            removed = offset_removed(10.0 ** (noise_db / 10.0), start);
+          end
+        end
+        if (removed >= 0) begin
+          env.wait_position(removed + search_window);
+          env.programmer.read_counter(COUNT_FALSE_ALARMS, allowed);
+          $display("[%0d] %s: offset removed by air %0d, %0d samples after FE_LOOP, %0d false alarms by air %0d",
+                   env.vif.cycle, what, removed, removed - start, allowed - alarms,
+                   removed + search_window);
+        end
       end
-      if (!wake) check_listening(what);
-      else show_share(first_cycle + 20000, what);
-      check_dc_readback(what);
-      check_iq_readback(start + 200000, what);
+    join
+    env.drain(2000);
+    if (env.scoreboard.records != 0) begin
+      env.scoreboard.fail($sformatf("%s: %0d records from noise", what, env.scoreboard.records));
     end
+    env.expect_counter(COUNT_PACKETS, 0, 0, "CNT_PACKETS");
+    if (allowed < 0) begin
+      env.scoreboard.fail($sformatf("%s: FE_DC_EST never showed the offset path ended", what));
+    end else begin
+      env.expect_counter(COUNT_FALSE_ALARMS, allowed, allowed, "CNT_FALSE_ALARMS");
+    end
+    check_gain_held(first_cycle, what);
+    check_listening(what);
+    check_dc_readback(what);
+    check_iq_readback(start + 200000, what);
   endtask
 
   // ---------------------------------------------------------------------------
