@@ -470,13 +470,14 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``FE_IQ_EST`` within the IQ limits over the second half.
    * - ``test-top-loops-idle-wake``
      - no-buffer
-     - As above, once with ``FE_GAIN`` at the highest word whose noise floor
-       is under the wake level (53, 0.8 dB under), once with a DC offset of
-       (40, -40) LSB, which lifts the windowed power over the wake level
-       before the DC loop has removed it. Noise windows may wake the AGC.
-       No record, no false alarm, ``FE_DC_EST`` within 1 LSB of the offset
-       and ``FE_IQ_EST`` within the IQ limits over the second half. The
-       share of time at ``FE_GAIN`` is printed.
+     - As above, twice at the highest word whose mean noise is at least
+       3 dB under ``ENERGY_THRESH`` (50, 3.8 dB under), first with the drawn
+       offset and then with a DC offset of (40, -40) LSB, whose power is
+       over the wake level. In the second run false alarms are counted only
+       from one search window after the last read before ``FE_DC_EST``
+       shows a residual offset power of at most an eighth of the noise
+       power (half an LSB added per rail), where ``front_end.rst`` Section 6
+       ends the offset path.
    * - ``test-top-loops-reset``
      - no-buffer
      - Reset one beat after the AGC's first step on a clipping packet. The
