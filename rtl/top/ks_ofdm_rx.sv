@@ -463,4 +463,60 @@ module ks_ofdm_rx
     .m_axis_status_tdata  (status_data)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  // verilator lint_off SYNCASYNCNET
+  // The checks sample the synchronized reset on the clock. The reset check
+  // itself has no disable, since it holds only while reset is asserted.
+  logic apb_access;
+  logic apb_read_done;
+
+  assign apb_access    = psel && penable;
+  assign apb_read_done = apb_access && pready && !pwrite;
+
+  // Reset
+  a_reset_outputs : assert property (@(posedge clk)
+    !rst_sync_n |-> !s_axis_tready && !pready && !m_axis_tvalid && !m_axis_status_tvalid);
+
+  a_sample_ready : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    $past(rst_sync_n) |-> s_axis_tready);
+
+  // LLR stream
+  a_llr_held : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
+
+  a_llr_stable : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_tvalid && !m_axis_tready |=> $stable(m_axis_tdata) && $stable(m_axis_tlast)
+                                        && $stable(m_axis_tuser));
+
+  a_llr_known : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tlast, m_axis_tuser}));
+
+  // Status stream
+  a_status_held : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_status_tvalid && !m_axis_status_tready |=> m_axis_status_tvalid);
+
+  a_status_stable : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_status_tvalid && !m_axis_status_tready |=> $stable(m_axis_status_tdata));
+
+  a_status_known : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    m_axis_status_tvalid |-> !$isunknown(m_axis_status_tdata));
+
+  // APB
+  a_apb_no_wait : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    $past(rst_sync_n) |-> pready);
+
+  a_apb_error_in_access : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    pslverr |-> apb_access && pready);
+
+  a_apb_read_known : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    apb_read_done |-> !$isunknown({prdata, pslverr}));
+
+  a_apb_data_idle : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    !apb_read_done |-> prdata == '0);
+  // verilator lint_on SYNCASYNCNET
+  // verilog_format: on
+
 endmodule
