@@ -212,7 +212,10 @@ module tb_sva_pn_eq;
     desc.backoff = BACKOFF_W'($urandom);
     exponent = EXP_W'($urandom);
     for (int j = 0; j < BEATS; j++) begin
-      while ($urandom_range(4) == 0) @(posedge clk);
+      while ($urandom_range(4) == 0) begin
+        fft_valid <= 1'b0;
+        @(posedge clk);
+      end
       fft_valid         <= 1'b1;
       fft_beat.beat     <= BEAT_W'(j);
       fft_beat.sop      <= j == 0;
@@ -224,7 +227,6 @@ module tb_sva_pn_eq;
         fft_beat.lane[l].q <= BIN_W'($urandom);
       end
       @(posedge clk);
-      fft_valid <= 1'b0;
     end
   endtask
 
@@ -244,8 +246,13 @@ module tb_sva_pn_eq;
       @(posedge clk);
     end
     coef_valid <= 1'b0;
+    // The valid is dropped only in a gap, because Verilator can apply two
+    // nonblocking writes of one time step in the wrong order
     for (int j = 0; j < BEATS; j++) begin
-      while ($urandom_range(3) == 0) @(posedge clk);
+      while ($urandom_range(3) == 0) begin
+        inv_valid <= 1'b0;
+        @(posedge clk);
+      end
       inv_valid   <= 1'b1;
       inv_wr.ctx  <= CTX_W'(ctx);
       inv_wr.beat <= BEAT_W'(j);
@@ -257,8 +264,8 @@ module tb_sva_pn_eq;
         inv_wr.entry[l].csi        <= CSI_W'($urandom);
       end
       @(posedge clk);
-      inv_valid <= 1'b0;
     end
+    inv_valid <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -355,7 +362,10 @@ module tb_sva_pn_eq;
     fork
       begin
         forever begin
-          repeat ($urandom_range(6)) @(posedge clk);
+          repeat ($urandom_range(6)) begin
+            fft_valid <= 1'b0;
+            @(posedge clk);
+          end
           send_symbol();
         end
       end

@@ -275,7 +275,16 @@ module tb_header_dec;
       correlation.push_back(coded[j] ? soft_value[j] : -soft_value[j]);
       if (correlation[$] <= 0) hard_errors++;
     end
-    correlation.sort();
+    // Sorted by hand, because Verilator's sort() orders an int queue as
+    // unsigned and so puts the negative values last
+    for (int j = 1; j < HDR_CODED; j++) begin
+      for (int k = j; k > 0 && correlation[k-1] > correlation[k]; k--) begin
+        int value;
+        value            = correlation[k];
+        correlation[k]   = correlation[k-1];
+        correlation[k-1] = value;
+      end
+    end
     smallest = 0;
     for (int j = 0; j < FREE_DIST; j++) smallest += correlation[j];
     header_model::decode(soft_value, decoded, is_unique);
@@ -345,8 +354,9 @@ module tb_header_dec;
       @(posedge clk);
       index++;
     end
-    in_valid <= 1'b0;
-    in_llr   <= 'x;
+    // The caller's next beat or idle cycle drops the valid. A second
+    // nonblocking write of in_valid in this time step loses the next header's
+    // first beat in Verilator.
   endtask
 
   task automatic drain();

@@ -300,8 +300,12 @@ module tb_pn_eq;
       inv_wr.last <= j == size_of(log2n) / 4 - 1;
       for (int l = 0; l < LANES; l++) inv_wr.entry[l] <= chan_model[ctx][4*j+l];
       @(posedge clk);
-      inv_valid <= 1'b0;
-      repeat (pace - 1) @(posedge clk);
+      // One write of the valid per time step, because Verilator can apply
+      // two nonblocking writes of one time step in the wrong order
+      if (pace > 1) begin
+        inv_valid <= 1'b0;
+        repeat (pace - 1) @(posedge clk);
+      end
     end
     inv_valid <= 1'b0;
   endtask
@@ -333,7 +337,7 @@ module tb_pn_eq;
     forever begin
       @(posedge clk);
       release_valid <= 1'b0;
-      avail_ready   <= !cpe_hold;
+      avail_ready   <= !cpe_hold && !(rst_n && avail_valid && avail_ready);
       if (rst_n && avail_valid && avail_ready) begin
         int                    id;
         symbol_t               s;
@@ -341,7 +345,6 @@ module tb_pn_eq;
         traj_t                 t;
         logic    [ENTRY_W-1:0] entry;
         entry = avail.entry;
-        avail_ready <= 1'b0;
         if (cpe_next >= stored_ids.size()) begin
           $error("avail with no stored symbol");
           errors++;
