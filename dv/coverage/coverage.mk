@@ -22,8 +22,10 @@ COVERAGE_RANDOM_STATE := demapper_random_state derot_framer_random_state front_e
 
 # The coverage tables are split into small functions, or the C++ compiler
 # spends many minutes on the top-level build. A run carries on past an error
-# as in the simulator, so that it still writes its coverage.
-COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
+# as in the simulator, so that it still writes its coverage. Localization is
+# off because Verilator 5.052 turned a class handle that one testbench process
+# keeps between clock edges into a temporary (the sequencer's estimator model).
+COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user -fno-localize \
                   -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 1000 -j 2 \
                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 COVERAGE_RUN_FLAGS := +verilator+error+limit+1000

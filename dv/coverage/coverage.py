@@ -13,8 +13,9 @@ Usage: coverage.py plan LISTING --random-state NAMES --out PLAN
 The plan reads the dry run of the test targets, in which every simulation
 prints one marker line with its name, source list, top, seed and options.
 The report reads the merged coverage database, applies the exclusions and
-fails on a failed run, a figure below the minimum, an exclusion that matches
-nothing or a cover point of the test plan that was never hit.
+fails on a failed run that the known issues do not list, a figure below the
+minimum, an exclusion that matches nothing or a cover point of the test plan
+that was never hit.
 """
 import argparse
 import collections
@@ -400,7 +401,7 @@ def read_known(path):
         for line in pathlib.Path(path).read_text().splitlines():
             fields = line.split()
             if len(fields) > 1 and not line.startswith("#"):
-                known.add(re.sub(r"^test-", "", fields[0].rstrip(":")))
+                known.add(re.sub(r"^(test|coverage)-", "", fields[0].rstrip(":")))
     return known
 
 
@@ -411,12 +412,17 @@ def report(args):
     # Simulations
     results = read_results(args.runs, args.plan)
     known = read_known(args.known)
+    # A failure listed in the known issues, under the test's name or as
+    # coverage-NAME for one seen in Verilator only, is reported apart as in
+    # make test and does not fail the report.
     failed = [name for name, result in results.items() if result != "pass"]
     out.append(f"Simulations: {len(results) - len(failed)} of {len(results)} passed")
     for name in failed:
-        note = ", listed in the known issues" if name in known else ""
-        out.append(f"  failed: {name} ({results[name]}{note})")
-        failures.append(f"simulation {name}")
+        if name in known:
+            out.append(f"  known failure: {name} ({results[name]}, listed in the known issues)")
+        else:
+            out.append(f"  failed: {name} ({results[name]})")
+            failures.append(f"simulation {name}")
 
     # Lines and branches
     points = read_points(args.data)
