@@ -399,8 +399,11 @@ class ks_tb_scoreboard;
     for (int b = 1; b < entry.beats.size(); b++) begin
       if (entry.beats[b].cycle - entry.beats[b-1].cycle > 100) stalled = 1'b1;
     end
+    // The demapper places an abort beat only between symbols, so a partial
+    // symbol is one whose last beat is partly filled
     if (entry.beats.size() > 1 && entry.beats[$].user.aborted
-        && !entry.beats[entry.beats.size()-2].user.last_of_symbol) begin
+        && entry.beats[entry.beats.size()-2].user.last_of_symbol
+        && entry.beats[entry.beats.size()-2].user.count != LLRS_PER_BEAT) begin
       partial_abort = 1'b1;
     end
     packet_cover.sample(packet.cfg.n, packet.cfg.prefix == packet.cfg.n / 4, packet.pkt.modulation,

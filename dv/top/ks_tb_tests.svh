@@ -30,6 +30,7 @@ class ks_tb_tests;
       "backoff":       backoff();
       "accuracy":      accuracy(200);
       "accuracy_short": accuracy(5);
+      "low_order_q2":  low_order_q2();
       default:         $fatal(1, "unknown test %s", name);
     endcase
     env.show_counters();
@@ -265,6 +266,45 @@ class ks_tb_tests;
       env.send(list, '{EXPECT_TIMEOUT, EXPECT_OK}, 512, 4096, sent);
       begin
         // Stall once the first data symbol has started to leave
+        wait (env.batch.size() == 2);
+        env.wait_position(env.batch[0].air_data_end(1));
+        while (env.llr_sink.last_beat_cycle == 0) @(posedge env.vif.clk);
+        env.llr_sink.control.stall = 1'b1;
+        repeat (stall_cycles) @(posedge env.vif.clk);
+        env.llr_sink.control.stall = 1'b0;
+      end
+    join
+    env.drain();
+    env.expect_counter(COUNT_TIMEOUTS, 1, 1, "CNT_TIMEOUTS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BPSK and QPSK at Q = 2, the first timed out after a partial symbol
+  // ---------------------------------------------------------------------------
+  task automatic low_order_q2();
+    ks_tb_static_cfg cfg = env.new_cfg(64, 16, 2, 4, 4);
+    ks_tb_pkt_cfg list[$];
+    ks_tb_packet sent[$];
+    ks_tb_pkt_cfg pkt;
+    int stall_cycles = 800;
+
+    cfg.timeout = 300;
+    env.configure(cfg);
+    pkt = env.new_pkt();
+    pkt.modulation = MOD_BPSK;
+    pkt.q          = 2;
+    pkt.nsym       = 20;
+    pkt.gap        = 4 * MIN_GAP;
+    list.push_back(pkt);
+    pkt = env.new_pkt();
+    pkt.modulation = MOD_QPSK;
+    pkt.q          = 2;
+    pkt.nsym       = 3;
+    list.push_back(pkt);
+
+    fork
+      env.send(list, '{EXPECT_TIMEOUT, EXPECT_OK}, 512, 4096, sent);
+      begin
         wait (env.batch.size() == 2);
         env.wait_position(env.batch[0].air_data_end(1));
         while (env.llr_sink.last_beat_cycle == 0) @(posedge env.vif.clk);

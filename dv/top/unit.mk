@@ -28,7 +28,8 @@ TOP_RUNS := \
   top-stronger-second:top_nobuf:stronger_second:38 \
   top-buffered-short:top_buf:buffered_short:39 \
   top-backoff:top_nobuf:backoff:40 \
-  top-accuracy-short:top_nobuf:accuracy_short:41
+  top-accuracy-short:top_nobuf:accuracy_short:41 \
+  top-low-order-q2:top_nobuf:low_order_q2:43
 
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
