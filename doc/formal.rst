@@ -266,23 +266,68 @@ that leave on the status port. The properties are listed below.
    * - ``p_packet_bound``
      - A packet is complete within the bound after its allocation
      - Simulation only
+   * - ``p_record_span``
+     - Every confirmation has its record in the status FIFO within the
+       bound (Section 3.3)
+     - ``span``, undecided
 
 The ``records`` job proves, with the invariants ``i_queue``, ``i_tags`` and
 ``i_contexts``, that the owed records sit as tokens or in the FIFO with
 consecutive tags and that each active context has exactly one token. The
 bound of ``p_record_prompt`` is tight, because 19 cycles fails.
 
-3.3 Record bound
-----------------
+3.3 Record span
+---------------
 
-A confirmation's record therefore leaves, as soon as the status port takes
-it, at most 20 cycles after its packet and every older packet are complete.
-The time a packet takes to complete depends on the framer, the back end and
-the estimator, and it was not proved. With a bounded model of those units
-(gaps of two cycles, responses within four, a timeout of 6), a bounded check
-of 40 cycles took 3 minutes and PDR did not finish in 4, which is too long
-for this target. ``p_packet_bound`` is checked in simulation instead, with a
-bound of 1,500 cycles.
+``p_record_span`` states the requirement itself: the oldest confirmation
+still without a record is younger than ``RECORD_SPAN`` cycles, so every
+confirmed packet ends in exactly one record (with ``p_record_order``) within
+that bound. The checker times the confirmations in order and stops at the
+record's entry into the status FIFO, because ``p_fifo_room`` holds the FIFO
+open.
+
+The harness ``formal/ks_sequencer_span_formal.sv`` holds the sequencer with
+models of its neighbours in place of the free inputs. Each model keeps to
+the contract of ``design.rst`` Section 3 and answers within a bound, and the
+solver makes every choice inside it. The models are listed below with the
+bounds of the proof.
+
+.. list-table:: Neighbour models
+   :header-rows: 1
+   :widths: 20 64 16
+
+   * - Model
+     - Behaviour
+     - Bound
+   * - Framer
+     - One eop beat per symbol, full-pilot symbols, header and data in
+       order, end after data symbol ``nsym``, at ``frame_stop`` or at a new
+       start once the open symbol is done
+     - 1 cycle to open a window, 1 to end its symbol
+   * - Back end
+     - Header and data symbols reported in framing order, consumed or
+       lost, a header unsent only for an aborted context
+     - 2 cycles at the head of its queue
+   * - Header decoder
+     - One result per sent header, with any CRC, flags and ``nsym``
+     - 2 cycles
+   * - Estimator
+     - Last coefficient and last 1/H beat after the capture symbol
+     - 2 cycles each
+
+Detections, reception enable, power steps, output stalls and the status
+port are free. ``max_nsym`` is at most 2 and ``timeout`` at most 7, both
+fixed after reset, and the detection and settings fields that do not steer
+the record order are zero. ``m_est_single`` checks that the sequencer never
+frames a capture symbol while an estimate runs.
+
+The job ``sequencer-span`` proves ``p_record_span`` with ``RECORD_SPAN`` of
+64 by PDR. It is not in ``make formal`` because it is undecided: PDR had
+reached frame 26 without a result after 25 minutes, and a bounded check by
+``abc bmc3`` had reached 28 cycles after 5 minutes, with no failure found in
+either. The property runs in ``test-sva_sequencer`` with a bound of 1,600
+cycles, and the unit bounds that the models assume have no proof on the
+units themselves.
 
 4. Shared FIFO
 ==============
@@ -340,7 +385,8 @@ the following table.
        detections, power steps, disables and status backpressure, a framer,
        a back end with lost symbols and header results, and an estimator.
        Every confirmation must have its record after the drain, and at
-       least 100 records are required.
+       least 100 records are required. ``p_packet_bound`` is 1,500 cycles
+       and ``p_record_span`` 1,600.
    * - ``test-sva_fifo``
      - FIFOs of three and four 8-bit words for 20,000 cycles with a reset
        half way, random pushes held until taken, and a bias that swings

@@ -10,7 +10,8 @@ module ks_sequencer_props
 #(
   parameter int unsigned DEPTH         = 4,
   parameter int unsigned RECORD_PROMPT = 20,
-  parameter int unsigned PACKET_BOUND  = 64
+  parameter int unsigned PACKET_BOUND  = 64,
+  parameter int unsigned RECORD_SPAN   = 2000
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -30,6 +31,7 @@ module ks_sequencer_props
   localparam int unsigned OWED_W = $clog2(DEPTH + 2);
   localparam int unsigned AGE_W = $clog2(PACKET_BOUND + 2);
   localparam int unsigned PROMPT_W = $clog2(RECORD_PROMPT + 2);
+  localparam int unsigned SPAN_W = $clog2(RECORD_SPAN + 2);
 
   logic status_take;
 
@@ -133,6 +135,36 @@ module ks_sequencer_props
   end
 
   // ---------------------------------------------------------------------------
+  // Record span
+  // ---------------------------------------------------------------------------
+  // Records enter the FIFO in confirmation order, so the oldest confirmation
+  // still without a record is the one to time. The ages saturate.
+  logic                         record_push;
+  logic [           OWED_W-1:0] pending;
+  logic [DEPTH-1:0][SPAN_W-1:0] wait_age;
+  logic                         span_ok;
+
+  assign record_push = record_valid && record_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending  <= '0;
+      wait_age <= '0;
+    end else begin
+      pending <= pending + OWED_W'(confirm) - OWED_W'(record_push);
+      for (int i = 0; i < DEPTH; i++) begin
+        logic [SPAN_W-1:0] age;
+        age = record_push ? (i + 1 < DEPTH ? wait_age[i+1] : '0) : wait_age[i];
+        if (age != '1) age = age + 1'b1;
+        if (confirm && OWED_W'(i) == pending - OWED_W'(record_push)) age = '0;
+        wait_age[i] <= age;
+      end
+    end
+  end
+
+  assign span_ok = pending == '0 || wait_age[0] < SPAN_W'(RECORD_SPAN);
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   // verilog_format: off
@@ -150,6 +182,7 @@ module ks_sequencer_props
   p_context_owner : assert property (@(posedge clk) !rst_n || owners_match);
   p_record_prompt : assert property (@(posedge clk) !rst_n || prompt < PROMPT_W'(RECORD_PROMPT));
   p_packet_bound : assert property (@(posedge clk) !rst_n || packets_prompt);
+  p_record_span : assert property (@(posedge clk) !rst_n || span_ok);
 `else
   p_record_order : assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_status_tvalid |-> record_expected);
@@ -174,6 +207,8 @@ module ks_sequencer_props
     prompt < PROMPT_W'(RECORD_PROMPT));
   p_packet_bound : assert property (@(posedge clk) disable iff (!rst_n)
     packets_prompt);
+  p_record_span : assert property (@(posedge clk) disable iff (!rst_n)
+    span_ok);
 `endif
   // verilog_format: on
 

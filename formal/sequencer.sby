@@ -1,28 +1,39 @@
 [tasks]
 records
 latency
+span
 
 [options]
 records: mode prove
 records: depth 4
 latency: mode prove
+span: mode prove
 
 [engines]
 records: smtbmc yices
 latency: abc pdr
+span: abc pdr
 
 [script]
 read_slang --no-implicit-memories --ignore-assertions --top ks_sequencer -f rtl/common/common.f -f rtl/sequencer/sequencer.f
 expose ks_sequencer/w:confirm ks_sequencer/w:allocate ks_sequencer/w:release_ctx ks_sequencer/w:u_status_fifo.in_valid ks_sequencer/w:fifo_ready ks_sequencer/w:token_count ks_sequencer/w:record_count ks_sequencer/w:token_read ks_sequencer/w:token_write ks_sequencer/w:tokens ks_sequencer/w:head ks_sequencer/w:next_tag ks_sequencer/w:record_state ks_sequencer/w:mean_busy ks_sequencer/w:complete ks_sequencer/w:record ks_sequencer/w:u_status_fifo.read_ptr ks_sequencer/w:u_status_fifo.write_ptr ks_sequencer/w:u_status_fifo.slots
-read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
-hierarchy -top ks_sequencer_formal
+records: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
+latency: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
+span: read_slang -D FORMAL --top ks_sequencer_span_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_span_formal.sv
+records: hierarchy -top ks_sequencer_formal
+latency: hierarchy -top ks_sequencer_formal
+span: hierarchy -top ks_sequencer_span_formal
 flatten
-records: chformal -assert -remove c:u_props.p_packet_bound c:u_props.p_record_prompt
+records: chformal -assert -remove c:u_props.p_packet_bound c:u_props.p_record_prompt c:u_props.p_record_span
 latency: chformal -assert -remove t:$check c:u_props.p_record_prompt %d
-prep -top ks_sequencer_formal
+span: chformal -assert -remove t:$check c:u_props.p_record_span c:m_est_single %u %d
+records: prep -top ks_sequencer_formal
+latency: prep -top ks_sequencer_formal
+span: prep -top ks_sequencer_span_formal
 
 [files]
 rtl/common rtl/common
 rtl/sequencer rtl/sequencer
 formal/ks_sequencer_props.sv formal/ks_sequencer_props.sv
 formal/ks_sequencer_formal.sv formal/ks_sequencer_formal.sv
+formal/ks_sequencer_span_formal.sv formal/ks_sequencer_span_formal.sv

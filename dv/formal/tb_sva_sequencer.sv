@@ -115,10 +115,12 @@ module tb_sva_sequencer;
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // The packet bound here covers the slower units of this testbench
+  // The packet and record bounds here cover the slower units of this
+  // testbench
   bind ks_sequencer ks_sequencer_props #(
     .DEPTH       (4),
-    .PACKET_BOUND(1500)
+    .PACKET_BOUND(1500),
+    .RECORD_SPAN (1600)
   ) u_props (
     .clk                 (clk),
     .rst_n               (rst_n),
