@@ -45,7 +45,7 @@ module ks_sequencer_span_formal
 
   localparam cfg_t CFG = CFG_NOBUF;
   localparam int unsigned DEPTH = CFG.status_depth;
-  localparam int unsigned QUEUE = 8;
+  localparam int unsigned QUEUE = 6;
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
   localparam int unsigned STEP_W = 3;
 
@@ -71,9 +71,8 @@ module ks_sequencer_span_formal
   } framer_state_e;
 
   typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    sym_kind_e         kind;
-    logic [NSYM_W-1:0] index;
+    logic [CTX_W-1:0] ctx;
+    sym_kind_e        kind;
   } back_item_t;
 
   logic started;
@@ -324,9 +323,8 @@ module ks_sequencer_span_formal
   assign back_report = back_count != '0 && (back_go || back_wait == STEP_W'(BACK_LIMIT));
 
   always_comb begin
-    back_item.ctx   = frame_beat.desc.ctx;
-    back_item.kind  = frame_beat.desc.kind;
-    back_item.index = frame_beat.desc.index;
+    back_item.ctx  = frame_beat.desc.ctx;
+    back_item.kind = frame_beat.desc.kind;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,7 +349,6 @@ module ks_sequencer_span_formal
     sym_done_desc       = '0;
     sym_done_desc.ctx   = back_head.ctx;
     sym_done_desc.kind  = back_head.kind;
-    sym_done_desc.index = back_head.index;
     sym_done_sent       = back_sent;
     overflow_valid      = back_report && back_lost;
     overflow_ctx        = back_head.ctx;
@@ -499,6 +496,7 @@ module ks_sequencer_span_formal
   e_static : assume property (@(posedge clk)
     !started || (max_nsym == max_nsym_first && timeout == timeout_first));
   e_max_nsym : assume property (@(posedge clk) max_nsym <= NSYM_W'(NSYM_LIMIT));
+  e_header_nsym : assume property (@(posedge clk) header_nsym <= NSYM_W'(NSYM_LIMIT + 1));
   e_back_room : assume property (@(posedge clk) !(rst_n && back_push && back_count == QUEUE_W'(QUEUE)));
   e_header_sent : assume property (@(posedge clk)
     !(rst_n && sym_done_valid && sym_done_desc.kind == SYM_HEADER && !sym_done_sent
