@@ -319,16 +319,19 @@ Detections, reception enable, power steps, output stalls and the status
 port are free. ``max_nsym`` is at most 2 and ``timeout`` at most 7, both
 fixed after reset, a header result's ``nsym`` is at most 3, the back end
 holds at most six symbols, and the detection and settings fields that do
-not steer the record order are zero. ``m_est_single`` checks that the sequencer never
-frames a capture symbol while an estimate runs.
+not steer the record order are zero. ``m_est_single`` checks that the
+sequencer never frames a capture symbol while an estimate runs.
 
-The job ``sequencer-span`` proves ``p_record_span`` with ``RECORD_SPAN`` of
-64 by PDR. It is not in ``make formal`` because it is undecided: PDR had
+The task ``span`` of ``formal/sequencer.sby`` runs ``p_record_span`` with
+``RECORD_SPAN`` of 64 under PDR. It is not in ``make formal`` because it is
+undecided: PDR had
 reached frame 29 without a result after 23 minutes, and a bounded check by
 ``abc bmc3`` had reached 28 cycles after 3 minutes, with no failure found in
-either. It is run by ``sby -f formal/sequencer.sby span``. The property runs in ``test-sva_sequencer`` with a bound of 1,600
-cycles, and the unit bounds that the models assume have no proof on the
-units themselves.
+either. It is run by
+``sby -f --prefix build/formal/sequencer formal/sequencer.sby span``. The
+property runs in ``test-sva_sequencer`` with a bound of 1,600 cycles, and
+the unit bounds that the models assume have no proof on the units
+themselves.
 
 4. Shared FIFO
 ==============
