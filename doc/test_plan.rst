@@ -372,6 +372,12 @@ simulator exits cleanly with the pass line. The tests are listed below.
    * - ``test-top-accuracy-short``
      - no-buffer
      - Five packets at the accuracy settings of Section 6.
+   * - ``test-top-low-order-q2``
+     - no-buffer
+     - A 20-symbol BPSK packet and a 3-symbol QPSK packet, both at ``Q`` = 2,
+       with the settings and stall of ``test-top-timeout``. The BPSK symbols
+       end on a partly filled beat, so its abort beat follows a partial
+       symbol.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
@@ -456,7 +462,8 @@ listed below.
    * - ``cp_stalled``
      - A gap of more than 100 cycles between beats of a packet
    * - ``cp_partial_abort``
-     - An abort beat after a partial symbol
+     - An abort beat after a symbol whose last beat is partly filled (the
+       demapper places an abort beat only between symbols)
    * - ``cp_scenario``
      - Packets of each scenario of the tests above: back to back, long back
        to back, store depth, stronger second packet, burst before a packet,
