@@ -345,8 +345,8 @@ in its testbench or in Verilator, and each was fixed as listed below.
      - Cause and fix
    * - ``header_dec``
      - The first beat of a header that followed the previous one at once was
-       lost (Section 3, nonblocking writes), so the decoder added it to the
-       old sums. The reference's certainty check used ``sort()`` (Section 3,
+       lost with its ``sop`` (Section 3, nonblocking writes), so the decoder
+       added the rest of the header to the old sums. The reference's certainty check used ``sort()`` (Section 3,
        queue sort). The valid is now dropped only by an idle cycle, and the
        sort is written out.
    * - ``pn_eq_deconv``, ``pn_eq_fade``, ``pn_eq_overflow``, ``pn_eq_skip``,
@@ -360,7 +360,10 @@ in its testbench or in Verilator, and each was fixed as listed below.
    * - ``sequencer``, ``sequencer_random_init``
      - Null packet handle in the estimator model (Section 3, localization)
 
-The runs that still fail are listed below.
+``sync_random_state``, ``top-random``, ``top-latency-buf`` and
+``top-backoff``, which failed in an earlier measurement, passed in this one
+with no change to their testbenches. The runs that still fail are listed
+below.
 
 .. list-table:: Failed runs
    :header-rows: 1
