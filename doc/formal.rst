@@ -325,9 +325,9 @@ sequencer never frames a capture symbol while an estimate runs.
 The task ``span`` of ``formal/sequencer.sby`` runs ``p_record_span`` with
 ``RECORD_SPAN`` of 64 under PDR. It is not in ``make formal`` because it is
 undecided: PDR had
-reached frame 29 without a result after 23 minutes, and a bounded check by
-``abc bmc3`` had reached 28 cycles after 3 minutes, with no failure found in
-either. It is run by
+reached frame 50 without a result after 29 minutes, as had a run with a
+bound of 120 cycles, and a bounded check by ``abc bmc3`` had reached 28
+cycles after 3 minutes, with no failure found in any of them. It is run by
 ``sby -f --prefix build/formal/sequencer formal/sequencer.sby span``. The
 property runs in ``test-sva_sequencer`` with a bound of 1,600 cycles, and
 the unit bounds that the models assume have no proof on the units
