@@ -28,7 +28,8 @@ TOP_RUNS := \
   top-stronger-second:top_nobuf:stronger_second:38 \
   top-buffered-short:top_buf:buffered_short:39 \
   top-backoff:top_nobuf:backoff:40 \
-  top-accuracy-short:top_nobuf:accuracy_short:41
+  top-accuracy-short:top_nobuf:accuracy_short:41 \
+  top-low-order-q2:top_nobuf:low_order_q2:43
 
 # Latency sweep and corner tests
 TOP_RUNS += \
