@@ -26,7 +26,8 @@ module ks_pn_eq_formal
   input logic        [ENTRY_W-1:0] release_entry,
   input logic                      traj_valid,
   input traj_t                     traj,
-  input logic                      out_ready
+  input logic                      out_ready,
+  input pilot_table_t              pilot_table
 );
 
   localparam int unsigned LOG2N = 6;
@@ -138,6 +139,7 @@ module ks_pn_eq_formal
     .static_set            (static_set),
     .ctx_state             (ctx_state),
     .occ_table             (occ_table),
+    .pilot_table           (pilot_table),
     .fft_valid             (fft_valid),
     .fft_beat              (fft_beat),
     .coef_valid            (coef_valid),

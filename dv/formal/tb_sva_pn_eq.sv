@@ -60,6 +60,7 @@ module tb_sva_pn_eq;
     .static_set     (static_set),
     .ctx_state      (ctx_state),
     .occ_table      (occ_table),
+    .pilot_table    ('0),
     .fft_valid      (fft_valid),
     .fft_beat       (fft_beat),
     .coef_valid     (coef_valid),
