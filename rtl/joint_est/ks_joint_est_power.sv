@@ -18,10 +18,13 @@ module ks_joint_est_power
 );
 
   localparam int POWER_W = 2 * SAMPLE_W;
-  localparam int PROD_W = POWER_W + COARSE_W + 1;
+  localparam int POWER_CUT = 6;
+  localparam int SCALED_W = POWER_W - POWER_CUT + 1;
+  localparam int PROD_W = SCALED_W + COARSE_W + 1;
   localparam int PAIR_W = PROD_W + 1;
   localparam int QUAD_W = PROD_W + 2;
-  localparam int DROP = COARSE_FRAC - G_FRAC;
+  localparam int LIFT = POWER_CUT > COARSE_FRAC - G_FRAC ? POWER_CUT - COARSE_FRAC + G_FRAC : 0;
+  localparam int DROP = COARSE_FRAC - G_FRAC - POWER_CUT + LIFT;
   localparam int STAGES = 6;
 
   // A product of two signals wider than 12 bits takes the parts of one
@@ -31,7 +34,7 @@ module ks_joint_est_power
   localparam int SQUARE_PART_W = SAMPLE_W + SAMPLE_LOW_W + 1;
   localparam int TWIDDLE_LOW_W = COARSE_W / 2;
   localparam int TWIDDLE_HIGH_W = COARSE_W - TWIDDLE_LOW_W;
-  localparam int PART_W = POWER_W + TWIDDLE_LOW_W + 2;
+  localparam int PART_W = SCALED_W + TWIDDLE_LOW_W + 2;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -66,21 +69,19 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   square_part_t [LANES-1:0][     1:0] square_i_q;
   square_part_t [LANES-1:0][     1:0] square_q_q;
-  coarse_t      [LANES-1:0][LAGS-1:0] twiddle_q;
+  logic         [LANES-1:0][     8:0] index_hold_q;
   logic         [      3:0]           scale;
 
   assign scale = 4'(LOG2_NMAX) - log2n;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
+      index_hold_q <= index_q;
       for (int l = 0; l < LANES; l++) begin
         square_i_q[l][0] <= sample_q[l].i * $signed({1'b0, sample_q[l].i[SAMPLE_LOW_W-1:0]});
         square_i_q[l][1] <= sample_q[l].i * $signed(sample_q[l].i[SAMPLE_W-1-:SAMPLE_HIGH_W]);
         square_q_q[l][0] <= sample_q[l].q * $signed({1'b0, sample_q[l].q[SAMPLE_LOW_W-1:0]});
         square_q_q[l][1] <= sample_q[l].q * $signed(sample_q[l].q[SAMPLE_W-1-:SAMPLE_HIGH_W]);
-        for (int d = 0; d < LAGS; d++) begin
-          twiddle_q[l][d] <= coarse_twiddle(9'((index_q[l] * 3'(d + 1)) << scale));
-        end
       end
     end
   end
@@ -88,16 +89,24 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
-  logic    [LANES-1:0][POWER_W-1:0] power_q;
-  coarse_t [LANES-1:0][   LAGS-1:0] twiddle_power_q;
+  // The products take the power rounded to SCALED_W bits. Lag 0 keeps the
+  // full power, because it sets the scale of the profile.
+  logic    [LANES-1:0][ POWER_W-1:0] power_q;
+  logic    [LANES-1:0][SCALED_W-1:0] scaled_q;
+  coarse_t [LANES-1:0][    LAGS-1:0] twiddle_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int l = 0; l < LANES; l++) begin
-        power_q[l] <= POWER_W'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
+        logic [POWER_W:0] power;
+        power = (POWER_W + 1)'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
           + (POWER_W'(square_q_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_q_q[l][0]));
+        power_q[l]  <= POWER_W'(power);
+        scaled_q[l] <= SCALED_W'((power + (POWER_W + 1)'(1 << (POWER_CUT - 1))) >> POWER_CUT);
+        for (int d = 0; d < LAGS; d++) begin
+          twiddle_q[l][d] <= coarse_twiddle(9'((index_hold_q[l] * 3'(d + 1)) << scale));
+        end
       end
-      twiddle_power_q <= twiddle_q;
     end
   end
 
@@ -114,24 +123,24 @@ module ks_joint_est_power
       for (int l = 0; l < LANES; l++) begin
         for (int d = 0; d < LAGS; d++) begin
           coarse_t factor;
-          factor = twiddle_power_q[l][d];
+          factor = twiddle_q[l][d];
           cosine_q[l][d][0] <= $signed(
-            {1'b0, power_q[l]}
+            {1'b0, scaled_q[l]}
           ) * $signed(
             {1'b0, factor.re[TWIDDLE_LOW_W-1:0]}
           );
           cosine_q[l][d][1] <= $signed(
-            {1'b0, power_q[l]}
+            {1'b0, scaled_q[l]}
           ) * $signed(
             factor.re[COARSE_W-1-:TWIDDLE_HIGH_W]
           );
           sine_q[l][d][0] <= $signed(
-            {1'b0, power_q[l]}
+            {1'b0, scaled_q[l]}
           ) * $signed(
             {1'b0, factor.im[TWIDDLE_LOW_W-1:0]}
           );
           sine_q[l][d][1] <= $signed(
-            {1'b0, power_q[l]}
+            {1'b0, scaled_q[l]}
           ) * $signed(
             factor.im[COARSE_W-1-:TWIDDLE_HIGH_W]
           );
@@ -185,8 +194,8 @@ module ks_joint_est_power
     end else if (valid_q[5]) begin
       lag[0].re <= lag[0].re + (G_W'(power_quad_q) <<< G_FRAC);
       for (int d = 0; d < LAGS; d++) begin
-        lag[d+1].re <= lag[d+1].re + G_W'(cosine_quad_q[d] >>> DROP);
-        lag[d+1].im <= lag[d+1].im - G_W'(sine_quad_q[d] >>> DROP);
+        lag[d+1].re <= lag[d+1].re + ((G_W'(cosine_quad_q[d]) <<< LIFT) >>> DROP);
+        lag[d+1].im <= lag[d+1].im - ((G_W'(sine_quad_q[d]) <<< LIFT) >>> DROP);
       end
     end
   end
