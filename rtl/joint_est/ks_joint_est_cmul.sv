@@ -7,7 +7,7 @@ module ks_joint_est_cmul
 #(
   parameter int A_W   = 18,
   parameter int B_W   = 18,
-  parameter int PARTS = 3
+  parameter int PARTS = 1
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -23,11 +23,10 @@ module ks_joint_est_cmul
   localparam int P_W = A_W + B_W + 2;
 
   // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd).
-  // Each is taken in PARTS parts of its second operand, the lower ones
-  // unsigned and the top one signed. Three parts keep the whole estimator
-  // inside the clock at the slow corner, where two parts missed on the
-  // signed high half and one part on the whole product. Fewer parts save
-  // cells where a user's own synthesis shows the slack.
+  // Each can be taken in PARTS parts of its second operand, the lower ones
+  // unsigned and the top one signed. One part meets the clock at the slow
+  // corner in the whole estimator and takes the fewest cells. More parts
+  // shorten the product stage at the cost of their registers and sums.
   localparam int PART_W = (B_W + 1) / PARTS;
   localparam int TOP_W = B_W + 1 - (PARTS - 1) * PART_W;
   localparam int PART_P_W = A_W + PART_W + 2;
