@@ -98,11 +98,11 @@ module ks_joint_est_power
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int l = 0; l < LANES; l++) begin
-        logic [POWER_W:0] power;
-        power = (POWER_W + 1)'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
+        logic [POWER_W-1:0] power;
+        power = POWER_W'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
           + (POWER_W'(square_q_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_q_q[l][0]));
-        power_q[l]  <= POWER_W'(power);
-        scaled_q[l] <= SCALED_W'((power + (POWER_W + 1)'(1 << (POWER_CUT - 1))) >> POWER_CUT);
+        power_q[l]  <= power;
+        scaled_q[l] <= SCALED_W'(((POWER_W + 1)'(power) + (POWER_W + 1)'(1 << (POWER_CUT - 1))) >> POWER_CUT);
         for (int d = 0; d < LAGS; d++) begin
           twiddle_q[l][d] <= coarse_twiddle(9'((index_hold_q[l] * 3'(d + 1)) << scale));
         end
