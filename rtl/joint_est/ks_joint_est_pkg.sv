@@ -9,7 +9,7 @@ package ks_joint_est_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned ENGINE_LANES = 16;
   localparam int unsigned LANE_BITS = 4;
-  localparam int unsigned CMUL_LATENCY = 4;
+  localparam int unsigned CMUL_LATENCY = 3;
   localparam int unsigned IN_W = 18;
   localparam int unsigned LANE_W = IN_W + 5;
   localparam int unsigned OUT_W = 26;
