@@ -27,18 +27,8 @@ module ks_joint_est_power
   localparam int DROP = COARSE_FRAC - G_FRAC - POWER_CUT + LIFT;
   localparam int STAGES = 6;
 
-  // A product of two signals wider than 12 bits takes the parts of one
-  // operand in one cycle and adds them in the next
-  localparam int SAMPLE_LOW_W = SAMPLE_W / 2;
-  localparam int SAMPLE_HIGH_W = SAMPLE_W - SAMPLE_LOW_W;
-  localparam int SQUARE_PART_W = SAMPLE_W + SAMPLE_LOW_W + 1;
-  localparam int TWIDDLE_LOW_W = COARSE_W / 2;
-  localparam int TWIDDLE_HIGH_W = COARSE_W - TWIDDLE_LOW_W;
-  localparam int PART_W = SCALED_W + TWIDDLE_LOW_W + 2;
-
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef logic signed [SQUARE_PART_W-1:0] square_part_t;
+  typedef logic signed [POWER_W-1:0] square_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
 
@@ -67,10 +57,10 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Squares and twiddles
   // ---------------------------------------------------------------------------
-  square_part_t [LANES-1:0][     1:0] square_i_q;
-  square_part_t [LANES-1:0][     1:0] square_q_q;
-  logic         [LANES-1:0][     8:0] index_hold_q;
-  logic         [      3:0]           scale;
+  square_t [LANES-1:0]      square_i_q;
+  square_t [LANES-1:0]      square_q_q;
+  logic    [LANES-1:0][8:0] index_hold_q;
+  logic    [      3:0]      scale;
 
   assign scale = 4'(LOG2_NMAX) - log2n;
 
@@ -78,10 +68,8 @@ module ks_joint_est_power
     if (valid_q[0]) begin
       index_hold_q <= index_q;
       for (int l = 0; l < LANES; l++) begin
-        square_i_q[l][0] <= sample_q[l].i * $signed({1'b0, sample_q[l].i[SAMPLE_LOW_W-1:0]});
-        square_i_q[l][1] <= sample_q[l].i * $signed(sample_q[l].i[SAMPLE_W-1-:SAMPLE_HIGH_W]);
-        square_q_q[l][0] <= sample_q[l].q * $signed({1'b0, sample_q[l].q[SAMPLE_LOW_W-1:0]});
-        square_q_q[l][1] <= sample_q[l].q * $signed(sample_q[l].q[SAMPLE_W-1-:SAMPLE_HIGH_W]);
+        square_i_q[l] <= sample_q[l].i * sample_q[l].i;
+        square_q_q[l] <= sample_q[l].q * sample_q[l].q;
       end
     end
   end
@@ -99,8 +87,7 @@ module ks_joint_est_power
     if (valid_q[1]) begin
       for (int l = 0; l < LANES; l++) begin
         logic [POWER_W-1:0] power;
-        power = POWER_W'((POWER_W'(square_i_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_i_q[l][0])
-          + (POWER_W'(square_q_q[l][1]) <<< SAMPLE_LOW_W) + POWER_W'(square_q_q[l][0]));
+        power = POWER_W'(square_i_q[l] + square_q_q[l]);
         power_q[l]  <= power;
         scaled_q[l] <= SCALED_W'(((POWER_W + 1)'(power) + (POWER_W + 1)'(1 << (POWER_CUT - 1))) >> POWER_CUT);
         for (int d = 0; d < LAGS; d++) begin
@@ -113,37 +100,17 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  part_t [LANES-1:0][LAGS-1:0][1:0] cosine_q;
-  part_t [LANES-1:0][LAGS-1:0][1:0] sine_q;
-  logic [LANES-1:0][POWER_W-1:0] power_prod_q;
+  prod_t [LANES-1:0][   LAGS-1:0] cosine_q;
+  prod_t [LANES-1:0][   LAGS-1:0] sine_q;
+  logic  [LANES-1:0][POWER_W-1:0] power_prod_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       power_prod_q <= power_q;
       for (int l = 0; l < LANES; l++) begin
         for (int d = 0; d < LAGS; d++) begin
-          coarse_t factor;
-          factor = twiddle_q[l][d];
-          cosine_q[l][d][0] <= $signed(
-            {1'b0, scaled_q[l]}
-          ) * $signed(
-            {1'b0, factor.re[TWIDDLE_LOW_W-1:0]}
-          );
-          cosine_q[l][d][1] <= $signed(
-            {1'b0, scaled_q[l]}
-          ) * $signed(
-            factor.re[COARSE_W-1-:TWIDDLE_HIGH_W]
-          );
-          sine_q[l][d][0] <= $signed(
-            {1'b0, scaled_q[l]}
-          ) * $signed(
-            {1'b0, factor.im[TWIDDLE_LOW_W-1:0]}
-          );
-          sine_q[l][d][1] <= $signed(
-            {1'b0, scaled_q[l]}
-          ) * $signed(
-            factor.im[COARSE_W-1-:TWIDDLE_HIGH_W]
-          );
+          cosine_q[l][d] <= $signed({1'b0, scaled_q[l]}) * twiddle_q[l][d].re;
+          sine_q[l][d]   <= $signed({1'b0, scaled_q[l]}) * twiddle_q[l][d].im;
         end
       end
     end
@@ -152,10 +119,6 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Lane sums
   // ---------------------------------------------------------------------------
-  function automatic pair_t joined(input part_t [1:0] parts);
-    return (PAIR_W'(parts[1]) <<< TWIDDLE_LOW_W) + PAIR_W'(parts[0]);
-  endfunction
-
   pair_t [        1:0][ LAGS-1:0] cosine_pair_q;
   pair_t [        1:0][ LAGS-1:0] sine_pair_q;
   logic  [        1:0][POWER_W:0] power_pair_q;
@@ -168,8 +131,8 @@ module ks_joint_est_power
       for (int h = 0; h < 2; h++) begin
         power_pair_q[h] <= (POWER_W + 1)'(power_prod_q[2*h]) + (POWER_W + 1)'(power_prod_q[2*h+1]);
         for (int d = 0; d < LAGS; d++) begin
-          cosine_pair_q[h][d] <= joined(cosine_q[2*h][d]) + joined(cosine_q[2*h+1][d]);
-          sine_pair_q[h][d]   <= joined(sine_q[2*h][d]) + joined(sine_q[2*h+1][d]);
+          cosine_pair_q[h][d] <= PAIR_W'(cosine_q[2*h][d]) + PAIR_W'(cosine_q[2*h+1][d]);
+          sine_pair_q[h][d]   <= PAIR_W'(sine_q[2*h][d]) + PAIR_W'(sine_q[2*h+1][d]);
         end
       end
     end

@@ -28,9 +28,6 @@ module ks_joint_est_solve
   localparam int RECIP_MIN = 256;
   localparam int RECIP_LATENCY = 6;
   localparam int SOLVE_LANES = UNKNOWNS / 2;
-  localparam int PIVOT_PARTS = 3;
-  localparam int PIVOT_PART_W = REG_W / PIVOT_PARTS;
-  localparam int PIVOT_TOP_W = REG_W - (PIVOT_PARTS - 1) * PIVOT_PART_W;
 
   // Results are Q.20, so a quotient n / det is n mant >> (exp - 5)
   localparam int TO_RESULT = 5;
@@ -44,8 +41,6 @@ module ks_joint_est_solve
     logic signed [M_W-1:0] im;
     logic signed [M_W-1:0] re;
   } m_cplx_t;
-
-  typedef logic signed [REG_W+PIVOT_PART_W:0] pivot_part_t;
 
   // ---------------------------------------------------------------------------
   // Program
@@ -507,39 +502,26 @@ module ks_joint_est_solve
       end
     end
 
-    // The pivot is real, so d x takes two real products, each in three
-    // parts of the pivot like the complex multiplier, and leaves together
-    // with y z
-    logic signed [ REG_W-1:0] pivot_q;
-    reg_cplx_t                x_q;
-    pivot_part_t              dx_re_part[   PIVOT_PARTS];
-    pivot_part_t              dx_im_part[   PIVOT_PARTS];
-    logic signed [PROD_W-1:0] dx_re_q   [CMUL_LATENCY-2];
-    logic signed [PROD_W-1:0] dx_im_q   [CMUL_LATENCY-2];
+    // The pivot is real, so d x takes two real products. Their operands wait
+    // a cycle so that the products leave together with y z.
+    logic signed [ REG_W-1:0] pivot_q        [CMUL_LATENCY-1];
+    reg_cplx_t                x_q            [CMUL_LATENCY-1];
+    logic signed [PROD_W-1:0] dx_re_q;
+    logic signed [PROD_W-1:0] dx_im_q;
 
     always_ff @(posedge clk) begin
-      pivot_q <= pivot;
-      x_q     <= fetch_x;
-
-      for (int k = 0; k < PIVOT_PARTS - 1; k++) begin
-        dx_re_part[k] <= x_q.re * $signed({1'b0, pivot_q[k*PIVOT_PART_W+:PIVOT_PART_W]});
-        dx_im_part[k] <= x_q.im * $signed({1'b0, pivot_q[k*PIVOT_PART_W+:PIVOT_PART_W]});
+      pivot_q[0] <= pivot;
+      x_q[0]     <= fetch_x;
+      for (int s = 1; s < CMUL_LATENCY - 1; s++) begin
+        pivot_q[s] <= pivot_q[s-1];
+        x_q[s]     <= x_q[s-1];
       end
-      dx_re_part[PIVOT_PARTS-1] <= x_q.re * $signed(pivot_q[REG_W-1-:PIVOT_TOP_W]);
-      dx_im_part[PIVOT_PARTS-1] <= x_q.im * $signed(pivot_q[REG_W-1-:PIVOT_TOP_W]);
-
-      dx_re_q[0] <= (PROD_W'(dx_re_part[2]) <<< (2 * PIVOT_PART_W))
-        + (PROD_W'(dx_re_part[1]) <<< PIVOT_PART_W) + PROD_W'(dx_re_part[0]);
-      dx_im_q[0] <= (PROD_W'(dx_im_part[2]) <<< (2 * PIVOT_PART_W))
-        + (PROD_W'(dx_im_part[1]) <<< PIVOT_PART_W) + PROD_W'(dx_im_part[0]);
-      for (int s = 1; s < CMUL_LATENCY - 2; s++) begin
-        dx_re_q[s] <= dx_re_q[s-1];
-        dx_im_q[s] <= dx_im_q[s-1];
-      end
+      dx_re_q <= x_q[CMUL_LATENCY-2].re * pivot_q[CMUL_LATENCY-2];
+      dx_im_q <= x_q[CMUL_LATENCY-2].im * pivot_q[CMUL_LATENCY-2];
     end
 
-    assign dx_re = dx_re_q[CMUL_LATENCY-3];
-    assign dx_im = dx_im_q[CMUL_LATENCY-3];
+    assign dx_re = dx_re_q;
+    assign dx_im = dx_im_q;
 
     ks_joint_est_cmul #(
       .A_W(REG_W),
