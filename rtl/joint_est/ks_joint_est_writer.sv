@@ -50,16 +50,6 @@ module ks_joint_est_writer
   localparam int RECIP_LATENCY = 6;
   localparam int CSI_DELAY = RECIP_LATENCY + 1;
 
-  // A product of two signals wider than 12 bits is split over two cycles.
-  // The parts of one operand are multiplied in the first and added in the
-  // next. The product with the constant ROOT_HALF is a few adders and stays
-  // in one cycle.
-  localparam int SQUARE_LOW_W = (H_W + 1) / 2;
-  localparam int SQUARE_HIGH_W = H_W - SQUARE_LOW_W;
-  localparam int SQUARE_PART_W = H_W + SQUARE_LOW_W + 1;
-  localparam int MANT_PART_W = 8;
-  localparam int CSI_PART_W = SCALED_W + MANT_PART_W;
-  localparam int ZPART_W = SUM_W + MANT_PART_W + 1;
 
   // round(2^16 / sqrt(2))
   localparam logic [16:0] ROOT_HALF = 17'd46341;
@@ -231,10 +221,8 @@ module ks_joint_est_writer
     end
   end
 
-  logic signed [SQUARE_PART_W-1:0] square_re_low [LANES];
-  logic signed [SQUARE_PART_W-1:0] square_re_high[LANES];
-  logic signed [SQUARE_PART_W-1:0] square_im_low [LANES];
-  logic signed [SQUARE_PART_W-1:0] square_im_high[LANES];
+  logic signed [     SQUARE_W-1:0] square_re     [LANES];
+  logic signed [     SQUARE_W-1:0] square_im     [LANES];
   logic signed [        SUM_W-1:0] cross_re      [LANES];
   logic signed [        SUM_W-1:0] cross_im      [LANES];
   logic        [      POWER_W-1:0] power         [LANES];
@@ -250,10 +238,8 @@ module ks_joint_est_writer
   // Squares, and conj(H') (1 + j) for the numerator
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      square_re_low[l] <= rd_data_q[l].re * $signed({1'b0, rd_data_q[l].re[SQUARE_LOW_W-1:0]});
-      square_re_high[l] <= rd_data_q[l].re * $signed(rd_data_q[l].re[H_W-1-:SQUARE_HIGH_W]);
-      square_im_low[l] <= rd_data_q[l].im * $signed({1'b0, rd_data_q[l].im[SQUARE_LOW_W-1:0]});
-      square_im_high[l] <= rd_data_q[l].im * $signed(rd_data_q[l].im[H_W-1-:SQUARE_HIGH_W]);
+      square_re[l] <= rd_data_q[l].re * rd_data_q[l].re;
+      square_im[l] <= rd_data_q[l].im * rd_data_q[l].im;
       cross_re[l] <= SUM_W'(rd_data_q[l].re) + SUM_W'(rd_data_q[l].im);
       cross_im[l] <= SUM_W'(rd_data_q[l].re) - SUM_W'(rd_data_q[l].im);
     end
@@ -262,8 +248,7 @@ module ks_joint_est_writer
   // Power of H'
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      power[l] <= (POWER_W'(square_re_high[l]) <<< SQUARE_LOW_W) + POWER_W'(square_re_low[l])
-        + (POWER_W'(square_im_high[l]) <<< SQUARE_LOW_W) + POWER_W'(square_im_low[l]);
+      power[l] <= POWER_W'(square_re[l]) + POWER_W'(square_im[l]);
     end
   end
 
@@ -308,8 +293,7 @@ module ks_joint_est_writer
   // CSI, beside the reciprocal
   // ---------------------------------------------------------------------------
   logic [  SCALED_W-1:0] csi_scaled[    LANES];
-  logic [CSI_PART_W-1:0] csi_low   [    LANES];
-  logic [CSI_PART_W-1:0] csi_high  [    LANES];
+  logic [CSI_PROD_W-1:0] csi_prod  [    LANES];
   logic [     CSI_W-1:0] csi_value [    LANES];
   logic [     CSI_W-1:0] csi_hold  [CSI_DELAY] [LANES];
   logic [           5:0] csi_pre;
@@ -333,14 +317,11 @@ module ks_joint_est_writer
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       logic [   POWER_W-1:0] cut;
-      logic [CSI_PROD_W-1:0] product;
       cut = power[l] >> csi_pre;
       csi_scaled[l] <= cut >= POWER_W'(1 << SCALED_W) ? '1 : SCALED_W'(cut);
-      csi_low[l]    <= csi_scaled[l] * energy_mant_q[MANT_PART_W-1:0];
-      csi_high[l]   <= csi_scaled[l] * energy_mant_q[15:MANT_PART_W];
-      product = (CSI_PROD_W'(csi_high[l]) << MANT_PART_W) + CSI_PROD_W'(csi_low[l]);
-      csi_value[l] <= (product >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
-                      : CSI_W'(product >> csi_post);
+      csi_prod[l]   <= csi_scaled[l] * energy_mant_q;
+      csi_value[l] <= (csi_prod[l] >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
+                      : CSI_W'(csi_prod[l] >> csi_post);
     end
     csi_hold[0] <= csi_value;
     for (int s = 1; s < CSI_DELAY; s++) csi_hold[s] <= csi_hold[s-1];
@@ -354,45 +335,42 @@ module ks_joint_est_writer
   // [2^13, 2^15).
   logic        [       15:0] mant_half[LANES];
   logic        [        5:0] exp_q    [    2] [LANES];
-  logic signed [ZPART_W-1:0] z_re_low [LANES];
-  logic signed [ZPART_W-1:0] z_re_high[LANES];
-  logic signed [ZPART_W-1:0] z_im_low [LANES];
-  logic signed [ZPART_W-1:0] z_im_high[LANES];
+  logic signed [ZPROD_W-1:0] z_re_prod[LANES];
+  logic signed [ZPROD_W-1:0] z_im_prod[LANES];
   logic signed [ZPROD_W-1:0] z_re     [LANES];
   logic signed [ZPROD_W-1:0] z_im     [LANES];
   logic signed [  BIN_W-1:0] m_re     [LANES];
   logic signed [  BIN_W-1:0] m_im     [LANES];
   logic        [SHIFT_W-1:0] m_shift  [LANES];
 
+  // The placement shift runs from -(H_FRAC - 1) to 22 for exponents up to
+  // 42, so the product is lifted by H_FRAC - 1 and shifted right only
+  localparam int LIFT = H_FRAC - 1;
+  localparam int PLACE_W = ZPROD_W + LIFT + 1;
+  localparam int RIGHT_MAX = (POWER_W + 1) / 2 + 1;
+
   function automatic logic signed [BIN_W-1:0] place(input logic signed [ZPROD_W-1:0] value,
-                                                    input logic signed [6:0] amount);
-    logic signed [ZPROD_W+15:0] moved;
-    if (amount > 0)
-      moved = ((ZPROD_W + 16)'(value) + ((ZPROD_W + 16)'(1) <<< (amount - 7'sd1))) >>> amount;
-    else if (amount == 0) moved = (ZPROD_W + 16)'(value);
-    else moved = (ZPROD_W + 16)'(value) <<< (-amount);
-    if (moved > (ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
-    if (moved < -(ZPROD_W + 16)'((1 << (BIN_W - 1)) - 1)) return BIN_W'(-((1 << (BIN_W - 1)) - 1));
+                                                    input logic [4:0] amount);
+    logic signed [PLACE_W-1:0] moved;
+    moved = PLACE_W'(value) <<< LIFT;
+    if (amount != '0) moved = moved + (PLACE_W'(1) <<< (amount - 5'd1));
+    moved = moved >>> amount;
+    if (moved > PLACE_W'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
+    if (moved < -PLACE_W'((1 << (BIN_W - 1)) - 1)) return BIN_W'(-((1 << (BIN_W - 1)) - 1));
     return BIN_W'(moved);
   endfunction
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       logic [32:0] rooted;
-      logic [MANT_PART_W:0] half_low;
-      logic [MANT_PART_W:0] half_high;
       rooted = mant[l] * ROOT_HALF;
       mant_half[l] <= 16'((rooted + 33'(1 << 15)) >> 16);
       exp_q[0][l]  <= exponent[l];
       exp_q[1][l]  <= exp_q[0][l];
-      half_low  = {1'b0, mant_half[l][MANT_PART_W-1:0]};
-      half_high = {1'b0, mant_half[l][15:MANT_PART_W]};
-      z_re_low[l]  <= num_re[NUM_DELAY-1][l] * $signed(half_low);
-      z_re_high[l] <= num_re[NUM_DELAY-1][l] * $signed(half_high);
-      z_im_low[l]  <= num_im[NUM_DELAY-1][l] * $signed(half_low);
-      z_im_high[l] <= num_im[NUM_DELAY-1][l] * $signed(half_high);
-      z_re[l]      <= (ZPROD_W'(z_re_high[l]) <<< MANT_PART_W) + ZPROD_W'(z_re_low[l]);
-      z_im[l]      <= (ZPROD_W'(z_im_high[l]) <<< MANT_PART_W) + ZPROD_W'(z_im_low[l]);
+      z_re_prod[l] <= num_re[NUM_DELAY-1][l] * $signed({1'b0, mant_half[l]});
+      z_im_prod[l] <= num_im[NUM_DELAY-1][l] * $signed({1'b0, mant_half[l]});
+      z_re[l]      <= z_re_prod[l];
+      z_im[l]      <= z_im_prod[l];
     end
   end
 
@@ -402,7 +380,7 @@ module ks_joint_est_writer
   logic signed [6:0] shift_used  [LANES];
   logic signed [6:0] right       [LANES];
   logic signed [6:0] used_q      [LANES];
-  logic signed [6:0] right_q     [LANES];
+  logic        [4:0] right_q     [LANES];
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -415,7 +393,7 @@ module ks_joint_est_writer
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       used_q[l]  <= shift_used[l];
-      right_q[l] <= right[l];
+      right_q[l] <= 5'(right[l] + 7'(LIFT));
       m_re[l]    <= place(z_re[l], right_q[l]);
       m_im[l]    <= place(z_im[l], right_q[l]);
       m_shift[l] <= SHIFT_W'(used_q[l]);
@@ -470,6 +448,12 @@ module ks_joint_est_writer
     inv_valid && !inv_wr.last |=> !inv_valid || inv_wr.beat == $past(
     inv_wr.beat
   ) + 1'b1);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_placement_check
+    a_placement_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[STAGES-3] |-> right[l] >= -7'(LIFT) && right[l] <= 7'(RIGHT_MAX));
+  end
 
   a_reciprocals_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
