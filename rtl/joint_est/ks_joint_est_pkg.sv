@@ -281,15 +281,22 @@ package ks_joint_est_pkg;
     endcase
   endfunction
 
-  // exp(+j 2 pi index / 512) in Q2.16
+  // exp(+j 2 pi index / 512) in Q2.16. Each quadrant is folded at its
+  // middle, so the two table reads cover 65 entries each.
   function automatic twiddle_t twiddle(input logic [8:0] index);
-    logic [7:0]  r;
+    logic        [     7:0] r;
+    logic        [     7:0] near;
+    logic signed [TW_W-1:0] low;
+    logic signed [TW_W-1:0] high;
     logic signed [TW_W-1:0] sine;
     logic signed [TW_W-1:0] cosine;
-    twiddle_t    result;
+    twiddle_t               result;
     r      = {1'b0, index[6:0]};
-    sine   = TW_W'(quarter_sine(r));
-    cosine = TW_W'(quarter_sine(8'd128 - r));
+    near   = index[6] ? 8'd128 - r : r;
+    low    = TW_W'(quarter_sine(near));
+    high   = TW_W'(quarter_sine(8'd128 - near));
+    sine   = index[6] ? high : low;
+    cosine = index[6] ? low : high;
     case (index[8:7])
       2'd0: begin
         result.re = cosine;
@@ -450,12 +457,18 @@ package ks_joint_est_pkg;
   // exp(+j 2 pi index / 512) in Q2.12, for sums whose errors average out
   function automatic coarse_t coarse_twiddle(input logic [8:0] index);
     logic        [         7:0] r;
+    logic        [         7:0] near;
+    logic signed [COARSE_W-1:0] low;
+    logic signed [COARSE_W-1:0] high;
     logic signed [COARSE_W-1:0] sine;
     logic signed [COARSE_W-1:0] cosine;
     coarse_t                    result;
     r      = {1'b0, index[6:0]};
-    sine   = COARSE_W'(coarse_sine(r));
-    cosine = COARSE_W'(coarse_sine(8'd128 - r));
+    near   = index[6] ? 8'd128 - r : r;
+    low    = COARSE_W'(coarse_sine(near));
+    high   = COARSE_W'(coarse_sine(8'd128 - near));
+    sine   = index[6] ? high : low;
+    cosine = index[6] ? low : high;
     case (index[8:7])
       2'd0: begin
         result.re = cosine;
