@@ -815,20 +815,140 @@ layout estimate. The workspace flops are gone, but the doubled lanes cost
 about as much as they saved. The 33 multipliers take 8,100 cells each in
 their present form, 274,000 in all.
 
-Two further steps were measured and not taken. A complex multiplier of
-three one-cycle products at the operands' widths, without the split of
-the second operand, takes 5,843 cells at 23 by 18 bits and would save
-about 70,000 cells. Lane twiddles of 14 bits (Q2.12) in the engine would
-save about 18,000 cells, but they raise the worst per-subcarrier error of
-the channel from 7.8e-4 to 9.4e-4 of the rms, against the limit of 1e-3.
+Lane twiddles of 14 bits (Q2.12) in the engine were measured and not
+taken. They would save about 18,000 cells, but they raise the worst
+per-subcarrier error of the channel from 7.8e-4 to 9.4e-4 of the rms,
+against the limit of 1e-3.
 
-The cap of 400,000 cells is therefore not met by this structure. The
-throughput of Section 6 needs 31 general complex multipliers in the engine
-and the combining, which take about 180,000 cells even at 5,843 each. The
-rest of the unit would then have to fit in about 220,000 cells, against
-about 580,000 measured for the transform's delay lines and tables, the
-sums, the power profile, the writer and the solve. The unit is over the
-250,000-cell limit of ``make pnr-joint_est`` and is not laid out.
+7.3 Sizing
+----------
+
+The redesign was then reduced in the steps of the following table. Every
+step kept the limits of ``make test-joint_est`` and
+``make test-joint_est_solve`` and was synthesized alone by
+``make synth-joint_est``. The slack is that of the layout estimate at
+96 MHz.
+
+.. list-table:: Sizing steps, flat synthesis
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Cells
+     - Registers
+     - Slack (ns)
+   * - Redesign
+     - 829,933
+     - 71,906
+     - 0.18
+   * - Power rounded by 6 bits for the lag products
+     - 816,045
+     - 71,165
+     - 0.16
+   * - Complex multiplier in two parts
+     - 796,912
+     - 68,953
+     - 0.29
+   * - Complex multiplier with whole products
+     - 783,351
+     - 66,736
+     - 0.17
+   * - Joining stage dropped, ``CMUL_LATENCY`` of 3
+     - 769,416
+     - 62,463
+     - 0.07
+   * - Whole real products in the power profile, solve and writer
+     - 751,793
+     - 60,870
+     - 0.39
+   * - Writer placement shifter limited to its range
+     - 740,530
+     - 60,862
+     - 0.22
+   * - Twiddle tables folded at the middle of each quadrant
+     - 731,854
+     - 60,901
+     - 0.07
+
+Every product is now formed whole in one cycle at its operands' widths. At
+the slow corner a 25 by 25-bit product meets the clock in one stage, so
+the parts and the stage that joined them only cost cells. The multiplier's
+shorter latency takes 8 to 9 cycles off the last pilot coefficient and 3
+off the solve at ``Q`` = 4. The counts of Sections 5.6 and 6 were measured
+before this pass. For the rows of the table of cycles to the last
+coefficient, ``make test-joint_est`` now measures 286, 284, 188, 400, 156
+and 164 cycles, and the solve takes 37 cycles at ``Q`` = 4 and 21 at ``Q``
+= 2. The power profile's lag products take the power rounded by 6 bits.
+Rounding by 8 bits also passed, but it raised the worst component error
+from 1.6e-4 to 3.1e-4 and the channel's distance from the model from -75.3
+to -71.0 dB, and 10 bits failed the test.
+
+The last step was synthesized again with every module kept
+(``make synth-joint_est SYNTH_KEEP=all``). Its cells are given in the
+following table, with the multipliers, delay-feedback stages, reciprocals
+and RAM wrappers counted in the module that holds them.
+
+.. list-table:: Cells after sizing by module
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - ``ks_joint_est_engine``
+     - 15 ``cmul``, 3 ``sdf``
+     - 217,817
+     - 26,760
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 193,275
+     - 10,815
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 83,622
+     - 5,631
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 79,003
+     - 6,441
+   * - ``ks_joint_est_power``
+     -
+     - 68,669
+     - 3,670
+   * - ``ks_joint_est_gram``
+     -
+     - 44,177
+     - 6,939
+   * - ``ks_joint_est_banks``
+     - 2, with 64 macros
+     - 31,277
+     - 11
+   * - ``ks_joint_est_feed``
+     -
+     - 12,715
+     - 648
+   * - ``ks_joint_est`` (top)
+     -
+     - 6,723
+     - 79
+   * - Total
+     -
+     - 737,278
+     - 60,994
+
+The flat run of ``make synth-joint_est`` gives 731,854 cells and 60,901
+registers, 11.9 mm2 with the macros, and meets 96 MHz by 0.07 ns by the
+layout estimate. Its worst path runs from the first-sum flag of the Gram
+taps to the tap accumulators. The 33 complex multipliers take 228,000
+cells, about 6,700 each in the engine and the combining and 9,500 in the
+solve.
+
+The cap of 400,000 cells is therefore not met. The throughput of
+Section 6 needs the 31 multipliers of the engine and the combining, about
+210,000 cells, and the rest of the unit takes about 510,000 cells in the
+transform's delay lines and tables, the sums, the power profile, the
+writer and the solve. The unit is over the 250,000-cell limit of
+``make pnr-joint_est`` and is not laid out.
 
 8. Verification
 ===============
