@@ -22,16 +22,16 @@ module ks_joint_est_cmul
   localparam int P_W = A_W + B_W + 2;
 
   // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd)
-  logic          [    1:0] en_q;
-  logic signed   [A_W-1:0] a_re_q;
-  logic signed   [A_W-1:0] a_im_q;
-  logic signed   [  A_W:0] a_sum_q;
-  logic signed   [  B_W:0] b_re_q;
-  logic signed   [  B_W:0] b_diff_q;
-  logic signed   [  B_W:0] b_sum_q;
-  logic signed   [P_W-1:0] both_q;
-  logic signed   [P_W-1:0] real_q;
-  logic signed   [P_W-1:0] imag_q;
+  logic        [    1:0] en_q;
+  logic signed [A_W-1:0] a_re_q;
+  logic signed [A_W-1:0] a_im_q;
+  logic signed [  A_W:0] a_sum_q;
+  logic signed [  B_W:0] b_re_q;
+  logic signed [  B_W:0] b_diff_q;
+  logic signed [  B_W:0] b_sum_q;
+  logic signed [P_W-1:0] both_q;
+  logic signed [P_W-1:0] real_q;
+  logic signed [P_W-1:0] imag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) en_q <= '0;

@@ -88,7 +88,7 @@ module ks_joint_est_power
       for (int l = 0; l < LANES; l++) begin
         logic [POWER_W-1:0] power;
         power = POWER_W'(square_i_q[l] + square_q_q[l]);
-        power_q[l]  <= power;
+        power_q[l] <= power;
         scaled_q[l] <= SCALED_W'(((POWER_W + 1)'(power) + (POWER_W + 1)'(1 << (POWER_CUT - 1))) >> POWER_CUT);
         for (int d = 0; d < LAGS; d++) begin
           twiddle_q[l][d] <= coarse_twiddle(9'((index_hold_q[l] * 3'(d + 1)) << scale));

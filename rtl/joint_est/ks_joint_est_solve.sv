@@ -504,8 +504,8 @@ module ks_joint_est_solve
 
     // The pivot is real, so d x takes two real products. Their operands wait
     // a cycle so that the products leave together with y z.
-    logic signed [ REG_W-1:0] pivot_q        [CMUL_LATENCY-1];
-    reg_cplx_t                x_q            [CMUL_LATENCY-1];
+    logic signed [ REG_W-1:0] pivot_q [CMUL_LATENCY-1];
+    reg_cplx_t                x_q     [CMUL_LATENCY-1];
     logic signed [PROD_W-1:0] dx_re_q;
     logic signed [PROD_W-1:0] dx_im_q;
 

@@ -221,15 +221,15 @@ module ks_joint_est_writer
     end
   end
 
-  logic signed [     SQUARE_W-1:0] square_re     [LANES];
-  logic signed [     SQUARE_W-1:0] square_im     [LANES];
-  logic signed [        SUM_W-1:0] cross_re      [LANES];
-  logic signed [        SUM_W-1:0] cross_im      [LANES];
-  logic        [      POWER_W-1:0] power         [LANES];
+  logic signed [SQUARE_W-1:0] square_re [LANES];
+  logic signed [SQUARE_W-1:0] square_im [LANES];
+  logic signed [   SUM_W-1:0] cross_re  [LANES];
+  logic signed [   SUM_W-1:0] cross_im  [LANES];
+  logic        [ POWER_W-1:0] power     [LANES];
 
   // The workspace read lands late in the cycle, so it is registered before
   // the squares
-  h_cplx_t     [        LANES-1:0] rd_data_q;
+  h_cplx_t     [   LANES-1:0] rd_data_q;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) rd_data_q[l] <= rd_data[l];
@@ -240,8 +240,8 @@ module ks_joint_est_writer
     for (int l = 0; l < LANES; l++) begin
       square_re[l] <= rd_data_q[l].re * rd_data_q[l].re;
       square_im[l] <= rd_data_q[l].im * rd_data_q[l].im;
-      cross_re[l] <= SUM_W'(rd_data_q[l].re) + SUM_W'(rd_data_q[l].im);
-      cross_im[l] <= SUM_W'(rd_data_q[l].re) - SUM_W'(rd_data_q[l].im);
+      cross_re[l]  <= SUM_W'(rd_data_q[l].re) + SUM_W'(rd_data_q[l].im);
+      cross_im[l]  <= SUM_W'(rd_data_q[l].re) - SUM_W'(rd_data_q[l].im);
     end
   end
 
@@ -316,10 +316,10 @@ module ks_joint_est_writer
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      logic [   POWER_W-1:0] cut;
+      logic [POWER_W-1:0] cut;
       cut = power[l] >> csi_pre;
       csi_scaled[l] <= cut >= POWER_W'(1 << SCALED_W) ? '1 : SCALED_W'(cut);
-      csi_prod[l]   <= csi_scaled[l] * energy_mant_q;
+      csi_prod[l] <= csi_scaled[l] * energy_mant_q;
       csi_value[l] <= (csi_prod[l] >> csi_post) > CSI_PROD_W'(16'hffff) ? 16'hffff
                       : CSI_W'(csi_prod[l] >> csi_post);
     end
