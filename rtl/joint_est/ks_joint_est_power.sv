@@ -23,8 +23,7 @@ module ks_joint_est_power
   localparam int PROD_W = SCALED_W + COARSE_W + 1;
   localparam int PAIR_W = PROD_W + 1;
   localparam int QUAD_W = PROD_W + 2;
-  localparam int LIFT = POWER_CUT > COARSE_FRAC - G_FRAC ? POWER_CUT - COARSE_FRAC + G_FRAC : 0;
-  localparam int DROP = COARSE_FRAC - G_FRAC - POWER_CUT + LIFT;
+  localparam int DROP = COARSE_FRAC - G_FRAC - POWER_CUT;
   localparam int STAGES = 6;
 
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -55,7 +54,7 @@ module ks_joint_est_power
   end
 
   // ---------------------------------------------------------------------------
-  // Squares and twiddles
+  // Squares
   // ---------------------------------------------------------------------------
   square_t [LANES-1:0]      square_i_q;
   square_t [LANES-1:0]      square_q_q;
@@ -75,7 +74,7 @@ module ks_joint_est_power
   end
 
   // ---------------------------------------------------------------------------
-  // Power
+  // Power and twiddles
   // ---------------------------------------------------------------------------
   // The products take the power rounded to SCALED_W bits. Lag 0 keeps the
   // full power, because it sets the scale of the profile.
@@ -157,8 +156,8 @@ module ks_joint_est_power
     end else if (valid_q[5]) begin
       lag[0].re <= lag[0].re + (G_W'(power_quad_q) <<< G_FRAC);
       for (int d = 0; d < LAGS; d++) begin
-        lag[d+1].re <= lag[d+1].re + ((G_W'(cosine_quad_q[d]) <<< LIFT) >>> DROP);
-        lag[d+1].im <= lag[d+1].im - ((G_W'(sine_quad_q[d]) <<< LIFT) >>> DROP);
+        lag[d+1].re <= lag[d+1].re + G_W'(cosine_quad_q[d] >>> DROP);
+        lag[d+1].im <= lag[d+1].im - G_W'(sine_quad_q[d] >>> DROP);
       end
     end
   end
@@ -166,6 +165,10 @@ module ks_joint_est_power
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if (DROP < 0) begin : g_parameter_check
+    $error("ks_joint_est_power: POWER_CUT must not exceed COARSE_FRAC - G_FRAC");
+  end
+
   // verilator lint_off SYNCASYNCNET
   a_lag0_real :
   assert property (@(posedge clk) disable iff (!rst_n) lag[0].im == '0);
