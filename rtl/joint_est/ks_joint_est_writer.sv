@@ -344,7 +344,7 @@ module ks_joint_est_writer
   logic        [SHIFT_W-1:0] m_shift  [LANES];
 
   // The placement shift runs from -(H_FRAC - 1) to 22 for exponents up to
-  // 42, so the product is lifted by H_FRAC - 1 and shifted right only
+  // 42, so the product is lifted by H_FRAC - 1 bits and shifted right only.
   localparam int LIFT = H_FRAC - 1;
   localparam int PLACE_W = ZPROD_W + LIFT + 1;
   localparam int RIGHT_MAX = (POWER_W + 1) / 2 + 1;
