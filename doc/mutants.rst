@@ -270,7 +270,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M15
      - ``joint_est``
-     - ``ks_joint_est_power.sv:49``
+     - ``ks_joint_est_power.sv:41``
      - ``assign idle = ~|valid_q & ~in_valid;``
      - ``assign idle = ~|valid_q | ~in_valid;``
      - ``joint_est``
@@ -473,7 +473,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M44
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:482``
+     - ``ks_joint_est_solve.sv:477``
      - ``else if (issue) pc <= pc + 1'b1;``
      - ``else if (issue) pc <= pc - 1'b1;``
      - ``joint_est``
