@@ -465,8 +465,8 @@ reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
 lower lane, loaded in reverse order, removes 3 and 2. Each lane then
 solves its 2 x 2 block in closed form with one reciprocal of the
 determinant. At ``Q = 2`` the upper lane does the closed form alone. It
-takes 40 cycles at ``Q = 4`` and 23 at ``Q = 2`` from ``start`` to
-``done`` with ``CMUL_LATENCY`` at 4, as the unit testbench reports. The
+takes 37 cycles at ``Q = 4`` and 21 at ``Q = 2`` from ``start`` to
+``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports. The
 schedule of Section 6 allows 50 and 24.
 
 5.7 Writer interface
@@ -563,7 +563,8 @@ pilots, and about 352 with 32 pilots, because the CPE of 32 pilots takes 8
 cycles more. That setting sizes the unit. The other rows keep the budgets
 of the first implementation. The planned counts with the solve at its
 limit, and the counts that ``make test-joint_est`` measures, are given
-below.
+below. The planned counts take the complex multiplier at 4 cycles, one more
+than now, so they are one or two cycles high.
 
 .. list-table:: Cycles to the last coefficient
    :header-rows: 1
@@ -584,7 +585,7 @@ below.
      - 29
      - 71
      - 311
-     - 295
+     - 286
      - 352
    * - 512, 4, 64, 32 in one class
      - 82
@@ -593,7 +594,7 @@ below.
      - 29
      - 71
      - 311
-     - 293
+     - 284
      - 352
    * - 512, 2, 64, 16
      - 46
@@ -602,7 +603,7 @@ below.
      - 21
      - 71
      - 205
-     - 196
+     - 188
      - 320
    * - 512, 4, 128, 32
      - 106
@@ -611,7 +612,7 @@ below.
      - 49
      - 83
      - 427
-     - 409
+     - 400
      - 750
    * - 64, 4, 16, 8
      - 42
@@ -620,7 +621,7 @@ below.
      - 14
      - 39
      - 179
-     - 165
+     - 156
      - 200
    * - 64, 4, 16, 16 in one class
      - 42
@@ -629,7 +630,7 @@ below.
      - 14
      - 51
      - 191
-     - 173
+     - 164
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
