@@ -5,7 +5,7 @@
 module tb_ram;
 
   localparam int CYCLES = 20000;
-  localparam int CHECKS = 7;
+  localparam int CHECKS = 8;
 
   logic clk;
   logic run;
@@ -66,6 +66,17 @@ module tb_ram;
   );
 
   ram_2p_check #(
+    .WIDTH (24),
+    .DEPTH (80),
+    .MACROS(0)
+  ) u_2p_partial (
+    .clk   (clk),
+    .run   (run),
+    .errors(errors[7]),
+    .reads (reads[7])
+  );
+
+  ram_2p_check #(
     .WIDTH (32),
     .DEPTH (1536),
     .MACROS(2)
@@ -113,6 +124,22 @@ module tb_ram;
   );
 
   // ---------------------------------------------------------------------------
+  // Reads past the end
+  // ---------------------------------------------------------------------------
+  logic guard_start;
+  logic guard_done;
+  int   guard_errors;
+
+  ram_guard_check #(
+    .DEPTH(80)
+  ) u_guard (
+    .clk   (clk),
+    .start (guard_start),
+    .errors(guard_errors),
+    .done  (guard_done)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   int total_errors;
@@ -120,15 +147,18 @@ module tb_ram;
   initial begin
     run         = 1'b0;
     model_start = 1'b0;
+    guard_start = 1'b0;
     repeat (4) @(posedge clk);
     model_start = 1'b1;
     wait (model_done);
+    guard_start = 1'b1;
+    wait (guard_done);
     run = 1'b1;
     repeat (CYCLES) @(posedge clk);
     run = 1'b0;
     repeat (4) @(posedge clk);
 
-    total_errors = model_errors;
+    total_errors = model_errors + guard_errors;
     for (int c = 0; c < CHECKS; c++) begin
       total_errors += errors[c];
       if (reads[c] < CYCLES / 8) begin

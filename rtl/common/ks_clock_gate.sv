@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_clock_gate.sv
-// Latch-based clock gate model
+// Clock gate, kit cell or latch model
 // =============================================================================
 module ks_clock_gate (
   input  logic clk_i,
@@ -9,6 +9,22 @@ module ks_clock_gate (
   output logic clk_o
 );
 
+`ifdef SYNTHESIS
+
+  // The kit's integrated gate with its test enable, so that synthesis times
+  // the enable against the clock as a gating check and builds no latch
+  sg13g2_slgcp_1 u_cell (
+    .CLK (clk_i),
+    .GATE(en_i),
+    .SCE (test_i),
+    .GCLK(clk_o)
+  );
+
+`else
+
+  // ---------------------------------------------------------------------------
+  // Latch model
+  // ---------------------------------------------------------------------------
   logic enable_latched;
 
   always_latch begin
@@ -16,6 +32,8 @@ module ks_clock_gate (
   end
 
   assign clk_o = clk_i & enable_latched;
+
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -5,30 +5,41 @@
 module ks_ram_1p
   import ks_ram_pkg::*;
 #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 256
+  parameter int  WIDTH = $bits(word_t),
+  parameter type T     = logic [WIDTH-1:0],
+  parameter int  DEPTH = 256
 ) (
   input  logic                     clk,
   input  logic                     en,
   input  logic                     we,
   input  logic [$clog2(DEPTH)-1:0] addr,
-  input  logic [        WIDTH-1:0] wdata,
-  output logic [        WIDTH-1:0] rdata
+  input  T                         wdata,
+  output T                         rdata
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_W = $bits(T);
 
-  if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
+  if (WORD_W * DEPTH <= FLOP_BITS) begin : g_flops
 
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [WIDTH-1:0] array   [DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    T array     [DEPTH];
+    T read_word;
+    T rdata_q;
+
+    // An address past the last entry reads zero. Without the guard the netlist
+    // of a depth that is not a power of two would return an arbitrary word.
+    if (DEPTH < 2 ** ADDR_W) begin : g_read_guard
+      assign read_word = int'(addr) < DEPTH ? array[addr] : '0;
+    end else begin : g_read_full
+      assign read_word = array[addr];
+    end
 
     always_ff @(posedge clk) begin
       if (en && we) array[addr] <= wdata;
-      if (en && !we) rdata_q <= array[addr];
+      if (en && !we) rdata_q <= read_word;
     end
 
     assign rdata = rdata_q;
@@ -38,11 +49,11 @@ module ks_ram_1p
     // -------------------------------------------------------------------------
     // Macro tiling
     // -------------------------------------------------------------------------
-    localparam int KIND = pick_macro(WIDTH, DEPTH, 1'b0);
+    localparam int KIND = pick_macro(WORD_W, DEPTH, 1'b0);
     localparam int MACRO_W = width_1p(KIND);
     localparam int MACRO_DEPTH = depth_1p(KIND);
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int COLUMNS = tiles(WIDTH, MACRO_W);
+    localparam int COLUMNS = tiles(WORD_W, MACRO_W);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
@@ -91,7 +102,7 @@ module ks_ram_1p
       if (en && !we) read_row_q <= row;
     end
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    assign rdata = T'(row_rdata[read_row_q][WORD_W-1:0]);
 
   end
 

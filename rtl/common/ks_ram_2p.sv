@@ -5,31 +5,42 @@
 module ks_ram_2p
   import ks_ram_pkg::*;
 #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 256
+  parameter int  WIDTH = $bits(word_t),
+  parameter type T     = logic [WIDTH-1:0],
+  parameter int  DEPTH = 256
 ) (
   input  logic                     clk,
   input  logic                     we,
   input  logic [$clog2(DEPTH)-1:0] waddr,
-  input  logic [        WIDTH-1:0] wdata,
+  input  T                         wdata,
   input  logic                     re,
   input  logic [$clog2(DEPTH)-1:0] raddr,
-  output logic [        WIDTH-1:0] rdata
+  output T                         rdata
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_W = $bits(T);
 
-  if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
+  if (WORD_W * DEPTH <= FLOP_BITS) begin : g_flops
 
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [WIDTH-1:0] array   [DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    T array     [DEPTH];
+    T read_word;
+    T rdata_q;
+
+    // An address past the last entry reads zero. Without the guard the netlist
+    // of a depth that is not a power of two would return an arbitrary word.
+    if (DEPTH < 2 ** ADDR_W) begin : g_read_guard
+      assign read_word = int'(raddr) < DEPTH ? array[raddr] : '0;
+    end else begin : g_read_full
+      assign read_word = array[raddr];
+    end
 
     always_ff @(posedge clk) begin
       if (we) array[waddr] <= wdata;
-      if (re) rdata_q <= array[raddr];
+      if (re) rdata_q <= read_word;
     end
 
     assign rdata = rdata_q;
@@ -39,11 +50,11 @@ module ks_ram_2p
     // -------------------------------------------------------------------------
     // Macro tiling
     // -------------------------------------------------------------------------
-    localparam int KIND = pick_macro(WIDTH, DEPTH, 1'b1);
+    localparam int KIND = pick_macro(WORD_W, DEPTH, 1'b1);
     localparam int MACRO_W = width_2p(KIND);
     localparam int MACRO_DEPTH = depth_2p(KIND);
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int COLUMNS = tiles(WIDTH, MACRO_W);
+    localparam int COLUMNS = tiles(WORD_W, MACRO_W);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
@@ -98,7 +109,7 @@ module ks_ram_2p
       if (re) read_row_q <= read_row;
     end
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    assign rdata = T'(row_rdata[read_row_q][WORD_W-1:0]);
 
   end
 

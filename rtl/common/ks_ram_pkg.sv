@@ -7,6 +7,9 @@ package ks_ram_pkg;
   // Arrays up to this size stay in flops
   localparam int FLOP_BITS = 4096;
 
+  // Default word of the RAM and FIFO wrappers
+  typedef logic [31:0] word_t;
+
   // ---------------------------------------------------------------------------
   // Macro kinds
   // ---------------------------------------------------------------------------
