@@ -50,8 +50,11 @@ KIT_TIE_HIGH    := sg13g2_tiehi L_HI
 KIT_TIE_LOW     := sg13g2_tielo L_LO
 KIT_PORT_BUFFER := sg13g2_buf_1
 
-# The layout platform bars these cells as well
-KIT_DONT_USE := sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2
+# The clock-gate wrapper places the kit's integrated gate under synthesis.
+# The Liberty marks it dont_use, so it is freed for that one instance.
+KIT_CLOCK_GATE := sg13g2_slgcp_1
+KIT_DONT_USE   := sg13g2_lgcp_1 sg13g2_sighold sg13g2_dfrbp_2
+KIT_CELL_PORTS := syn/sg13g2_cells.v
 
 filelist = rtl/ks_ofdm_rx_$(1).f
 toplevel = ks_ofdm_rx_$(1)
@@ -123,7 +126,8 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 # Elaboration for synthesis
 # -----------------------------------------------------------------------------
 # The SRAM models hold no logic under synthesis, so the macros stay instances
-# as the clock gate does.
+# as the clock gate does. The kit cell inside the clock gate is declared by
+# its ports alone.
 elab:
 	@$(call run_steps,elab,$(ELAB_STEPS))
 
@@ -131,7 +135,7 @@ $(ELAB_STEPS): elab-%:
 	@$(call require,$(SYNTH))
 	@$(call require,$(PYTHON))
 	@$(call check_list,$(call filelist,$*))
-	@$(call run_elab,$*,$(call filelist,$*),$(call toplevel,$*),$(CLOCK_GATE) $(SRAM_MACROS))
+	@$(call run_elab,$*,$(call filelist,$*),$(call toplevel,$*),$(CLOCK_GATE) $(SRAM_MACROS),$(KIT_CELL_PORTS))
 
 # -----------------------------------------------------------------------------
 # Tests
