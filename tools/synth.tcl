@@ -18,8 +18,9 @@ set settings [dict create \
   lef         {} \
   list        {} \
   blackbox    {} \
-  dont_use    {}]
-set repeated {liberty lef list blackbox dont_use}
+  dont_use    {} \
+  use         {}]
+set repeated {liberty lef list blackbox dont_use use}
 
 if {[llength $argv] % 2 != 0} {
   error "options come in pairs: -name value"
@@ -94,6 +95,11 @@ set_thread_count [dict get $settings threads]
 if {[llength [dict get $settings dont_use]] > 0} {
   set_dont_use [dict get $settings dont_use]
 }
+
+# Cells that the Liberty bars but the source places, such as the clock gate
+if {[llength [dict get $settings use]] > 0} {
+  unset_dont_use [dict get $settings use]
+}
 if {[dict get $settings tie_high] ne "" && [dict get $settings tie_low] ne ""} {
   set_tie_cells -high [dict get $settings tie_high] -low [dict get $settings tie_low]
 }
@@ -114,7 +120,8 @@ foreach module [dict get $settings blackbox] {
 read_rtl {*}$read_options {*}$sources
 read_sdc [dict get $settings sdc]
 
-synthesize
+# The inner stages guide the equivalence check and leave the netlist as it is
+synthesize -stages $out/stages
 
 # -----------------------------------------------------------------------------
 # Reports

@@ -20,12 +20,15 @@ run_sim = mkdir -p $(BUILD)/test && \
 # registers from random values
 random_state = --two-state=random:$(1) --two-state-module $(2)
 
-# $(call run_elab,NAME,FILELIST,TOP,BLACKBOXES): whole-design read with the
-# chip rules. The run record, not the log, gives the verdict.
+# $(call run_elab,NAME,FILELIST,TOP,BLACKBOXES[,CELLS]): whole-design read
+# with the chip rules. CELLS are files that declare the ports of kit cells,
+# because the lint reads no Liberty. The run record, not the log, gives the
+# verdict.
 ELAB_RULES := --rules chip --no-latches
 
 run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
   $(SYNTH) --run-record $(BUILD)/elab/$(1).json lint --top $(3) $(ELAB_RULES) \
+    $(foreach file,$(5),--ours $(file)) $(if $(strip $(5)),--empty-blackboxes) \
     $(foreach box,$(4),--blackbox $(box)) -f $(2) > $(BUILD)/elab/$(1).log 2>&1; \
   rc=$$?; cat $(BUILD)/elab/$(1).log; \
   python3 tools/run_record.py $(BUILD)/elab/$(1).json $$rc elab-$(1)
@@ -33,8 +36,8 @@ run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
 # $(call run_synth,NAME,TOP,LISTS,SDC,DIR): synthesis and timing of one top
 # at the slow corner. The kit comes from the Makefile (KIT_SLOW_CELLS, then
 # KIT_SLOW_MACROS, KIT_TECH_LEF, KIT_MACROS as black boxes, KIT_DONT_USE,
-# KIT_TIE_HIGH, KIT_TIE_LOW, KIT_PORT_BUFFER). The summary, not the log,
-# gives the verdict.
+# KIT_CLOCK_GATE, KIT_TIE_HIGH, KIT_TIE_LOW, KIT_PORT_BUFFER). The summary,
+# not the log, gives the verdict.
 SYNTH_THREADS ?= $(shell nproc)
 
 run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
@@ -45,6 +48,7 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
     -lef $(KIT_TECH_LEF) \
     $(foreach box,$(KIT_MACROS),-blackbox $(box)) \
     $(foreach cell,$(KIT_DONT_USE),-dont_use $(cell)) \
+    $(foreach cell,$(KIT_CLOCK_GATE),-use $(cell)) \
     -tie_high "$(KIT_TIE_HIGH)" -tie_low "$(KIT_TIE_LOW)" \
     -port_buffer $(KIT_PORT_BUFFER) > $(5)/synth.log 2>&1; \
   rc=$$?; grep -E '^(ERROR|Warning)' $(5)/synth.log | head -n 20; \
