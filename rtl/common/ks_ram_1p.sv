@@ -29,11 +29,22 @@ module ks_ram_1p
     T read_word;
     T rdata_q;
 
-    // An address past the last entry reads zero. Without the guard the netlist
-    // of a depth that is not a power of two would return an arbitrary word.
-    if (DEPTH < 2 ** ADDR_W) begin : g_read_guard
-      assign read_word = int'(addr) < DEPTH ? array[addr] : '0;
-    end else begin : g_read_full
+    // A depth that is not a power of two is read through a table padded with
+    // zero words, so that every address is defined. A read of the array itself
+    // past its end would give x in simulation and any value in the netlist.
+    if (DEPTH < 2 ** ADDR_W) begin : g_padded
+      T padded[2**ADDR_W];
+
+      for (genvar e = 0; e < 2 ** ADDR_W; e++) begin : g_entry
+        if (e < DEPTH) begin : g_stored
+          assign padded[e] = array[e];
+        end else begin : g_zero
+          assign padded[e] = '0;
+        end
+      end
+
+      assign read_word = padded[addr];
+    end else begin : g_whole
       assign read_word = array[addr];
     end
 
