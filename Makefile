@@ -35,9 +35,13 @@ RECEIVER_SDC  := syn/ks_ofdm_rx.sdc
 LAYOUT_CONFIG := syn/config.mk
 SYNTH_STEPS   := $(addprefix synth-,$(UNITS) $(BUILDS))
 PNR_STEPS     := $(addprefix pnr-,$(UNITS))
+PNR_BUILDS    := $(addprefix pnr-,$(BUILDS))
 
 # Larger units take too long to lay out alone
 PNR_MAX_CELLS ?= 250000
+
+# Wall-clock limit in seconds of the layout of a whole build
+PNR_TIME_LIMIT ?= 3600
 
 # Slow-corner kit for synthesis, macros after the cells
 PDK_ROOT        ?= /opt/pdk
@@ -71,7 +75,7 @@ FORMAL_STEPS := $(addprefix formal-,$(FORMAL_JOBS))
 
 .PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \
         $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS)) \
-        synth pnr $(SYNTH_STEPS) $(PNR_STEPS) formal $(FORMAL_STEPS)
+        synth pnr $(SYNTH_STEPS) $(PNR_STEPS) $(PNR_BUILDS) formal $(FORMAL_STEPS)
 
 .DEFAULT_GOAL := all
 
@@ -219,7 +223,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@$(call run_synth,synth-$*,$(call toplevel,$*),$(call filelist,$*),$(RECEIVER_SDC),$(SYN_DIR)/$*)
 
 pnr:
-	@$(call run_steps,pnr,$(PNR_STEPS))
+	@$(call run_steps,pnr,$(PNR_STEPS) pnr-nobuf)
 
 $(PNR_STEPS): pnr-%: synth-%
 	@$(call require,$(ROUTER))
@@ -229,6 +233,124 @@ $(PNR_STEPS): pnr-%: synth-%
 	  echo "FAIL pnr-$*"; exit 1; \
 	fi
 	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*)
+
+# A whole build is far over the unit limit, so it is tried under a time limit
+# instead, with the same configuration and the receiver constraints
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	@$(call require,$(ROUTER))
+	@$(call need_file,$(call build_netlist,$*),pnr-$*)
+	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*,$(PNR_TIME_LIMIT))
+
+# -----------------------------------------------------------------------------
+# Gate-level checks and power, release checks, not part of CI
+# -----------------------------------------------------------------------------
+# equiv-<unit> proves the synthesized and the routed netlist of a unit equal to
+# its RTL, and equiv-<build> the synthesized netlist of a build. The netlists
+# come from earlier synth and pnr runs, and a missing one fails the step.
+EQUIV_DIR   := $(BUILD)/equiv
+GATE_DIR    := $(BUILD)/gate
+POWER_DIR   := $(BUILD)/power
+EQUIV_STEPS := $(addprefix equiv-,$(UNITS) $(BUILDS))
+
+# The framer's core clock is the gated clock at the top
+unit_clocks    = clk $(if $(filter derot_framer,$(1)),clk_core)
+routed_netlist = $(SYN_DIR)/pnr/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v
+build_netlist  = $(SYN_DIR)/$(1)/$(call toplevel,$(1)).v
+
+# Cells without logic that layout adds
+KIT_EMPTY_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
+                   sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
+
+equiv:
+	@$(call run_steps,equiv,$(EQUIV_STEPS))
+
+$(addprefix equiv-,$(UNITS)): equiv-%:
+	@$(call require,$(EQUIV))
+	@status=0; \
+	( $(call run_equiv,equiv-$*-synth,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(SYN_DIR)/$*/ks_$*.v,$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-synth,$(call unit_clocks,$*)) ) || status=1; \
+	( $(call run_equiv,equiv-$*-routed,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(call routed_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-routed,$(call unit_clocks,$*)) ) || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL equiv-$*"; exit 1; fi; \
+	echo "PASS equiv-$*"
+
+$(addprefix equiv-,$(BUILDS)): equiv-%:
+	@$(call require,$(EQUIV))
+	@$(call run_equiv,equiv-$*,$(call toplevel,$*),$(call filelist,$*),$(call build_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*,clk)
+
+# The netlist of a build runs in the simulator with the kit's cell models and
+# the SRAM models, from unknown register values and without cell delays.
+KIT_CELL_MODELS := $(KIT_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                   $(KIT_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_MODELS      = $(shell grep 'ks_sram_models/' rtl/common/common.f)
+GATE_SIM_STEPS   := $(addprefix gate-sim-,$(BUILDS))
+GATE_RESET_STEPS := $(addprefix gate-reset-,$(BUILDS))
+
+gate_define = $(if $(filter buf,$(1)),+define+KS_TB_BUFFERED)
+gate_inputs = -nospecify $(call gate_define,$(1)) $(KIT_CELL_MODELS) $(GATE_MODELS) $(call build_netlist,$(1))
+
+# $(call need_file,FILE,STEP): stop unless the file exists
+need_file = if [ ! -f $(1) ]; then echo "  $(1) not found"; echo "FAIL $(2)"; exit 1; fi
+
+$(GATE_SIM_STEPS): BUILD := $(BUILD)/gate
+$(GATE_SIM_STEPS): gate-sim-%:
+	@$(call need_file,$(call build_netlist,$*),gate-sim-$*)
+	@$(call run_sim,gate-sim-$*,dv/gate/top.f,tb_top,22,+test=smoke $(call gate_inputs,$*))
+
+$(GATE_RESET_STEPS): BUILD := $(BUILD)/gate
+$(GATE_RESET_STEPS): gate-reset-%:
+	@$(call need_file,$(call build_netlist,$*),gate-reset-$*)
+	@$(call run_sim,gate-reset-$*,dv/gate/reset.f,tb_gate_reset,7,$(call gate_inputs,$*))
+
+# Power of the no-buffer build at the typical corner, from the activity of its
+# synthesized netlist in the simulator over the two scenarios of tb_power
+STA             ?= sta
+POWER_BUILD     := nobuf
+POWER_LIMIT     := 15
+POWER_SCENARIOS := idle active
+POWER_STEPS     := $(addprefix power-,$(POWER_SCENARIOS))
+
+KIT_TYP_CELLS   := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+KIT_TYP_MACROS   = $(foreach macro,$(KIT_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
+KIT_FAST_CELLS  := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+KIT_FAST_MACROS  = $(foreach macro,$(KIT_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_fast_1p32V_m55C.lib)
+
+power:
+	@( $(call run_steps,power activity,$(POWER_STEPS)) ); status=$$?; \
+	$(PYTHON) syn/power_summary.py $(POWER_DIR) $(POWER_LIMIT) || status=1; \
+	exit $$status
+
+$(POWER_STEPS): BUILD := $(BUILD)/gate
+$(POWER_STEPS): power-%:
+	@$(call require,$(STA))
+	@$(call need_file,$(call build_netlist,$(POWER_BUILD)),power-$*)
+	@rm -rf $(POWER_DIR)/$* && mkdir -p $(POWER_DIR)/$*
+	@$(call run_sim,power-$*,dv/gate/power.f,tb_power,11,+scenario=$* \
+	  +dump=$(POWER_DIR)/$*/activity.vcd $(call gate_inputs,$(POWER_BUILD)))
+	@POWER_TOP=$(call toplevel,$(POWER_BUILD)) POWER_NETLIST=$(call build_netlist,$(POWER_BUILD)) \
+	  POWER_SDC=$(RECEIVER_SDC) POWER_LIBS="$(KIT_TYP_CELLS) $(KIT_TYP_MACROS)" \
+	  POWER_VCD=$(POWER_DIR)/$*/activity.vcd POWER_SCOPE=tb_power/u_dut POWER_OUT=$(POWER_DIR)/$* \
+	  $(STA) -no_splash -exit syn/power.tcl > $(POWER_DIR)/$*/sta.log 2>&1 || \
+	  { tail -n 5 $(POWER_DIR)/$*/sta.log; echo "FAIL power-$* (report_power)"; exit 1; }
+	@rm -f $(POWER_DIR)/$*/activity.vcd
+	@echo "PASS power-$*"
+
+# The enable of every kit clock gate is timed for setup and hold at the slow
+# and the fast corner
+GATING_STEPS := $(addprefix gating-,$(BUILDS))
+
+$(GATING_STEPS): gating-%:
+	@$(call require,$(STA))
+	@$(call need_file,$(call build_netlist,$*),gating-$*)
+	@mkdir -p $(GATE_DIR)
+	@GATING_TOP=$(call toplevel,$*) GATING_NETLIST=$(call build_netlist,$*) \
+	  GATING_SDC=$(RECEIVER_SDC) GATING_CELL=$(KIT_CLOCK_GATE) \
+	  GATING_SLOW_LIBS="$(KIT_SLOW_CELLS) $(KIT_SLOW_MACROS)" \
+	  GATING_FAST_LIBS="$(KIT_FAST_CELLS) $(KIT_FAST_MACROS)" \
+	  $(STA) -no_splash -exit syn/gating.tcl > $(GATE_DIR)/gating-$*.txt 2>&1 || \
+	  { tail -n 5 $(GATE_DIR)/gating-$*.txt; echo "FAIL gating-$*"; exit 1; }
+	@$(PYTHON) syn/power_summary.py --gating $(GATE_DIR)/gating-$*.txt gating-$*
+
+.PHONY: equiv $(EQUIV_STEPS) $(GATE_SIM_STEPS) $(GATE_RESET_STEPS) power $(POWER_STEPS) \
+        $(GATING_STEPS)
 
 # -----------------------------------------------------------------------------
 # Formatting report, not part of CI

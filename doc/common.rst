@@ -24,7 +24,7 @@ active-low asynchronous reset.
    * - ``ks_reset_sync``
      - Reset synchronizer, asynchronous assertion and two-flop release
    * - ``ks_clock_gate``
-     - Latch-based clock gate
+     - Clock gate, the PDK's integrated gate under synthesis
    * - ``ks_fifo``
      - Valid-ready FIFO in flops
    * - ``ks_ram_1p``
@@ -63,9 +63,11 @@ rising edge of ``clk`` at which ``rst_ni`` is high.
 3. Clock gate
 =============
 
-``ks_clock_gate`` has the ports below. It is the behavioural model of an
-integrated clock gate and is the one module that synthesis lint treats as a
-black box.
+``ks_clock_gate`` has the ports below. Under synthesis (``SYNTHESIS``
+defined) it places the PDK's integrated clock gate ``sg13g2_slgcp_1``, with
+``en_i`` on ``GATE`` and ``test_i`` on the test enable ``SCE``. In
+simulation it is a latch model of the same cell. The elaboration check
+treats the wrapper as a black box.
 
 .. list-table:: ks_clock_gate ports
    :header-rows: 1
@@ -90,6 +92,12 @@ The enable (``en_i`` or ``test_i``) is latched while ``clk_i`` is low, so a
 rising edge of ``clk_i`` passes when the enable was high just before it.
 The enable must be known at every rising edge, so it must come from state
 that is reset before the clock starts.
+
+In the netlist the enable arrives at ``GATE`` through a setup and a hold
+check against the rising clock edge of the cell, so the gating check is
+timed as an ordinary path end at the slow and at the fast corner
+(``make gating-nobuf``, ``make gating-buf``). ``test_i`` comes from the
+``test_mode`` port, which the constraints declare a false path.
 
 4. FIFO
 =======
@@ -136,8 +144,30 @@ taken holds its data on either side.
 5.1 Ports and timing
 --------------------
 
-The two wrappers have the ports below. Both take ``WIDTH`` (default 32) and
-``DEPTH`` (default 256) and have an address of ``$clog2(DEPTH)`` bits.
+The two wrappers take the parameters below and have an address of
+``$clog2(DEPTH)`` bits.
+
+.. list-table:: RAM wrapper parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Kind
+     - Function
+   * - ``WIDTH``
+     - int
+     - Word width of the default word type, default ``$bits(ks_ram_pkg::word_t)`` (32)
+   * - ``T``
+     - type
+     - Word type of ``wdata`` and ``rdata``, default ``logic [WIDTH-1:0]``
+   * - ``DEPTH``
+     - int
+     - Words, default 256
+
+The array and the macro choice follow ``$bits(T)``. An instance that gives
+``WIDTH`` alone gets a plain vector of that width, and one that gives ``T``
+need not give ``WIDTH``. A packed struct can be stored as it is.
+
+The wrappers have the ports below.
 
 .. list-table:: RAM wrapper ports
    :header-rows: 1
@@ -160,7 +190,15 @@ A read returns its word on ``rdata`` in the cycle after the read, and
 ``rdata``. In ``ks_ram_2p`` a read and a write of the same address in one
 cycle are not allowed, and an assertion catches them. A read of another
 address in the cycle of a write returns the stored word. Addresses at or
-above ``DEPTH`` are not allowed either. The array has no reset.
+above ``DEPTH`` are not allowed either, and an assertion catches them in
+simulation. The array has no reset.
+
+A flop array whose depth is not a power of two (80 words in the joint
+estimator) is read through a table of ``2**$clog2(DEPTH)`` entries whose
+entries past the end are zero. Every address therefore reads a defined word
+in the netlist, and the table adds no flops. A read past the end of the
+array itself would give x in simulation and an arbitrary word after
+synthesis.
 
 5.2 Mapping
 -----------
@@ -363,6 +401,9 @@ error, and the assertions of the modules are active throughout.
      - The same at a 20-bit input and a 12-bit mantissa
    * - ``test-ram``
      - Random reads and writes with read-latency and hold checks on flop
-       sizes and on macro sizes tiled in depth, in width and with a depth that
-       is not a power of two, the macro counts chosen, and directed checks of
-       the models' write-through, bit masks and port collision
+       sizes (one with 80 words) and on macro sizes tiled in depth, in width
+       and with a depth that is not a power of two, the macro counts chosen,
+       directed checks of the models' write-through, bit masks and port
+       collision, and reads of both wrappers at 80 words with a struct word
+       type, every address in range returning its word and every address past
+       the end returning zero with the range assertions turned off

@@ -1,6 +1,6 @@
 # =============================================================================
 # config.mk
-# Layout of one unit by the stock flow
+# Layout of a unit or a build by the stock flow
 # =============================================================================
 
 # UNIT names the unit and UNIT_DIR its synthesis folder, which holds the
@@ -11,8 +11,18 @@ PDK_ROOT ?= /opt/pdk
 ifeq ($(UNIT),)
   $(error UNIT is not set)
 endif
-ifeq ($(wildcard $(UNIT_DIR)/ks_$(UNIT).v),)
-  $(error no netlist $(UNIT_DIR)/ks_$(UNIT).v)
+
+# A build of the whole receiver (nobuf, buf) takes the receiver constraints
+ifneq ($(filter nobuf buf,$(UNIT)),)
+  TOP_NAME := ks_ofdm_rx_$(UNIT)
+  TOP_SDC  := ks_ofdm_rx.sdc
+else
+  TOP_NAME := ks_$(UNIT)
+  TOP_SDC  := ks_unit.sdc
+endif
+
+ifeq ($(wildcard $(UNIT_DIR)/$(TOP_NAME).v),)
+  $(error no netlist $(UNIT_DIR)/$(TOP_NAME).v)
 endif
 
 # -----------------------------------------------------------------------------
@@ -20,11 +30,11 @@ endif
 # -----------------------------------------------------------------------------
 export PLATFORM        = ihp-sg13g2
 export DESIGN_NICKNAME = $(UNIT)
-export DESIGN_NAME     = ks_$(UNIT)
+export DESIGN_NAME     = $(TOP_NAME)
 
-export SYNTH_NETLIST_FILES = $(UNIT_DIR)/ks_$(UNIT).v
+export SYNTH_NETLIST_FILES = $(UNIT_DIR)/$(TOP_NAME).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
-export SDC_FILE            = $(SYN_HOME)ks_unit.sdc
+export SDC_FILE            = $(SYN_HOME)$(TOP_SDC)
 
 export CORNERS = slow fast
 
@@ -77,6 +87,15 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 40 40
 export PDN_TCL           = $(SYN_HOME)pdn.tcl
 export PRE_FLOORPLAN_TCL = $(SYN_HOME)floorplan.tcl
+
+# -----------------------------------------------------------------------------
+# Cells
+# -----------------------------------------------------------------------------
+# The platform bars both integrated clock gates from its own synthesis. The
+# netlist places sg13g2_slgcp_1 for the receiver's clock gates, and the cell
+# has its LEF, GDS and Liberty in the kit, so the list here leaves it out. The
+# platform appends to the list, so only an override replaces it.
+override export DONT_USE_CELLS = sg13g2_lgcp_1 sg13g2_sighold sg13g2_dfrbp_2
 
 # -----------------------------------------------------------------------------
 # Repair and finish
