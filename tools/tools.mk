@@ -57,17 +57,75 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
 # $(call synth_table,DIRS): the figures of earlier synthesis runs
 synth_table = python3 tools/synth_summary.py --table $(1)
 
-# $(call run_pnr,NAME,UNIT,CONFIG,SYNTH_DIR,DIR): layout of one synthesized
-# unit by the stock flow on the router. The flow's metrics and the wiring
+# $(call run_pnr,NAME,UNIT,CONFIG,SYNTH_DIR,DIR[,SECONDS]): layout of one
+# synthesized unit or build by the stock flow on the router. The flow's metrics and the wiring
 # check of the hook give the verdict.
 FLOW_HOME   ?= /opt/orfs/flow
 ROUTER_EXE   = $(shell command -v $(ROUTER))
 PNR_THREADS ?= $(shell nproc)
 
+# $(6), when given, stops the flow after that many seconds (exit 124), and
+# the last stage that it finished is named.
 run_pnr = rm -rf $(5) && mkdir -p $(5) && start=$$(date +%s); \
-  ( cd $(5) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+  ( cd $(5) && MAKEFLAGS= $(if $(6),timeout $(6)) $(MAKE) -f $(FLOW_HOME)/Makefile \
       DESIGN_CONFIG=$(abspath $(3)) UNIT=$(2) UNIT_DIR=$(abspath $(4)) \
       OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_THREADS) \
       POST_DETAIL_ROUTE_TCL=$(abspath tools/route_check.tcl) ) > $(5)/flow.log 2>&1; \
   rc=$$?; echo "  flow took $$(( $$(date +%s) - start )) s, log in $(5)/flow.log"; \
+  if [ $$rc -eq 124 ]; then \
+    echo "  stopped after $(6) s, last stage finished:" \
+      "$$(ls -t $(5)/results/*/$(2)/base/*.odb 2> /dev/null | head -n 1 | xargs -r basename)"; \
+  fi; \
   python3 tools/pnr_summary.py $(5) $(2) $$rc $(1)
+
+# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS): proof that a
+# netlist equals its RTL. The reference is written from the RTL with the
+# macros as boxes, and the inner stages of synthesis guide the search. The
+# checker refuses inputs in its working folder, so they go one folder below.
+# Only exit 0 passes, and an undecided proof (exit 2) fails.
+EQUIV_BUDGET  ?= 3600
+EQUIV_THREADS ?= 2
+
+equiv_job = \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+    "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$(2)'" \
+    "verilog_design2_top: '$(2)'" \
+    "liberty_files: ['$(KIT_SLOW_CELLS)']" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: [$(call quoted_list,$(7))]" \
+    $(if $(word 2,$(7)),"control_rule: off") \
+    "ignored_cells: [$(call quoted_list,$(KIT_EMPTY_CELLS))]" \
+    "hints: ['in/stages']" \
+    "budget_wall_s: $(EQUIV_BUDGET)" \
+    "threads: $(EQUIV_THREADS)" \
+    "report_json: 'report.json'" \
+    "log_file: 'check.log'"
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+quoted_list = $(subst $(space),$(comma)$(space),$(strip $(foreach item,$(1),'$(item)')))
+
+run_equiv = rm -rf $(6) && mkdir -p $(6)/in && \
+  for input in $(4) $(5); do \
+    if [ ! -e $$input ]; then echo "  $$input not found"; echo "FAIL $(1)"; exit 1; fi; \
+  done; \
+  cp $(4) $(6)/in/net.v && cp -r $(5) $(6)/in/stages && \
+  $(call equiv_job,$(1),$(2),$(3),$(4),$(5),$(6),$(7)) > $(6)/job.yaml && \
+  if ! $(SYNTH) ref --top $(2) --lib $(KIT_SLOW_CELLS) \
+      $(foreach box,$(KIT_MACROS),--blackbox $(box)) --findings $(6)/in/findings.txt \
+      -o $(6)/in/ref.v $(foreach list,$(3),-f $(list)) > $(6)/ref.log 2>&1; then \
+    tail -n 5 $(6)/ref.log; echo "FAIL $(1) (no reference)"; exit 1; \
+  fi; \
+  start=$$(date +%s); \
+  ( cd $(6) && $(EQUIV) --config job.yaml ) > $(6)/equiv.log 2>&1; \
+  rc=$$?; \
+  echo "  took $$(( $$(date +%s) - start )) s, log in $(6)/equiv.log"; \
+  sed -n 's/^.*Verdict: /  /p' $(6)/equiv.log | cut -c 1-160; \
+  if [ $$rc -ne 0 ]; then echo "FAIL $(1) (exit $$rc)"; exit 1; fi; \
+  echo "PASS $(1)"
