@@ -380,6 +380,35 @@ by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
 The Verilator builds are made by ``make top-verilator``. The design
 testbench binary takes the test name as ``+test=NAME``.
 
+The gate-level checks below run the synthesized netlist of a build in the
+simulator with the PDK's cell models, without cell delays and from unknown
+register values. They are release checks outside ``make test`` and CI, and
+their results are given in ``syn/README.rst``.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Build
+     - Content
+   * - ``gate-sim-nobuf``, ``gate-sim-buf``
+     - both
+     - The smoke test of ``test-top-smoke`` on the netlist (``dv/gate/top.f``).
+   * - ``gate-reset-nobuf``, ``gate-reset-buf``
+     - both
+     - 16 cycles of reset with every input known, then 400 idle cycles.
+       ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_status_tvalid``,
+       ``pready``, ``pslverr``, ``irq`` and ``rf_gain`` must be known in the
+       last reset cycle and in every cycle after it (``tb_gate_reset``).
+   * - ``power``
+     - no-buffer
+     - Activity for ``report_power`` over two windows of ``tb_power``: idle
+       listening for 6,000 cycles after 2,048 cycles of settling, and one
+       period of 64-QAM packets at ``N`` = 512, ``C`` = 64, ``Q`` = 2 at the
+       minimum gap, from the start of the second packet to the start of the
+       third.
+
 6. Accuracy
 ===========
 

@@ -40,6 +40,17 @@ def read_power(folder):
     return groups
 
 
+def read_annotation(folder):
+    counts = {}
+    for line in read_text(os.path.join(folder, "annotation.txt")).splitlines():
+        words = line.split()
+        if len(words) == 2 and words[1].isdigit():
+            counts[words[0]] = int(words[1])
+    if counts.get("vcd", 0) == 0:
+        raise ValueError(f"no pin takes its activity from the dump in {folder}/annotation.txt")
+    return counts
+
+
 def read_units(folder):
     rows = []
     lines = read_text(os.path.join(folder, "units.txt")).splitlines()
@@ -60,13 +71,15 @@ def power_summary(power_dir, limit):
     for scenario in SCENARIOS:
         folder = os.path.join(power_dir, scenario)
         try:
+            annotation = read_annotation(folder)
             groups = read_power(folder)
             units[scenario] = read_units(folder)
         except (OSError, ValueError) as error:
             problems.append(f"{scenario}: {error}")
             continue
         totals[scenario] = groups["Total"][3]
-        print(f"  {scenario:<7} total {groups['Total'][3] * 1e3:9.3f} mW")
+        print(f"  {scenario:<7} total {groups['Total'][3] * 1e3:9.3f} mW, pins from the dump"
+              f" {annotation['vcd']}, without activity {annotation.get('unannotated', 0)}")
         for group in GROUPS[:-1]:
             internal, switching, leakage, total = groups[group]
             if total > 0.0:
