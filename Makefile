@@ -313,8 +313,12 @@ KIT_TYP_MACROS   = $(foreach macro,$(KIT_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(ma
 KIT_FAST_CELLS  := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 KIT_FAST_MACROS  = $(foreach macro,$(KIT_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_fast_1p32V_m55C.lib)
 
+# POWER_JOBS runs the two scenarios side by side
+POWER_JOBS ?= 1
+
 power:
-	@( $(call run_steps,power activity,$(POWER_STEPS)) ); status=$$?; \
+	@$(MAKE) --no-print-directory -k -j$(POWER_JOBS) --output-sync=target $(POWER_STEPS); \
+	status=$$?; \
 	$(PYTHON) syn/power_summary.py $(POWER_DIR) $(POWER_LIMIT) || status=1; \
 	exit $$status
 

@@ -30,36 +30,41 @@ report_activity_annotation > $out/annotation.txt
 # Reports
 # -----------------------------------------------------------------------------
 report_power > $out/power.txt
-report_power -highest_power_instances 25 > $out/highest.txt
 
-# Registers and macros carry their source names, so power is summed by the
-# unit that a name starts with. Cells that synthesis named itself are counted
-# apart, because their unit cannot be told from the name.
+# Registers and macros keep their source names, so their power is summed by
+# the unit that a name starts with. Cells that synthesis named itself cannot
+# be assigned to a unit, and the group table of power.txt holds them.
 set scene [sta::cmd_scene]
 set sums [dict create]
-foreach cell [get_cells *] {
+set cells [concat [all_registers -cells] [get_cells * -filter "ref_name =~ RM_IHPSG13_*"]]
+foreach cell $cells {
   set name [get_full_name $cell]
-  if {[regexp {^u_rx\.(u_[A-Za-z0-9_]+)} $name -> unit]} {
-  } elseif {[string match {_*_} $name]} {
-    set unit "(unnamed)"
-  } else {
+  if {![regexp {^u_rx\.(u_[A-Za-z0-9_]+)} $name -> unit]} {
     set unit "(top)"
   }
-  lassign [sta::instance_power $cell $scene] internal switching leakage total
-  if {![dict exists $sums $unit]} {
-    dict set sums $unit {0 0.0 0.0 0.0 0.0}
+  if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} {
+    set kind macros
+  } else {
+    set kind registers
   }
-  lassign [dict get $sums $unit] count sum_internal sum_switching sum_leakage sum_total
-  dict set sums $unit [list [expr {$count + 1}] [expr {$sum_internal + $internal}] \
+  set key "$unit $kind"
+  lassign [sta::instance_power $cell $scene] internal switching leakage total
+  if {![dict exists $sums $key]} {
+    dict set sums $key {0 0.0 0.0 0.0 0.0}
+  }
+  lassign [dict get $sums $key] count sum_internal sum_switching sum_leakage sum_total
+  dict set sums $key [list [expr {$count + 1}] [expr {$sum_internal + $internal}] \
     [expr {$sum_switching + $switching}] [expr {$sum_leakage + $leakage}] \
     [expr {$sum_total + $total}]]
 }
 
 set handle [open $out/units.txt w]
-puts $handle [format "%-24s %9s %12s %12s %12s %12s" unit cells internal switching leakage total]
-foreach unit [lsort [dict keys $sums]] {
-  lassign [dict get $sums $unit] count internal switching leakage total
-  puts $handle [format "%-24s %9d %12.4e %12.4e %12.4e %12.4e" $unit $count $internal \
-    $switching $leakage $total]
+puts $handle [format "%-20s %-10s %9s %12s %12s %12s %12s" unit kind cells internal switching \
+  leakage total]
+foreach key [lsort [dict keys $sums]] {
+  lassign $key unit kind
+  lassign [dict get $sums $key] count internal switching leakage total
+  puts $handle [format "%-20s %-10s %9d %12.4e %12.4e %12.4e %12.4e" $unit $kind $count \
+    $internal $switching $leakage $total]
 }
 close $handle

@@ -56,9 +56,9 @@ def read_units(folder):
     lines = read_text(os.path.join(folder, "units.txt")).splitlines()
     for line in lines[1:]:
         words = line.split()
-        if len(words) != 6:
+        if len(words) != 7:
             raise ValueError(f"unparsed line in {folder}/units.txt: {line}")
-        rows.append((words[0], int(words[1]), float(words[5])))
+        rows.append((f"{words[0]} {words[1]}", int(words[2]), float(words[6])))
     if not rows:
         raise ValueError(f"no units in {folder}/units.txt")
     return rows
@@ -94,10 +94,10 @@ def power_summary(power_dir, limit):
             print(f"  idle is {ratio:.1f}% of active, target at most {limit:g}%")
             if ratio > limit:
                 problems.append(f"idle is {ratio:.1f}% of active, over {limit:g}%")
-        print("  power by unit in mW, idle and active")
+        print("  registers and macros by unit, idle and active power in mW")
         active = {name: total for name, _, total in units["active"]}
         for name, cells, total in units["idle"]:
-            print(f"    {name:<24} {cells:>9} cells {total * 1e3:9.3f} {active.get(name, 0.0) * 1e3:9.3f}")
+            print(f"    {name:<30} {cells:>7} {total * 1e3:9.3f} {active.get(name, 0.0) * 1e3:9.3f}")
 
     for problem in problems:
         print(f"  {problem}")

@@ -65,7 +65,7 @@ module tb_power;
   // activity is averaged over the whole dump
   task automatic open_window();
     $dumpfile(dump_file);
-    $dumpvars(0, u_dut);
+    $dumpvars(1, u_dut);
     window_start = bus.cycle;
   endtask
 
@@ -119,9 +119,6 @@ module tb_power;
       pkt.modulation = MOD_QAM64;
       pkt.q          = 2;
       pkt.nsym       = ACTIVE_SYMBOLS;
-      pkt.chan_len   = 16;
-      pkt.flat       = 1'b0;
-      pkt.decay      = 8.0;
       pkt.snr_db     = 35.0;
       pkt.cfo_hz     = 40.0e3;
       pkt.gap        = MIN_GAP;
