@@ -65,7 +65,7 @@ module tb_power;
   // activity is averaged over the whole dump
   task automatic open_window();
     $dumpfile(dump_file);
-    $dumpvars(1, u_dut);
+    $dumpvars(0, u_dut);
     window_start = bus.cycle;
   endtask
 
