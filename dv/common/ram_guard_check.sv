@@ -14,23 +14,25 @@ module ram_guard_check #(
   localparam int ADDR_W = $clog2(DEPTH);
 
   typedef struct packed {
-    logic [3:0]  tag;
+    logic [3:0]        tag;
     logic signed [9:0] re;
     logic signed [9:0] im;
   } word_t;
 
-  logic              en_1p;
-  logic              we_1p;
-  logic [ADDR_W-1:0] addr_1p;
-  word_t             wdata_1p;
-  word_t             rdata_1p;
+  localparam int WORD_W = $bits(word_t);
 
-  logic              we_2p;
-  logic [ADDR_W-1:0] waddr_2p;
-  word_t             wdata_2p;
-  logic              re_2p;
-  logic [ADDR_W-1:0] raddr_2p;
-  word_t             rdata_2p;
+  logic               en_1p;
+  logic               we_1p;
+  logic  [ADDR_W-1:0] addr_1p;
+  word_t              wdata_1p;
+  word_t              rdata_1p;
+
+  logic               we_2p;
+  logic  [ADDR_W-1:0] waddr_2p;
+  word_t              wdata_2p;
+  logic               re_2p;
+  logic  [ADDR_W-1:0] raddr_2p;
+  word_t              rdata_2p;
 
   ks_ram_1p #(
     .T    (word_t),
@@ -98,9 +100,8 @@ module ram_guard_check #(
     raddr_2p = '0;
     wait (start);
 
-    if ($bits(u_ram_1p.g_flops.rdata_q) != $bits(word_t) ||
-        $bits(u_ram_2p.g_flops.rdata_q) != $bits(word_t)) begin
-      $error("ram_guard: the flop arrays do not hold the word type");
+    if (u_ram_1p.WORD_W != WORD_W || u_ram_2p.WORD_W != WORD_W) begin
+      $error("ram_guard: the wrappers do not take the word type");
       errors++;
     end
 

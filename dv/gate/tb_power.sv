@@ -86,10 +86,10 @@ module tb_power;
   // Reception is enabled with the energy gate at its programmed threshold and
   // only noise reaches the input
   task automatic idle(ks_tb_env env);
-    ks_tb_pkt_cfg    none[$];
-    expect_e         outcomes[$];
-    ks_tb_packet     sent[$];
-    ks_tb_channel    channel;
+    ks_tb_pkt_cfg none    [$];
+    expect_e      outcomes[$];
+    ks_tb_packet  sent    [$];
+    ks_tb_channel channel;
 
     env.configure(env.new_cfg(512, 64, 8, 16, 16));
     channel = env.compose(none, 0, IDLE_SETTLE + IDLE_WINDOW + 1024, sent);
@@ -108,10 +108,10 @@ module tb_power;
   // second packet to the start of the third, so it holds one whole period of
   // packet and gap after the pipeline has filled.
   task automatic active(ks_tb_env env);
-    ks_tb_pkt_cfg    list[$];
-    expect_e         outcomes[$];
-    ks_tb_packet     sent[$];
-    ks_tb_channel    channel;
+    ks_tb_pkt_cfg list    [$];
+    expect_e      outcomes[$];
+    ks_tb_packet  sent    [$];
+    ks_tb_channel channel;
 
     env.configure(env.new_cfg(512, 64, 8, 16, 16));
     for (int p = 0; p < ACTIVE_PACKETS; p++) begin

@@ -6,7 +6,7 @@ module ks_ram_2p
   import ks_ram_pkg::*;
 #(
   parameter int  WIDTH = $bits(word_t),
-  parameter type T     = logic [WIDTH-1:0],
+  parameter type T     = logic         [WIDTH-1:0],
   parameter int  DEPTH = 256
 ) (
   input  logic                     clk,
