@@ -36,9 +36,16 @@ report_power > $out/power.txt
 # be assigned to a unit, and the group table of power.txt holds them.
 set scene [sta::cmd_scene]
 set sums [dict create]
-set cells [concat [all_registers -cells] [get_cells * -filter "ref_name =~ RM_IHPSG13_*"]]
-foreach cell $cells {
-  set name [get_full_name $cell]
+# all_registers also returns the macros, which have clock pins, so each cell
+# is taken once by its name
+set seen [dict create]
+foreach cell [all_registers -cells] {
+  dict set seen [get_full_name $cell] $cell
+}
+foreach cell [get_cells * -filter "ref_name =~ RM_IHPSG13_*"] {
+  dict set seen [get_full_name $cell] $cell
+}
+dict for {name cell} $seen {
   if {![regexp {^u_rx\.(u_[A-Za-z0-9_]+)} $name -> unit]} {
     set unit "(top)"
   }
