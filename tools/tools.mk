@@ -20,6 +20,10 @@ run_sim = mkdir -p $(BUILD)/test && \
   if ! grep -q "TEST PASSED" $(BUILD)/test/$(1).log; then echo "FAIL $(1) (no pass line)"; exit 1; fi; \
   echo "PASS $(1)"
 
+# Simulator options for a netlist with the PDK's cell models: no cell delays
+# or timing checks
+SIM_NETLIST_OPTIONS := -nospecify
+
 # $(call random_state,SEED,MODULE): simulator options that start MODULE's
 # registers from random values
 random_state = --two-state=random:$(1) --two-state-module $(2)
