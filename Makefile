@@ -285,7 +285,7 @@ GATE_SIM_STEPS   := $(addprefix gate-sim-,$(BUILDS))
 GATE_RESET_STEPS := $(addprefix gate-reset-,$(BUILDS))
 
 gate_define = $(if $(filter buf,$(1)),+define+KS_TB_BUFFERED)
-gate_inputs = -nospecify $(call gate_define,$(1)) $(KIT_CELL_MODELS) $(GATE_MODELS) $(call build_netlist,$(1))
+gate_inputs = $(SIM_NETLIST_OPTIONS) $(call gate_define,$(1)) $(KIT_CELL_MODELS) $(GATE_MODELS) $(call build_netlist,$(1))
 
 # $(call need_file,FILE,STEP): stop unless the file exists
 need_file = if [ ! -f $(1) ]; then echo "  $(1) not found"; echo "FAIL $(2)"; exit 1; fi
