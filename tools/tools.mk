@@ -8,24 +8,35 @@ SYNTH      ?= gatesyn
 ROUTER     ?= laypnr
 EQUIV      ?= eqcheck
 
-# $(call run_sim,NAME,FILELIST,TOP,SEED[,EXTRA]): one self-checking simulation
+# $(call run_sim,NAME,FILELIST,TOP,SEED[,EXTRA]): one self-checking simulation.
+# SIM_THREADS, when set, caps the threads of the simulator.
+SIM_THREADS ?=
+
 run_sim = mkdir -p $(BUILD)/test && \
-  $(SIM) sim -f $(2) --top $(3) --seed $(4) $(5) > $(BUILD)/test/$(1).log 2>&1; \
+  $(SIM) sim -f $(2) --top $(3) --seed $(4) $(if $(SIM_THREADS),--threads $(SIM_THREADS)) $(5) \
+    > $(BUILD)/test/$(1).log 2>&1; \
   rc=$$?; tail -n 5 $(BUILD)/test/$(1).log; \
   if [ $$rc -ne 0 ]; then echo "FAIL $(1) (exit $$rc)"; exit 1; fi; \
   if ! grep -q "TEST PASSED" $(BUILD)/test/$(1).log; then echo "FAIL $(1) (no pass line)"; exit 1; fi; \
   echo "PASS $(1)"
 
+# Simulator options for a netlist with the PDK's cell models: no cell delays
+# or timing checks
+SIM_NETLIST_OPTIONS := -nospecify
+
 # $(call random_state,SEED,MODULE): simulator options that start MODULE's
 # registers from random values
 random_state = --two-state=random:$(1) --two-state-module $(2)
 
-# $(call run_elab,NAME,FILELIST,TOP,BLACKBOXES): whole-design read with the
-# chip rules. The run record, not the log, gives the verdict.
+# $(call run_elab,NAME,FILELIST,TOP,BLACKBOXES[,CELLS]): whole-design read
+# with the chip rules. CELLS are files that declare the ports of kit cells,
+# because the lint reads no Liberty. The run record, not the log, gives the
+# verdict.
 ELAB_RULES := --rules chip --no-latches
 
 run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
   $(SYNTH) --run-record $(BUILD)/elab/$(1).json lint --top $(3) $(ELAB_RULES) \
+    $(foreach file,$(5),--ours $(file)) $(if $(strip $(5)),--empty-blackboxes) \
     $(foreach box,$(4),--blackbox $(box)) -f $(2) > $(BUILD)/elab/$(1).log 2>&1; \
   rc=$$?; cat $(BUILD)/elab/$(1).log; \
   python3 tools/run_record.py $(BUILD)/elab/$(1).json $$rc elab-$(1)
@@ -33,8 +44,8 @@ run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
 # $(call run_synth,NAME,TOP,LISTS,SDC,DIR): synthesis and timing of one top
 # at the slow corner. The kit comes from the Makefile (KIT_SLOW_CELLS, then
 # KIT_SLOW_MACROS, KIT_TECH_LEF, KIT_MACROS as black boxes, KIT_DONT_USE,
-# KIT_TIE_HIGH, KIT_TIE_LOW, KIT_PORT_BUFFER). The summary, not the log,
-# gives the verdict.
+# KIT_CLOCK_GATE, KIT_TIE_HIGH, KIT_TIE_LOW, KIT_PORT_BUFFER). The summary,
+# not the log, gives the verdict.
 SYNTH_THREADS ?= $(shell nproc)
 
 # SYNTH_KEEP=all keeps every module for a breakdown by module
@@ -48,6 +59,7 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
     -lef $(KIT_TECH_LEF) \
     $(foreach box,$(KIT_MACROS),-blackbox $(box)) \
     $(foreach cell,$(KIT_DONT_USE),-dont_use $(cell)) \
+    $(foreach cell,$(KIT_CLOCK_GATE),-use $(cell)) \
     -tie_high "$(KIT_TIE_HIGH)" -tie_low "$(KIT_TIE_LOW)" \
     -port_buffer $(KIT_PORT_BUFFER) $(if $(SYNTH_KEEP),-keep "$(SYNTH_KEEP)") > $(5)/synth.log 2>&1; \
   rc=$$?; grep -E '^(ERROR|Warning)' $(5)/synth.log | head -n 20; \
@@ -56,17 +68,75 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
 # $(call synth_table,DIRS): the figures of earlier synthesis runs
 synth_table = python3 tools/synth_summary.py --table $(1)
 
-# $(call run_pnr,NAME,UNIT,CONFIG,SYNTH_DIR,DIR): layout of one synthesized
-# unit by the stock flow on the router. The flow's metrics and the wiring
+# $(call run_pnr,NAME,UNIT,CONFIG,SYNTH_DIR,DIR[,SECONDS]): layout of one
+# synthesized unit or build by the stock flow on the router. The flow's metrics and the wiring
 # check of the hook give the verdict.
 FLOW_HOME   ?= /opt/orfs/flow
 ROUTER_EXE   = $(shell command -v $(ROUTER))
 PNR_THREADS ?= $(shell nproc)
 
+# $(6), when given, stops the flow after that many seconds (exit 124), and
+# the last stage that it finished is named.
 run_pnr = rm -rf $(5) && mkdir -p $(5) && start=$$(date +%s); \
-  ( cd $(5) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+  ( cd $(5) && MAKEFLAGS= $(if $(6),timeout $(6)) $(MAKE) -f $(FLOW_HOME)/Makefile \
       DESIGN_CONFIG=$(abspath $(3)) UNIT=$(2) UNIT_DIR=$(abspath $(4)) \
       OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_THREADS) \
       POST_DETAIL_ROUTE_TCL=$(abspath tools/route_check.tcl) ) > $(5)/flow.log 2>&1; \
   rc=$$?; echo "  flow took $$(( $$(date +%s) - start )) s, log in $(5)/flow.log"; \
+  if [ $$rc -eq 124 ]; then \
+    echo "  stopped after $(6) s, last stage finished:" \
+      "$$(ls -t $(5)/results/*/$(2)/base/*.odb 2> /dev/null | head -n 1 | xargs -r basename)"; \
+  fi; \
   python3 tools/pnr_summary.py $(5) $(2) $$rc $(1)
+
+# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS): proof that a
+# netlist equals its RTL. The reference is written from the RTL with the
+# macros as boxes, and the inner stages of synthesis guide the search. The
+# checker refuses inputs in its working folder, so they go one folder below.
+# Only exit 0 passes, and an undecided proof (exit 2) fails.
+EQUIV_BUDGET  ?= 3600
+EQUIV_THREADS ?= 2
+
+equiv_job = \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+    "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$(2)'" \
+    "verilog_design2_top: '$(2)'" \
+    "liberty_files: ['$(KIT_SLOW_CELLS)']" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: [$(call quoted_list,$(7))]" \
+    $(if $(word 2,$(7)),"control_rule: off") \
+    "ignored_cells: [$(call quoted_list,$(KIT_EMPTY_CELLS))]" \
+    "hints: ['in/stages']" \
+    "budget_wall_s: $(EQUIV_BUDGET)" \
+    "threads: $(EQUIV_THREADS)" \
+    "report_json: 'report.json'" \
+    "log_file: 'check.log'"
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+quoted_list = $(subst $(space),$(comma)$(space),$(strip $(foreach item,$(1),'$(item)')))
+
+run_equiv = rm -rf $(6) && mkdir -p $(6)/in && \
+  for input in $(4) $(5); do \
+    if [ ! -e $$input ]; then echo "  $$input not found"; echo "FAIL $(1)"; exit 1; fi; \
+  done; \
+  cp $(4) $(6)/in/net.v && cp -r $(5) $(6)/in/stages && \
+  $(call equiv_job,$(1),$(2),$(3),$(4),$(5),$(6),$(7)) > $(6)/job.yaml && \
+  if ! $(SYNTH) ref --top $(2) --lib $(KIT_SLOW_CELLS) \
+      $(foreach box,$(KIT_MACROS),--blackbox $(box)) --findings $(6)/in/findings.txt \
+      -o $(6)/in/ref.v $(foreach list,$(3),-f $(list)) > $(6)/ref.log 2>&1; then \
+    tail -n 5 $(6)/ref.log; echo "FAIL $(1) (no reference)"; exit 1; \
+  fi; \
+  start=$$(date +%s); \
+  ( cd $(6) && $(EQUIV) --config job.yaml ) > $(6)/equiv.log 2>&1; \
+  rc=$$?; \
+  echo "  took $$(( $$(date +%s) - start )) s, log in $(6)/equiv.log"; \
+  sed -n 's/^.*Verdict: /  /p' $(6)/equiv.log | cut -c 1-160; \
+  if [ $$rc -ne 0 ]; then echo "FAIL $(1) (exit $$rc)"; exit 1; fi; \
+  echo "PASS $(1)"
