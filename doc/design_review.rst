@@ -43,8 +43,8 @@ make targets (``make test-NAME``).
        separately. The header of ``N`` = 256 and 512 is equalized over
        the lower half of the band, and the demapper works while the header
        is decoded.
-     - ``top-latency-nobuf`` (worst data symbol 639 cycles),
-       ``top-latency-buf`` (worst 725 cycles)
+     - ``top-latency-nobuf`` (worst data symbol 525 cycles),
+       ``top-latency-buf`` (worst 670 cycles), and the sweeps of R12
    * - R3
      - Counting the estimator's multiply-accumulates at ``N`` = 512 gave a
        run far over budget with 8 multipliers, overflowing the store on
@@ -159,7 +159,7 @@ A second reading of the plan gave the cases below.
      - The two halves of the band are interleaved separately, so output
        starts after half a symbol, and at ``N`` of 256 and 512 the header is
        decoded from the lower half.
-     - ``top-latency-nobuf`` (639 cycles), ``pn_eq_half``
+     - ``top-latency-nobuf`` (525 cycles), ``pn_eq_half``
    * - S4
      - With the status port stalled and the FIFO full, a further confirmed
        packet had nowhere to put its record.
@@ -168,7 +168,75 @@ A second reading of the plan gave the cases below.
        one, the detection is counted as missed.
      - ``sequencer`` (missed detections with a stalled status port)
 
-3. Front-end loops
+3. Estimator sizing and front-end loops
+=======================================
+
+The estimator's sizing rule and the front-end loops were reviewed after the
+first implementation, against its measured step counts. The findings are
+listed below. Sections 4 and 5 give the findings on the plans that
+followed.
+
+.. list-table:: Sizing and loop findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12
+     - ``N`` = 512, ``C`` = 64, ``L + b`` = 64, ``Q`` = 4. Scaled from the
+       measured steps the estimator took 532 to 581 cycles from the last
+       full-pilot bin to the last coefficient against the 361 that the
+       first data symbol can afford, so its last LLR landed near 811 to
+       860 cycles against 640, and the buffered build missed 784.
+     - Serious
+     - The latency target sizes the estimator at ``Q`` = 4. It has 16
+       transform lanes, the Gram sums run on the combining multipliers, and
+       the solve is a two-lane fraction-free elimination.
+     - ``top-latency-sweep-nobuf`` (worst 582 cycles),
+       ``top-latency-sweep-buf`` (worst 680 cycles)
+   * - R13
+     - An area cap of 250,000 cells cannot hold an engine of that speed,
+       which needs about 45 to 50 complex multipliers.
+     - Serious
+     - The cap is 400,000 cells synthesized alone, with every product at
+       its operands' widths and the workspaces in SRAM macros. The unit
+       reaches 731,854 cells, so the cap is missed and listed as a known
+       issue.
+     - ``make synth-joint_est``, ``make pnr-joint_est`` (not run above
+       the layout limit)
+   * - R14
+     - The 16-sample chirp has ``|sum x^2| / sum |x|^2`` = 0.354, so at
+       30 dB SNR the short training read as an image near -15 dB on a
+       balanced front end, and the repeated full-pilot symbol added its own
+       improper part.
+     - Serious
+     - The IQ statistics take header, data and idle blocks only, never the
+       short training or the full-pilot symbols.
+     - ``top-loops-iq-balanced``, ``top-loops-iq-converge``
+   * - R15
+     - A packet that arrives in an idle settle, clips and needs a coarse
+       and a fine step fits the 512 samples left before the coarse CFO
+       window only for a settle of at most about 84 samples, and a later
+       gain change fell into the CFO window or the full-pilot capture.
+     - Serious
+     - The AGC freezes after its fine step, and the specification limits
+       the settle time to 11 beats (44 samples) with two clip steps. The
+       shorter limit is listed as a known issue.
+     - ``top-loops-settle`` (longest settle, a packet in a settle, a
+       clipped start)
+   * - R16
+     - With 132 of 512 subcarriers occupied the power falls 5.9 dB from the
+       full-pilot symbol to the header, which a downward step rule would
+       read as a packet end.
+     - None
+     - None needed. The step is a rise over the packet's own power at its
+       lock.
+     - ``front_end`` (a 9 dB dip followed by a stronger signal)
+
+4. Front-end loops
 ==================
 
 The plan of the DC loop, the blind IQ estimate and the AGC was reviewed
@@ -301,7 +369,7 @@ below, with ``front_end.rst`` and ``interface.rst`` holding the fixes.
      - ``front_end`` (offset wakes nothing), ``front_end_loops`` (DC
        during a search), ``top-loops-idle-wake`` (second half)
 
-4. Estimator redesign
+5. Estimator redesign
 =====================
 
 The redesign of the joint estimator for 16 lanes was reviewed in the same
