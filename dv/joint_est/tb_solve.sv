@@ -205,7 +205,7 @@ module tb_solve;
 
       n     = t % 2 == 0 ? 2 : 4;
       mix   = t % 5 == 0 ? 0.98 : 0.5;
-      scale = 2.0 ** (20 + int'($urandom % 15));
+      scale = real'(longint'(1) << (20 + int'($urandom % 15)));
       qhalf = 2'(n / 2);
       draw_system(n, mix, scale);
       solve_reference(n);
