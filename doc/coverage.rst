@@ -198,8 +198,9 @@ matches a point fails the report.
 ==========
 
 The figures per unit are given below. They were measured by ``make
-coverage`` on the committed design with 59 simulations in 33 builds, of
-which 57 passed and the other two are known failures (Section 7).
+coverage`` on the committed design with 79 simulations, of which 71
+passed, five fail as in the simulator and three fail in Verilator only. All
+eight are listed known issues (Section 7).
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
@@ -211,8 +212,8 @@ which 57 passed and the other two are known failures (Section 7).
      - Branches hit
      - %
    * - ``common``
-     - 151 of 154
-     - 98.1
+     - 150 of 153
+     - 98.0
      - 76 of 79
      - 96.2
    * - ``cpe_interp``
@@ -226,39 +227,39 @@ which 57 passed and the other two are known failures (Section 7).
      - 186 of 187
      - 99.5
    * - ``derot_framer``
-     - 200 of 205
-     - 97.6
-     - 81 of 84
-     - 96.4
+     - 212 of 218
+     - 97.2
+     - 84 of 87
+     - 96.6
    * - ``fft``
      - 345 of 356
      - 96.9
      - 209 of 216
      - 96.8
    * - ``front_end``
-     - 119 of 121
-     - 98.3
-     - 52 of 54
-     - 96.3
+     - 512 of 564
+     - 90.8
+     - 223 of 277
+     - 80.5
    * - ``header_dec``
      - 125 of 128
      - 97.7
      - 59 of 64
      - 92.2
    * - ``joint_est``
-     - 1348 of 1422
-     - 94.8
-     - 526 of 600
-     - 87.7
+     - 1546 of 1648
+     - 93.8
+     - 578 of 676
+     - 85.5
    * - ``pn_eq``
-     - 525 of 541
-     - 97.0
-     - 208 of 222
-     - 93.7
+     - 541 of 557
+     - 97.1
+     - 210 of 224
+     - 93.8
    * - ``regs``
-     - 153 of 153
+     - 193 of 193
      - 100.0
-     - 70 of 70
+     - 85 of 85
      - 100.0
    * - ``sequencer``
      - 388 of 388
@@ -266,26 +267,30 @@ which 57 passed and the other two are known failures (Section 7).
      - 186 of 187
      - 99.5
    * - ``sync``
-     - 687 of 699
-     - 98.3
-     - 218 of 230
-     - 94.8
+     - 797 of 807
+     - 98.8
+     - 268 of 279
+     - 96.1
    * - ``top``
      - 3 of 3
      - 100.0
      - 2 of 2
      - 100.0
    * - Total
-     - 4795 of 4925
-     - 97.4
-     - 2002 of 2127
-     - 94.1
+     - 5563 of 5770
+     - 96.4
+     - 2295 of 2495
+     - 92.0
 
-Both totals meet the 90 % requirement. Of the 125 arms not hit, 93 are
+Both totals meet the 90 % requirement. Of the 200 arms not hit, 158 are
 function arms that hold only a ``return`` (Section 3).
 
 6. Holes
 ========
+
+The summary below was taken before the front-end loops and the estimator
+redesign landed. The full list of the current run is written to
+``build/coverage/report/holes.txt``.
 
 The arms not hit, other than the ``return`` arms, are summarized below per
 unit. Each needs a test or a reason.

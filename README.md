@@ -65,7 +65,7 @@ The figures below were measured by the make targets named in each row.
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
 | Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 286 / 400 / 156 cycles | `make test-joint_est` |
 | Estimator area, synthesized alone | at most 400,000 cells | 731,854 cells (known issue) | `make synth-joint_est` |
-| Line and branch coverage | 90 % | COVERAGE_FIGURES | `make coverage` |
+| Line and branch coverage | 90 % | 96.4 % lines, 92.0 % branches, every cover point hit; three runs fail in Verilator only and are listed (known issues) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 42 rows (three draws and replacements): 35 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 9 jobs pass, two bounded; the whole span from detection to record is undecided and checked in simulation only (known issue) | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit and both builds (0.19 ns of slack no-buffer, 0.18 ns buffered, about 1.53 million cells) | `make synth` |
