@@ -71,7 +71,7 @@ The figures below were measured by the make targets named in each row.
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit and both builds (0.19 ns of slack no-buffer, 0.18 ns buffered, about 1.53 million cells) | `make synth` |
 | Layout of each unit (slow and fast corners, DRC, routing) | every unit clean | 10 of 11 units pass at both corners, the equalizer now with 0.83 ns of setup slack; the estimator is over the layout size limit and is not laid out, and the whole receiver was stopped in global placement, so it is laid out unit by unit only (known issues) | `make pnr` |
 | Equivalence of the netlists with the RTL | every netlist proven | 8 units proven (synthesized and routed); the FFT's synthesized netlist proven and its routed one undecided; the equalizer, the estimator and both builds not run (known issue) | `make equiv-<unit>` |
-| Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds pass both checks | `make gate-sim-<build>`, `make gate-reset-<build>` |
+| Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | the no-buffer build passes both checks on the current RTL; the buffered build passed both on the RTL before the estimator's sizing pass and the second round of front-end changes | `make gate-sim-<build>`, `make gate-reset-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 131.0 mW against 244.0 mW, 53.7 % (known issue), on the synthesized no-buffer netlist at the typical corner without clock tree or wires, measured before the estimator's sizing pass and the second round of front-end changes | `make power` |
 
 The area of each unit and of both builds from one `make synth` run is given below. The area holds the cells and the SRAM macros.
