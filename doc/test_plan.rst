@@ -195,9 +195,10 @@ its LLR stream have arrived. The checks are listed below.
      - A value held by ``rf_gain`` between the packet's first training sample
        and 64 cycles after sample 256 of its first full-pilot body.
    * - ``evm``
-     - Within 3 dB of the reference pilot EVM over the header and data
-       symbols when that exceeds ``10^-4``, otherwise at most
-       ``2 x 10^-4``. Not compared when a pilot's CSI weight is below 0.1,
+     - Within 3 dB of the reference pilot EVM when that exceeds ``10^-4``,
+       otherwise at most ``2 x 10^-4``. As in the record, the reference is
+       the mean over the header and data symbols of per-symbol values
+       saturated at 0xFFFF in Q0.16. Not compared when a pilot's CSI weight is below 0.1,
        because one faded pilot then sets the figure.
    * - ``snr``
      - Within 3 dB of minus the reference pilot EVM in dB, or at least

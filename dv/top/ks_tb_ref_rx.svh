@@ -336,9 +336,18 @@ class ks_tb_ref_rx;
         end
         result.equalized[row][k] = cscale(cdiv(z, result.response[k]), alignment);
       end
-      foreach (cfg.pilot_pos[p]) begin
-        cplx_t sent = qpsk_value(cfg.pilot_code[p]);
-        result.pilot_error += cabs2(csub(result.equalized[row][cfg.pilot_pos[p]], sent));
+
+      // The record's EVM is the mean of per-symbol values that saturate
+      // at 0xFFFF in Q0.16
+      begin
+        real row_error = 0.0;
+        foreach (cfg.pilot_pos[p]) begin
+          cplx_t sent = qpsk_value(cfg.pilot_code[p]);
+          row_error += cabs2(csub(result.equalized[row][cfg.pilot_pos[p]], sent));
+        end
+        row_error /= cfg.pilot_pos.size();
+        if (row_error > 65535.0 / 65536.0) row_error = 65535.0 / 65536.0;
+        result.pilot_error += row_error;
         result.pilot_power += 1.0;
       end
     end
