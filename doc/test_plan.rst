@@ -501,6 +501,40 @@ simulator exits cleanly with the pass line. The tests are listed below.
        with the settings and stall of ``test-top-timeout``. The BPSK symbols
        end on a partly filled beat, so its abort beat follows a partial
        symbol.
+   * - ``test-top-idle-listen``
+     - no-buffer
+     - Energy gate set (``SYNC_SEARCH.ENERGY_GATE``), ``ENERGY_THRESH`` =
+       600, noise 21.8 dB under it. After 96,000 samples (24,000 cycles) of
+       noise, a four-symbol 16-QAM packet at ``N`` = 64 whose training lies
+       4 dB over ``ENERGY_THRESH``, on a channel of a direct path and an
+       echo 6 dB down, so that the received power is exactly that. The same
+       packet with the 2,048 noise samples before it is copied twice, once
+       after a short idle of about 5,000 samples and once after reception
+       was disabled and enabled again while idle. All three ok with the
+       checks of Section 4, no false alarm and no disable counted, and the
+       record fields and the LLR differences of the copies against the
+       first are printed.
+   * - ``test-top-gating-transparent``
+     - no-buffer
+     - ``tb_gating`` (Section 10), seed 71, also run with seeds 72 and 73
+       (``test-top-gating-transparent-seed72`` and ``-seed73``). Energy
+       gate set and every interrupt enabled. Configuration and every table
+       by APB, 6,000 cycles of noise, a 30 dB training burst with no
+       full-pilot symbol (false alarm), QPSK and 64-QAM at ``N`` = 64 at
+       the minimum gap, and a 47-symbol 16-QAM packet whose level rises by
+       10 dB from data symbol 40 on. Then disabled, the tables rewritten for
+       ``N`` = 512, QPSK and 64-QAM at the minimum gap with input gaps, a
+       16-QAM packet with the energy gate clear, and a reset in the middle
+       of a 40-symbol packet followed by two packets at ``N`` = 64. Every
+       register, counter and table word is read between the batches, with
+       an unaligned and an unmapped read, and a table write and a locked
+       write while enabled are refused. Random ready on both outputs. Every
+       packet owed a record is ok, no beat is offered while
+       ``s_axis_tready`` is low after the reset, and ``CNT_PACKETS`` counts
+       the packets before it.
+   * - ``test-top-gating-transparent-buf``
+     - buffered
+     - As above with seed 74.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
@@ -698,3 +732,33 @@ the IQ limits throughout.
      - 14.72 dB
      - 0.00 dB
      - ``make top-accuracy ACCURACY_LOOPS=1 ACCURACY_BUILD=buf``
+
+10. Clock-gate transparency
+===========================
+
+``tb_gating`` holds two instances of one build. The environment drives the
+first with ``test_mode`` low, and the second, whose ``test_mode`` is tied
+high so that every clock gate is open, takes the same inputs, including the
+random ready of both output streams. Between rising edges the bench
+compares the outputs below, and stops at the first difference with its
+cycle, signal and both values.
+
+.. list-table:: Compared outputs
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Compared
+   * - ``s_axis_tready``, ``rf_gain``, ``m_axis_tvalid``,
+       ``m_axis_status_tvalid``, ``prdata``, ``pready``, ``pslverr``, ``irq``
+     - Every cycle, all four values
+   * - ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tuser``
+     - In every cycle in which either instance has ``m_axis_tvalid`` high
+   * - ``m_axis_status_tdata``
+     - In every cycle in which either instance has ``m_axis_status_tvalid``
+       high
+
+The scoreboard checks the first instance as in the other tests, so the two
+are compared while receiving. Both instances start from the simulator's
+initial values, not from a random state.
+

@@ -34,11 +34,16 @@ class ks_tb_tests;
       default: begin
         ks_tb_corner_tests corner = new(env);
         ks_tb_loop_tests loops;
+        ks_tb_idle_tests idle;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
           loops = new(env);
           loops.run_loops(name, known);
+        end
+        if (!known) begin
+          idle = new(env);
+          idle.run_idle(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

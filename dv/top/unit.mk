@@ -52,8 +52,17 @@ TOP_RUNS += \
   top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
   top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
 
+# Idle listening, and the gated design against test_mode high in one bench
+TOP_RUNS += \
+  top-idle-listen:top_nobuf:idle_listen:70 \
+  top-gating-transparent:gating_nobuf:gating_transparent:71 \
+  top-gating-transparent-seed72:gating_nobuf:gating_transparent:72 \
+  top-gating-transparent-seed73:gating_nobuf:gating_transparent:73 \
+  top-gating-transparent-buf:gating_buf:gating_transparent:74
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
-top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,tb_top)
+top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
+              $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
 top_arg   = $(if $(filter-out -,$(call top_field,$(1),3)),+test=$(call top_field,$(1),3))
 
 TOP_TESTS := $(foreach run,$(TOP_RUNS),$(firstword $(subst :, ,$(run))))
