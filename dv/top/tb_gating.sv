@@ -158,6 +158,10 @@ module tb_gating;
              BUFFERED ? "buffered" : "no-buffer", seed);
     env   = new(bus, BUFFERED, seed, CYCLE_LIMIT);
     tests = new(env);
+
+    // Reset falls 1 ns in, so that a random start state sees its edge
+    bus.rst_n = 1'b1;
+    #1;
     env.start();
     tests.run(name);
     $display("outputs of the two instances agreed over %0d cycles", compared);
