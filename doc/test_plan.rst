@@ -759,9 +759,7 @@ cycle, signal and both values.
        high
 
 The scoreboard checks the first instance as in the other tests, so the two
-are compared while receiving. In ``make test`` both instances start from the
-simulator's initial values. ``make top-gating-random-state`` runs the same
-test with seed 75 from a random start state of both instances, outside
-``make test``. ``rst_n`` falls 1 ns into the run, so that every register
-sees its edge.
+are compared while receiving. ``test-top-gating-random-state`` runs the same
+test with seed 75 from a random start state of both instances. ``rst_n``
+falls 1 ns into the run, so that every register sees its edge.
 

@@ -18,7 +18,8 @@ COVERAGE_RUNS       := $(COVERAGE_DIR)/run
 
 # Tests that start from a random state
 COVERAGE_RANDOM_STATE := demapper_random_state derot_framer_random_state front_end_random_state \
-                         regs_random sequencer_random_init sync_random_state
+                         regs_random sequencer_random_init sync_random_state \
+                         top-gating-random-state
 
 # The coverage tables are split into small functions, or the C++ compiler
 # spends many minutes on the top-level build. A run carries on past an error

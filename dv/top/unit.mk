@@ -89,14 +89,14 @@ top-accuracy:
 	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=$(ACCURACY_TEST) +packets=$(ACCURACY_PACKETS))
 
 # -----------------------------------------------------------------------------
-# Clock-gate transparency from a random start state, not part of make test
+# Clock-gate transparency from a random start state
 # -----------------------------------------------------------------------------
 # Both instances start with random register values, and the comparison and
 # every assertion must hold from the reset on
-.PHONY: top-gating-random-state
+TESTS += top-gating-random-state
 
-top-gating-random-state: BUILD := $(TOP_BUILD)
-top-gating-random-state:
+test-top-gating-random-state: BUILD := $(TOP_BUILD)
+test-top-gating-random-state:
 	@$(call run_sim,top-gating-random-state,$(TOP_DIR)/gating_nobuf.f,tb_gating,75,+test=gating_transparent $(call random_state,75,ks_ofdm_rx_nobuf))
 
 # -----------------------------------------------------------------------------

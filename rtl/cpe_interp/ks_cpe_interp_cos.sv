@@ -82,8 +82,10 @@ module ks_cpe_interp_cos (
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
+  // The pipeline has no reset, so the check starts once three edges have
+  // replaced whatever the registers held
   a_value_range : assert property (@(posedge clk)
-    !$isunknown(value) |-> value <= 18'sd65536 && value >= -18'sd65536);
+    1'b1 ##3 !$isunknown(value) |-> value <= 18'sd65536 && value >= -18'sd65536);
   // verilog_format: on
 
 endmodule
