@@ -9,6 +9,7 @@ module ks_regs
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
+  input  logic                          test_mode,
   input  logic                          psel,
   input  logic                          penable,
   input  logic                          pwrite,
@@ -75,12 +76,13 @@ module ks_regs
   localparam addr_t ADDR_PILOT_TABLE = 14'h1400;
   localparam addr_t ADDR_SYNC_REF    = 14'h1600;
 
-  localparam int OCC_PER_WORD   = 4;
-  localparam int CODES_PER_WORD = 16;
-  localparam int OCC_WORD_W     = $clog2(NMAX / OCC_PER_WORD);
-  localparam int FP_WORD_W      = $clog2(NMAX / CODES_PER_WORD);
-  localparam int PILOT_WORD_W   = $clog2(PILOT_MAX);
-  localparam int SYNC_WORD_W    = $clog2(SYNC_REF_LEN / CODES_PER_WORD);
+  localparam int OCC_PER_WORD    = 4;
+  localparam int CODES_PER_WORD  = 16;
+  localparam int OCC_WORD_W      = $clog2(NMAX / OCC_PER_WORD);
+  localparam int FP_WORD_W       = $clog2(NMAX / CODES_PER_WORD);
+  localparam int PILOT_WORD_W    = $clog2(PILOT_MAX);
+  localparam int SYNC_WORD_W     = $clog2(SYNC_REF_LEN / CODES_PER_WORD);
+  localparam int REGISTER_PAGE_W = 7;
 
   localparam logic [15:0] BUILD_ID = 16'h4B53;
   // verilog_format: on
@@ -143,6 +145,9 @@ module ks_regs
   logic                           pready_q;
   word_t                          read_data_q;
   logic                           error_q;
+  logic                           write_settings_q;
+  logic                           write_tables_q;
+  logic                           write_events_q;
   logic                           rx_enable_q;
   logic                           force_back_q;
   logic                           force_est_q;
@@ -157,7 +162,7 @@ module ks_regs
   logic         [EVENT_COUNT-1:0] irq_status_q;
   logic         [EVENT_COUNT-1:0] irq_enable_q;
   logic                           irq_q;
-  counter_t                       counter_q     [EVENT_COUNT];
+  counter_t     [EVENT_COUNT-1:0] counter_q;
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -172,6 +177,9 @@ module ks_regs
   logic                           hit_counter;
   logic         [            3:0] counter_index;
   logic                           hit_register;
+  logic                           hit_settings;
+  logic                           hit_table;
+  logic                           hit_events;
   logic                           hit_locked;
   logic                           unlocked;
   logic                           access_error;
@@ -191,6 +199,11 @@ module ks_regs
   assign hit_sync_ref  = in_block(paddr, ADDR_SYNC_REF, SYNC_WORD_W + 2);
   assign counter_index = paddr[5:2];
   assign hit_counter   = in_block(paddr, ADDR_COUNTERS, 6) && int'(counter_index) < EVENT_COUNT;
+
+  // Address groups of the clock gates
+  assign hit_settings  = in_block(paddr, ADDR_CTRL, REGISTER_PAGE_W);
+  assign hit_table     = hit_occ || hit_fp || hit_pilot || hit_sync_ref;
+  assign hit_events    = hit_counter || paddr == ADDR_IRQ_STATUS || paddr == ADDR_IRQ_ENABLE;
 
   always_comb begin
     case (paddr)
@@ -311,22 +324,31 @@ module ks_regs
   // ---------------------------------------------------------------------------
   // APB response
   // ---------------------------------------------------------------------------
-  // Read data and the error are registered while the transfer is open and
-  // presented when it completes, so the access phase sees no decode logic.
-  // The write itself lands at the completing edge.
+  // Read data, the error and the write flags are registered while the
+  // transfer is open and used when it completes, so the access phase sees no
+  // decode logic. The write itself lands at the completing edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q    <= 1'b0;
-      read_data_q <= '0;
-      error_q     <= 1'b0;
+      pready_q         <= 1'b0;
+      read_data_q      <= '0;
+      error_q          <= 1'b0;
+      write_settings_q <= 1'b0;
+      write_tables_q   <= 1'b0;
+      write_events_q   <= 1'b0;
     end else begin
       pready_q <= 1'b1;
       if (transfer_open) begin
-        read_data_q <= pwrite ? '0 : read_value;
-        error_q     <= access_error;
+        read_data_q      <= pwrite ? '0 : read_value;
+        error_q          <= access_error;
+        write_settings_q <= pwrite && !access_error && hit_settings;
+        write_tables_q   <= pwrite && !access_error && hit_table;
+        write_events_q   <= pwrite && !access_error && hit_events;
       end else if (transfer_done) begin
-        read_data_q <= '0;
-        error_q     <= 1'b0;
+        read_data_q      <= '0;
+        error_q          <= 1'b0;
+        write_settings_q <= 1'b0;
+        write_tables_q   <= 1'b0;
+        write_events_q   <= 1'b0;
       end
     end
   end
@@ -336,9 +358,43 @@ module ks_regs
   assign pslverr = transfer_done && error_q;
 
   // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+  // Each gate opens for the completing edge of an accepted write to its
+  // registers, from a flag set in the setup phase. The events are registered
+  // by the sequencer.
+  logic clk_settings;
+  logic clk_tables;
+  logic clk_events;
+  logic events_enable;
+
+  assign events_enable = |events || write_events_q;
+
+  ks_clock_gate u_gate_settings (
+    .clk_i (clk),
+    .en_i  (write_settings_q),
+    .test_i(test_mode),
+    .clk_o (clk_settings)
+  );
+
+  ks_clock_gate u_gate_tables (
+    .clk_i (clk),
+    .en_i  (write_tables_q),
+    .test_i(test_mode),
+    .clk_o (clk_tables)
+  );
+
+  ks_clock_gate u_gate_events (
+    .clk_i (clk),
+    .en_i  (events_enable),
+    .test_i(test_mode),
+    .clk_o (clk_events)
+  );
+
+  // ---------------------------------------------------------------------------
   // Control and settings
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_settings or negedge rst_n) begin
     if (!rst_n) begin
       rx_enable_q  <= 1'b0;
       force_back_q <= 1'b0;
@@ -425,7 +481,7 @@ module ks_regs
   // ---------------------------------------------------------------------------
   // Tables
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_tables or negedge rst_n) begin
     if (!rst_n) begin
       occ_q      <= '0;
       fp_q       <= '0;
@@ -470,7 +526,9 @@ module ks_regs
   assign enable_next  = write_done && paddr == ADDR_IRQ_ENABLE ? pwdata[EVENT_COUNT-1:0]
                                                                 : irq_enable_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // irq_q holds the OR of the enabled status bits, so it keeps its value
+  // while the events gate is shut
+  always_ff @(posedge clk_events or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
@@ -488,7 +546,7 @@ module ks_regs
   // Event counters
   // ---------------------------------------------------------------------------
   // A clearing write in the cycle of an event leaves the count at one
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_events or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < EVENT_COUNT; i++) counter_q[i] <= '0;
     end else begin
@@ -540,6 +598,31 @@ module ks_regs
 
   a_enables : assert property (@(posedge clk) disable iff (!rst_n)
     (back_needed |-> en_back) and (est_needed |-> en_est));
+
+  // The write flags rely on a setup phase before every access phase
+  a_setup_after_done : assert property (@(posedge clk) disable iff (!rst_n)
+    transfer_done |=> !(psel && penable));
+
+  a_settings_gate : assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && hit_settings |-> write_settings_q);
+
+  a_tables_gate : assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && hit_table |-> write_tables_q);
+
+  a_events_gate : assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && hit_events |-> write_events_q);
+
+  // With test_mode set the clocks run, and these show that a shut gate
+  // would have held every register of its domain
+  a_settings_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    !write_settings_q |=> $stable({rx_enable_q, force_back_q, force_est_q, static_q, pkt_q, sync_q,
+                                   fe_q}));
+
+  a_tables_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    !write_tables_q |=> $stable({occ_q, fp_q, pilot_q, sync_ref_q}));
+
+  a_events_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    !events_enable |=> $stable({irq_status_q, irq_enable_q, irq_q, counter_q}));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

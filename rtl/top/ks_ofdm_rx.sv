@@ -176,6 +176,7 @@ module ks_ofdm_rx
   ) u_regs (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .psel        (psel),
     .penable     (penable),
     .pwrite      (pwrite),
