@@ -8,6 +8,7 @@ module tb_regs;
   import ks_regs_map_pkg::*;
 
   localparam int RANDOM_ACCESSES = 3000;
+  localparam int TRANSPARENCY_CYCLES = 40000;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -53,6 +54,7 @@ module tb_regs;
   ) u_regs (
     .clk        (clk),
     .rst_n      (rst_n),
+    .test_mode  (1'b0),
     .psel       (psel),
     .penable    (penable),
     .pwrite     (pwrite),
@@ -90,6 +92,7 @@ module tb_regs;
   ) u_regs_buf (
     .clk        (clk),
     .rst_n      (rst_n),
+    .test_mode  (1'b0),
     .psel       (psel_buf),
     .penable    (penable),
     .pwrite     (pwrite),
@@ -117,8 +120,67 @@ module tb_regs;
     .en_est     ()
   );
 
+  // The same block with its clock gates held open, on the same stimulus
+  logic         [APB_DATA_W-1:0] prdata_open;
+  logic                          pready_open;
+  logic                          pslverr_open;
+  logic                          irq_open;
+  logic                          rx_enable_open;
+  static_set_t                   static_set_open;
+  pkt_set_t                      pkt_set_open;
+  sync_set_t                     sync_set_open;
+  fe_set_t                       fe_set_open;
+  occ_table_t                    occ_table_open;
+  fp_table_t                     fp_table_open;
+  pilot_table_t                  pilot_table_open;
+  sync_ref_t                     sync_ref_open;
+  logic                          en_back_open;
+  logic                          en_est_open;
+
+  ks_regs #(
+    .CFG(CFG_NOBUF)
+  ) u_regs_open (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .test_mode  (1'b1),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .prdata     (prdata_open),
+    .pready     (pready_open),
+    .pslverr    (pslverr_open),
+    .irq        (irq_open),
+    .rx_enable  (rx_enable_open),
+    .rx_idle    (rx_idle),
+    .static_set (static_set_open),
+    .pkt_set    (pkt_set_open),
+    .sync_set   (sync_set_open),
+    .fe_set     (fe_set_open),
+    .fe_status  (fe_status),
+    .occ_table  (occ_table_open),
+    .fp_table   (fp_table_open),
+    .pilot_table(pilot_table_open),
+    .sync_ref   (sync_ref_open),
+    .events     (events),
+    .back_needed(back_needed),
+    .est_needed (est_needed),
+    .en_back    (en_back_open),
+    .en_est     (en_est_open)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // A two-state start gives the reset no falling edge at time zero, and a
+  // gated register that sees no clock in reset needs one, so the reset is
+  // held high for the first nanosecond
+  initial begin
+    force rst_n = 1'b1;
+    #1;
+    release rst_n;
+  end
 
   // ---------------------------------------------------------------------------
   // Bus functions
@@ -374,6 +436,67 @@ module tb_regs;
             ));
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Gated against open
+  // ---------------------------------------------------------------------------
+  localparam int GATES = 3;
+
+  int    compares;
+  int    mismatches;
+  int    gated_edges [GATES];
+  int    open_edges;
+  logic  bus_done;
+  bit    reset_seen;
+  logic  bus_refused;
+  string gate_names  [GATES] = '{"settings", "tables", "events"};
+
+  // Every output of the gated block must equal the open one after each edge
+  task automatic compare_open();
+    string differ;
+    differ = "";
+    if (prdata !== prdata_open) differ = {differ, " prdata"};
+    if (pready !== pready_open) differ = {differ, " pready"};
+    if (pslverr !== pslverr_open) differ = {differ, " pslverr"};
+    if (irq !== irq_open) differ = {differ, " irq"};
+    if (rx_enable !== rx_enable_open) differ = {differ, " rx_enable"};
+    if (en_back !== en_back_open) differ = {differ, " en_back"};
+    if (en_est !== en_est_open) differ = {differ, " en_est"};
+    if (static_set !== static_set_open) differ = {differ, " static_set"};
+    if (pkt_set !== pkt_set_open) differ = {differ, " pkt_set"};
+    if (sync_set !== sync_set_open) differ = {differ, " sync_set"};
+    if (fe_set !== fe_set_open) differ = {differ, " fe_set"};
+    if (occ_table !== occ_table_open) differ = {differ, " occ_table"};
+    if (fp_table !== fp_table_open) differ = {differ, " fp_table"};
+    if (pilot_table !== pilot_table_open) differ = {differ, " pilot_table"};
+    if (sync_ref !== sync_ref_open) differ = {differ, " sync_ref"};
+    compares++;
+    if (differ != "") begin
+      mismatches++;
+      errors++;
+      if (mismatches <= 10) $error("regs: gated and open blocks differ at %0t in%s", $time, differ);
+    end
+  endtask
+
+  // Compared from the first reset on, because the two blocks start from
+  // different states in a two-state run
+  always @(clk or rst_n) begin
+    #1;
+    if (reset_seen) compare_open();
+  end
+
+  always @(negedge rst_n) reset_seen = 1'b1;
+
+  always @(posedge u_regs.clk_settings) gated_edges[0]++;
+  always @(posedge u_regs.clk_tables) gated_edges[1]++;
+  always @(posedge u_regs.clk_events) gated_edges[2]++;
+  always @(posedge u_regs_open.clk_tables) open_edges++;
+
+  // Completed transfers as seen at the edge, for the random master
+  always @(posedge clk) begin
+    bus_done    <= psel && penable && pready;
+    bus_refused <= psel && penable && pready && pslverr;
+  end
 
   // ---------------------------------------------------------------------------
   // Directed parts
@@ -697,6 +820,212 @@ module tb_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+  typedef int gate_counts_t[GATES];
+
+  task automatic expect_edges(gate_counts_t earlier, gate_counts_t expected, string what);
+    for (int g = 0; g < GATES; g++) begin
+      check(gated_edges[g] - earlier[g] == expected[g], $sformatf(
+            "%s: %0d edges on the %s clock, expected %0d",
+            what,
+            gated_edges[g] - earlier[g],
+            gate_names[g],
+            expected[g]
+            ));
+    end
+  endtask
+
+  // One access through the reference, so the later checks keep their model
+  task automatic modelled_access(bit write, int unsigned addr, logic [31:0] data);
+    logic [31:0] expected;
+    logic [31:0] mask;
+    bit          error;
+    model_access(write, addr, data, expected, mask, error);
+    apb(write, addr, data);
+    check(read_error == error, $sformatf(
+          "error %0d at 0x%04x, expected %0d", read_error, addr, error));
+  endtask
+
+  // Each gate opens for exactly the writes of its own domain, and stays shut
+  // for reads, refused writes and a quiet bus
+  task automatic check_gates();
+    gate_counts_t earlier;
+    int           open_earlier;
+    int unsigned  table_word;
+
+    earlier      = gated_edges;
+    open_earlier = open_edges;
+    repeat (64) @(negedge clk);
+    expect_edges(earlier, '{0, 0, 0}, "quiet bus");
+    check(open_edges - open_earlier == 64, "the open block's gate runs with test_mode");
+
+    earlier = gated_edges;
+    for (int r = 0; r < REGISTERS; r++) modelled_access(1'b0, REGISTER_MAP[r].offset, '0);
+    for (int c = 0; c < COUNTERS; c++) modelled_access(1'b0, COUNTER_OFFSET + 4 * c, '0);
+    for (int t = 0; t < TABLES; t++) modelled_access(1'b0, TABLE_MAP[t].offset, '0);
+    expect_edges(earlier, '{0, 0, 0}, "reads");
+
+    modelled_access(1'b1, REGISTER_MAP[reg_ctrl].offset, 32'h1);
+    earlier = gated_edges;
+    modelled_access(1'b1, REGISTER_MAP[reg_frame].offset, random_word());
+    modelled_access(1'b1, REGISTER_MAP[reg_timeout].offset, random_word());
+    for (int t = 0; t < TABLES; t++) modelled_access(1'b1, TABLE_MAP[t].offset, random_word());
+    modelled_access(1'b1, 'h2000, random_word());
+    modelled_access(1'b1, REGISTER_MAP[reg_fe_gain].offset + 1, random_word());
+    expect_edges(earlier, '{0, 0, 0}, "refused writes");
+    modelled_access(1'b1, REGISTER_MAP[reg_ctrl].offset, 32'h0);
+
+    for (int t = 0; t < TABLES; t++) begin
+      table_word = $urandom_range(TABLE_MAP[t].words - 1);
+      earlier    = gated_edges;
+      modelled_access(1'b1, TABLE_MAP[t].offset + 4 * table_word, random_word());
+      expect_edges(earlier, '{0, 1, 0}, $sformatf("%s write", TABLE_MAP[t].name));
+    end
+
+    earlier = gated_edges;
+    modelled_access(1'b1, REGISTER_MAP[reg_fe_gain].offset, random_word());
+    expect_edges(earlier, '{1, 0, 0}, "FE_GAIN write");
+
+    earlier = gated_edges;
+    pulse(seq_events_t'(1));
+    expect_edges(earlier, '{0, 0, 1}, "one event");
+    write_ok(REGISTER_MAP[reg_irq_status].offset, 32'h1FF);
+    model_register[reg_irq_status] = '0;
+
+    earlier = gated_edges;
+    write_ok(COUNTER_OFFSET, '0);
+    expect_edges(earlier, '{0, 0, 1}, "counter clear");
+    check_outputs();
+  endtask
+
+  // Random traffic on both blocks at once, checked by compare_open: transfers
+  // back to back, the same address written and read again, refused writes,
+  // events, and the raw reset dropped at any point of a transfer
+  task automatic check_transparency(int cycles);
+    typedef enum {
+      BUS_IDLE,
+      BUS_SETUP,
+      BUS_ACCESS
+    } bus_phase_e;
+
+    bus_phase_e  phase;
+    int unsigned addr;
+    bit          last_write;
+    int          reset_left;
+    int          reset_delay;
+    int          compares_before;
+    int          accepted_writes;
+    int          refused_writes;
+    int          chained;
+    int          same_address;
+    int          resets;
+
+    phase           = BUS_IDLE;
+    addr            = 0;
+    last_write      = 1'b0;
+    reset_left      = 0;
+    compares_before = compares;
+    accepted_writes = 0;
+    refused_writes  = 0;
+    chained         = 0;
+    same_address    = 0;
+    resets          = 0;
+
+    // Past the cycle count no transfer or reset starts, and the loop ends
+    // once the bus is idle and the block out of reset
+    for (int c = 0; c < cycles || phase != BUS_IDLE || reset_left > 0; c++) begin
+      @(negedge clk);
+
+      // Inputs other than the bus. The sequencer's events are low in reset,
+      // and the block cannot leave idle while reception is disabled.
+      events = rst_n && $urandom_range(7) == 0 ? seq_events_t'($urandom()) : '0;
+      if (!rx_idle && $urandom_range(31) == 0) rx_idle = 1'b1;
+      else if (rx_enable && $urandom_range(31) == 0) rx_idle = 1'b0;
+      if ($urandom_range(15) == 0) back_needed = $urandom_range(1);
+      if ($urandom_range(15) == 0) est_needed = $urandom_range(1);
+      if ($urandom_range(63) == 0) fe_status = fe_status_t'({$urandom(), $urandom(), $urandom()});
+
+      // Count what the last edge completed
+      if (bus_done && pwrite) begin
+        if (bus_refused) refused_writes++;
+        else accepted_writes++;
+      end
+
+      // Release of a reset that started in an earlier cycle
+      if (reset_left > 0) begin
+        reset_left--;
+        if (reset_left == 0) rst_n_raw = 1'b1;
+      end
+
+      // The bus, dropped by a master that is reset with the block
+      if (!rst_n_raw) phase = BUS_IDLE;
+      else if (phase == BUS_SETUP) begin
+        penable = 1'b1;
+        phase   = BUS_ACCESS;
+      end else if (phase == BUS_ACCESS && bus_done) begin
+        phase = BUS_IDLE;
+      end
+
+      if (phase == BUS_IDLE) begin
+        if (!rst_n_raw || c >= cycles || $urandom_range(3) == 0) begin
+          psel    = 1'b0;
+          penable = 1'b0;
+          pwrite  = 1'bx;
+          paddr   = 'x;
+          pwdata  = 'x;
+        end else begin
+          if (psel) chained++;
+          if ($urandom_range(2) == 0 || (last_write && $urandom_range(1) == 0)) begin
+            same_address++;
+          end else begin
+            int pick;
+            pick = $urandom_range(9);
+            if (pick < 3) addr = REGISTER_MAP[$urandom_range(REGISTERS-1)].offset;
+            else if (pick < 4) addr = COUNTER_OFFSET + 4 * $urandom_range(COUNTERS - 1);
+            else if (pick < 8) begin
+              int t;
+              t    = $urandom_range(TABLES - 1);
+              addr = TABLE_MAP[t].offset + 4 * $urandom_range(TABLE_MAP[t].words - 1);
+            end else addr = $urandom_range(2 ** APB_ADDR_W - 1);
+          end
+          last_write = $urandom_range(1);
+          psel       = 1'b1;
+          penable    = 1'b0;
+          pwrite     = last_write;
+          paddr      = APB_ADDR_W'(addr);
+          pwdata     = last_write ? random_word() : 'x;
+          phase      = BUS_SETUP;
+        end
+      end
+
+      // Reset at any time within this cycle, whatever the bus is doing
+      if (reset_left == 0 && c < cycles && $urandom_range(399) == 0) begin
+        reset_left  = $urandom_range(4, 1);
+        reset_delay = $urandom_range(9);
+        resets++;
+        fork
+          begin
+            #(reset_delay);
+            rst_n_raw = 1'b0;
+          end
+        join_none
+      end
+    end
+
+    pwrite = 1'b0;
+    events = '0;
+    repeat (4) @(negedge clk);
+    $display(
+      "regs: transparency over %0d cycles: %0d writes accepted, %0d refused, %0d chained, %0d same address, %0d resets",
+      cycles, accepted_writes, refused_writes, chained, same_address, resets);
+    check(compares - compares_before >= 2 * cycles, "the comparison did not run");
+    check(
+      accepted_writes > 0 && refused_writes > 0 && chained > 0 && same_address > 0 && resets > 0,
+      "the random traffic missed one of its cases");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Front-end readback
   // ---------------------------------------------------------------------------
   task automatic check_fe_readback();
@@ -768,10 +1097,25 @@ module tb_regs;
     check_interrupts();
     check_counters();
     check_tables();
+    check_gates();
     check_fe_readback();
     random_traffic(RANDOM_ACCESSES);
     check_reset_under_traffic();
     random_traffic(RANDOM_ACCESSES / 4);
+    check_transparency(TRANSPARENCY_CYCLES);
+
+    // Back to a known state after the random resets
+    rst_n_raw = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n_raw = 1'b1;
+    model_reset();
+    rx_idle     = 1'b1;
+    back_needed = 1'b0;
+    est_needed  = 1'b0;
+    fe_status   = '0;
+    repeat (3) @(negedge clk);
+    check_reset_values();
+    check(mismatches == 0, $sformatf("%0d of %0d comparisons differ", mismatches, compares));
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
