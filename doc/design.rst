@@ -22,7 +22,7 @@ their clock.
      - Clock
    * - Registers and power control
      - ``ks_regs``
-     - ``clk``
+     - ``clk`` for the APB response, gated clocks of its own otherwise
    * - Front end
      - ``ks_front_end``
      - ``clk``
@@ -64,6 +64,46 @@ active, the framer is framing or a gated unit reports busy. It raises
 ``est_needed`` at a context's allocation and holds it until the estimator has
 written that context's last channel entry and is no longer busy. Signals from
 the sequencer to gated units are otherwise levels (``ctx_state``).
+
+The register block gates the clocks of its settings, tables and event state
+itself, because these change only on an accepted APB write or on an event.
+Each gate's enable holds in every cycle in which one of its registers loads,
+so no register takes another value than it would on ``clk``. The gates are
+listed below. Every gate takes ``test_mode`` as its test enable.
+
+.. list-table:: Clock gates of the register block
+   :header-rows: 1
+
+   * - Gate
+     - Registers
+     - Enable
+   * - ``u_gate_settings``
+     - ``CTRL`` and the static, per-packet, synchronizer and front-end
+       settings (258)
+     - Write flag of the register page (``paddr`` below ``0x080``)
+   * - ``u_gate_tables``
+     - Occupied, full-pilot, pilot and sync-reference tables (5,088)
+     - Write flag of the four tables
+   * - ``u_gate_events``
+     - Event counters, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq`` (163)
+     - Any bit of ``events``, or the write flag of the counters,
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+A write flag is loaded in the setup phase of a transfer, on the same
+condition as the registered error, and cleared when the transfer completes.
+It is high in the access phase of an accepted write to its address group, so
+a refused write opens no gate and each enable comes from a flop (or from the
+sequencer's registered ``events``). The settings gate also opens for writes
+to ``STATUS``, ``BUILD`` and the interrupt registers, which load nothing in
+its domain. ``irq`` holds the OR of the enabled status bits, which keeps its
+value while neither ``IRQ_STATUS`` nor ``IRQ_ENABLE`` changes. The flags rely
+on a setup phase before every access phase, as APB requires. The response
+registers (``pready``, the read data, the error and the write flags) load in
+every cycle of a transfer and stay on ``clk``.
+
+Synthesized alone (``make synth-regs``), the block has 5,546 registers, of
+which 5,509 sit behind the three gates. The enables are timed against the
+gates at both corners by ``make gating-nobuf``.
 
 2. Stream conventions
 =====================

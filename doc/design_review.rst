@@ -424,3 +424,43 @@ way. Its findings are listed below.
      - Minor
      - Text corrected. The engine latency is given once per ``W``.
      - None, text only
+
+6. Idle-listen clock gating
+===========================
+
+The plans that gate the clocks of idle units were reviewed before their RTL
+was written. The findings on the register block are listed below.
+
+.. list-table:: Idle-listen clock gating findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G5
+     - The plan set six gates in the register block (settings, one per
+       table, events), each with an enable decoded from the APB address. No
+       gate opens while the receiver listens, so the split saves nothing
+       there and costs cells, clock branches and gating checks.
+     - Minor
+     - Three gates: the settings, the four tables together, and the counters
+       with the interrupt state. The settings keep a gate of their own, so
+       a write of ``PACKET`` between packets does not clock the 5,088 table
+       registers.
+     - ``regs`` (edges of each gated clock counted for reads, refused
+       writes and writes to each group)
+   * - G6
+     - The enables were combinational from ``psel``, ``penable``, ``pwrite``
+       and ``paddr``, which arrive at 30 % of the period, and only the
+       whole-build gating check would have timed them.
+     - Minor
+     - Each write flag is a flop loaded in the setup phase on the same
+       condition as the registered error, so the settings and table gates
+       see a flop and the events gate a flop ORed with the registered
+       ``events``. The write still lands at the completing edge.
+     - ``regs`` (transfers back to back, the gated block against one with
+       ``test_mode`` set), ``make synth-regs``, ``make gating-nobuf`` (not
+       run on this change)
