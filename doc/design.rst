@@ -102,8 +102,10 @@ registers (``pready``, the read data, the error and the write flags) load in
 every cycle of a transfer and stay on ``clk``.
 
 Synthesized alone (``make synth-regs``), the block has 5,546 registers, of
-which 5,509 sit behind the three gates. The enables are timed against the
-gates at both corners by ``make gating-nobuf``.
+which 5,509 sit behind the three gates. In the synthesized no-buffer build
+with an ideal clock (``make gating-nobuf``), the enables of the three gates
+meet their setup check with at least 9.42 ns and their hold check with at
+least 0.09 ns over the slow and fast corners.
 
 2. Stream conventions
 =====================

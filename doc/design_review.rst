@@ -462,5 +462,5 @@ was written. The findings on the register block are listed below.
        see a flop and the events gate a flop ORed with the registered
        ``events``. The write still lands at the completing edge.
      - ``regs`` (transfers back to back, the gated block against one with
-       ``test_mode`` set), ``make synth-regs``, ``make gating-nobuf`` (not
-       run on this change)
+       ``test_mode`` set), ``make gating-nobuf`` (setup slack 9.42 ns or
+       more, hold slack 0.09 ns or more, at both corners)
