@@ -106,6 +106,7 @@ module ks_sequencer_formal
   ks_sequencer u_sequencer (
     .clk                      (clk),
     .rst_n                    (rst_n),
+    .test_mode                (1'b1),
     .rx_enable                (rx_enable),
     .rx_idle                  (rx_idle),
     .static_set               (static_set),

@@ -66,6 +66,7 @@ module tb_sva_sequencer;
   ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .test_mode           (1'b0),
     .rx_enable           (rx_enable),
     .rx_idle             (rx_idle),
     .static_set          (static_set),

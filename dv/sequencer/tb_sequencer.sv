@@ -81,6 +81,7 @@ module tb_sequencer;
   ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .test_mode           (1'b0),
     .rx_enable           (rx_enable),
     .rx_idle             (rx_idle),
     .static_set          (static_set),
@@ -125,6 +126,77 @@ module tb_sequencer;
     .m_axis_status_tvalid(status_valid),
     .m_axis_status_tready(status_ready),
     .m_axis_status_tdata (status_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Same unit with its clock gate held open
+  // ---------------------------------------------------------------------------
+  logic                     open_rx_idle;
+  logic                     open_locked;
+  logic                     open_frame_start;
+  logic        [ CTX_W-1:0] open_frame_ctx;
+  sync_det_t                open_frame_det;
+  logic                     open_frame_two_fp;
+  logic                     open_frame_stop;
+  logic                     open_frame_nsym_valid;
+  logic        [NSYM_W-1:0] open_frame_nsym;
+  ctx_array_t               open_ctx_state;
+  logic                     open_back_needed;
+  logic                     open_est_needed;
+  seq_events_t              open_events;
+  logic                     open_status_valid;
+  status_t                  open_status_data;
+
+  ks_sequencer #(
+    .CFG(CFG_NOBUF)
+  ) dut_open (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .test_mode           (1'b1),
+    .rx_enable           (rx_enable),
+    .rx_idle             (open_rx_idle),
+    .static_set          (static_set),
+    .pkt_set             (pkt_set),
+    .gain                (gain),
+    .det_valid           (det_valid),
+    .det                 (det),
+    .false_alarm         (false_alarm),
+    .power_step          (power_step),
+    .locked              (open_locked),
+    .frame_start         (open_frame_start),
+    .frame_ctx           (open_frame_ctx),
+    .frame_det           (open_frame_det),
+    .frame_two_fp        (open_frame_two_fp),
+    .frame_stop          (open_frame_stop),
+    .frame_nsym_valid    (open_frame_nsym_valid),
+    .frame_nsym          (open_frame_nsym),
+    .framing             (framing),
+    .frame_valid         (frame_valid),
+    .frame_beat          (frame_beat),
+    .est_busy            (est_busy),
+    .coef_valid          (coef_valid),
+    .coef_wr             (coef_wr),
+    .inv_valid           (inv_valid),
+    .inv_wr              (inv_wr),
+    .hdr_valid           (hdr_valid),
+    .hdr_result          (hdr_result),
+    .overflow_valid      (overflow_valid),
+    .overflow_ctx        (overflow_ctx),
+    .quality_valid       (quality_valid),
+    .quality_desc        (quality_desc),
+    .quality             (quality),
+    .sym_done_valid      (sym_done_valid),
+    .sym_done_desc       (sym_done_desc),
+    .sym_done_sent       (sym_done_sent),
+    .out_stalled         (out_stalled),
+    .units_busy          (units_busy),
+    .ctx_state           (open_ctx_state),
+    .back_needed         (open_back_needed),
+    .est_needed          (open_est_needed),
+    .events              (open_events),
+    .m_axis_status_tvalid(open_status_valid),
+    .m_axis_status_tready(status_ready),
+    .m_axis_status_tdata (open_status_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -769,6 +841,36 @@ module tb_sequencer;
   end
 
   // ---------------------------------------------------------------------------
+  // Clock gate transparency
+  // ---------------------------------------------------------------------------
+  // Every output of the gated unit must equal that of the unit whose gate is
+  // held open, in every cycle of every scenario. The status data is compared
+  // while valid only, since the FIFO's unwritten slots start unknown.
+  longint compared_cycles = 0;
+  longint stopped_cycles = 0;
+
+  always @(negedge clk) begin
+    compared_cycles <= compared_cycles + 1;
+    if (!dut.packet_en) stopped_cycles <= stopped_cycles + 1;
+    if ({rx_idle, locked, frame_start, frame_ctx, frame_det, frame_two_fp, frame_stop,
+         frame_nsym_valid, frame_nsym, ctx_state, back_needed, est_needed, events, status_valid}
+        !== {open_rx_idle, open_locked, open_frame_start, open_frame_ctx, open_frame_det,
+             open_frame_two_fp, open_frame_stop, open_frame_nsym_valid, open_frame_nsym,
+             open_ctx_state, open_back_needed, open_est_needed, open_events, open_status_valid}
+        || (status_valid && status_data !== open_status_data)) begin
+      fail("outputs differ from the unit with its clock gate open");
+    end
+  end
+
+  // Listening with nothing in flight stops the packet clock
+  task automatic check_idle_stopped(input int cycles);
+    repeat (cycles) begin
+      step();
+      if (dut.packet_en) fail("packet clock enabled while idle");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
   task automatic step(input int cycles = 1);
@@ -1318,6 +1420,37 @@ module tb_sequencer;
     settle();
   endtask
 
+  // Records left in the status FIFO with ready low keep the packet clock
+  // running into idle, and are then taken one at a time with idle cycles
+  // between, the last one stopping the clock
+  task automatic scenario_gate_edges();
+    packet p;
+    int    guard;
+    status_mode = 2;
+    for (int n = 0; n < 3; n++) begin
+      p = new_packet();
+      p.hdr_nsym = 2;
+      detect(p);
+      guard = 0;
+      while (int'(dut.record_count) != n + 1 && guard < GUARD) begin
+        step();
+        guard++;
+      end
+      if (guard >= GUARD) fail("record did not reach the status FIFO");
+    end
+    step(40);
+    if (!dut.packet_en) fail("packet clock stopped with records queued");
+    for (int n = 0; n < 3; n++) begin
+      status_mode = 0;
+      step();
+      status_mode = 2;
+      step(12);
+    end
+    status_mode = 0;
+    settle();
+    check_idle_stopped(10);
+  endtask
+
   // Reset while packets are in flight, then a detection and a status read in
   // the first cycle after it
   task automatic scenario_reset();
@@ -1401,6 +1534,7 @@ module tb_sequencer;
     step(2);
     rx_enable = 1'b1;
     step(2);
+    check_idle_stopped(20);
 
     scenario_ok();
     scenario_record_snr();
@@ -1418,7 +1552,9 @@ module tb_sequencer;
     scenario_false_alarms();
     scenario_random(60);
     scenario_tags();
+    scenario_gate_edges();
     step(10);
+    check_idle_stopped(20);
 
     // Counters before the reset
     if (missed_seen != missed_expected) begin
@@ -1446,6 +1582,11 @@ module tb_sequencer;
     scenario_ok();
 
     if (expected_records.size() != 0) fail("records outstanding at the end");
+    if (stopped_cycles == 0 || stopped_cycles == compared_cycles) begin
+      fail($sformatf("packet clock stopped in %0d of %0d cycles", stopped_cycles, compared_cycles));
+    end
+    $display("packet clock stopped in %0d of %0d cycles, outputs equal to the open gate",
+             stopped_cycles, compared_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;

@@ -12,6 +12,7 @@ module ks_sequencer
   // verilator lint_off SYNCASYNCNET
   input logic rst_n,
   // verilator lint_on SYNCASYNCNET
+  input logic test_mode,
 
   input  logic                     rx_enable,
   output logic                     rx_idle,
@@ -114,10 +115,28 @@ module ks_sequencer
   } record_state_e;
 
   // ---------------------------------------------------------------------------
+  // Packet clock
+  // ---------------------------------------------------------------------------
+  // Contexts, tokens, records, the mean and the status FIFO run on clk_packet,
+  // which stops while no detection, back-end report, context, token, record
+  // or queued status is present. Every register of that domain loads only
+  // under one of these terms.
+  logic packet_en;
+  logic clk_packet;
+
+  ks_clock_gate u_gate_packet (
+    .clk_i (clk),
+    .en_i  (packet_en),
+    .test_i(test_mode),
+    .clk_o (clk_packet)
+  );
+
+  // ---------------------------------------------------------------------------
   // Back-end reports
   // ---------------------------------------------------------------------------
   // The reports of the back end are registered once, all alike, so that their
-  // order is kept and the header check starts from a register.
+  // order is kept and the header check starts from a register. The fields
+  // load only with their valid, because they are read only with it.
   logic                    back_hdr_valid;
   hdr_result_t             back_hdr;
   logic                    back_hdr_ok;
@@ -149,14 +168,20 @@ module ks_sequencer
   assign hdr_check = hdr_result.crc_ok && hdr_result.nsym != '0
                   && hdr_result.nsym <= static_set.max_nsym;
 
-  always_ff @(posedge clk) begin
-    back_hdr          <= hdr_result;
-    back_hdr_ok       <= hdr_check;
-    back_lost_ctx     <= overflow_ctx;
-    back_quality_desc <= quality_desc;
-    back_quality      <= quality;
-    back_done_desc    <= sym_done_desc;
-    back_done_sent    <= sym_done_sent;
+  always_ff @(posedge clk_packet) begin
+    if (hdr_valid) begin
+      back_hdr    <= hdr_result;
+      back_hdr_ok <= hdr_check;
+    end
+    if (overflow_valid) back_lost_ctx <= overflow_ctx;
+    if (quality_valid) begin
+      back_quality_desc <= quality_desc;
+      back_quality      <= quality;
+    end
+    if (sym_done_valid) begin
+      back_done_desc <= sym_done_desc;
+      back_done_sent <= sym_done_sent;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -184,7 +209,7 @@ module ks_sequencer
     ks_sequencer_context #(
       .INDEX(ctx_t'(c))
     ) u_context (
-      .clk           (clk),
+      .clk           (clk_packet),
       .rst_n         (rst_n),
       .allocate      (allocate[c]),
       .allocate_tag  (next_tag),
@@ -276,7 +301,7 @@ module ks_sequencer
     allocate[free_index] = allocate_now;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_packet or negedge rst_n) begin
     if (!rst_n) next_tag <= '0;
     else if (confirm) next_tag <= next_tag + 1'b1;
   end
@@ -302,7 +327,7 @@ module ks_sequencer
     token_in.gain      = gain;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_packet or negedge rst_n) begin
     if (!rst_n) begin
       token_write <= '0;
       token_read  <= '0;
@@ -314,7 +339,7 @@ module ks_sequencer
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_packet) begin
     if (confirm) tokens[token_write] <= token_in;
   end
 
@@ -370,13 +395,9 @@ module ks_sequencer
       start_pending    <= 1'b0;
       stop_owed        <= 1'b0;
       stop_for_owner   <= 1'b0;
-      start_ctx        <= '0;
-      start_det        <= '0;
-      start_two_fp     <= 1'b0;
       frame_start      <= 1'b0;
       frame_stop       <= 1'b0;
       frame_nsym_valid <= 1'b0;
-      frame_nsym       <= '0;
     end else begin
       start_pending    <= allocate_now;
       frame_start      <= start_pending;
@@ -384,13 +405,6 @@ module ks_sequencer
       stop_owed        <= (stop_request || stop_owed) && start_pending;
       stop_for_owner   <= stop_out && !replacing;
       frame_nsym_valid <= nsym_out;
-      if (nsym_out) frame_nsym <= back_hdr.nsym;
-
-      if (allocate_now) begin
-        start_ctx    <= free_index;
-        start_det    <= det;
-        start_two_fp <= pkt_set.two_fp;
-      end
 
       // Packet being framed
       if (allocate_now) begin
@@ -417,6 +431,22 @@ module ks_sequencer
       end else if (replaced_done_now) begin
         replaced_valid <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_packet or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ctx    <= '0;
+      start_det    <= '0;
+      start_two_fp <= 1'b0;
+      frame_nsym   <= '0;
+    end else begin
+      if (allocate_now) begin
+        start_ctx    <= free_index;
+        start_det    <= det;
+        start_two_fp <= pkt_set.two_fp;
+      end
+      if (nsym_out) frame_nsym <= back_hdr.nsym;
     end
   end
 
@@ -456,13 +486,17 @@ module ks_sequencer
     else extent_known <= {extent_known[1:0], 1'b1} & {3{passed_framing}};
   end
 
-  always_ff @(posedge clk) begin
-    extent_symbols <= SYMBOLS_W'(ctx_state[owner].nsym)
-                    + (ctx_state[owner].set.two_fp ? SYMBOLS_W'(2) : SYMBOLS_W'(1));
-    extent_span    <= (SPAN_W'(extent_symbols) << static_set.log2n)
-                    + (SPAN_W'(extent_symbols) << prefix_shift)
-                    + (SPAN_W'(1) << static_set.log2n);
-    extent_end <= start_det.start[GAP_W-1:0] + GAP_W'(extent_span);
+  // The end is read only after three cycles of passed_framing, so it is
+  // computed only while a packet is owned.
+  always_ff @(posedge clk_packet) begin
+    if (owner_valid) begin
+      extent_symbols <= SYMBOLS_W'(ctx_state[owner].nsym)
+                      + (ctx_state[owner].set.two_fp ? SYMBOLS_W'(2) : SYMBOLS_W'(1));
+      extent_span    <= (SPAN_W'(extent_symbols) << static_set.log2n)
+                      + (SPAN_W'(extent_symbols) << prefix_shift)
+                      + (SPAN_W'(1) << static_set.log2n);
+      extent_end <= start_det.start[GAP_W-1:0] + GAP_W'(extent_span);
+    end
   end
 
   assign extent_gap = det.start[GAP_W-1:0] - extent_end;
@@ -537,7 +571,7 @@ module ks_sequencer
     .SUM_W  (SUM_W),
     .COUNT_W(COUNT_W)
   ) u_mean (
-    .clk      (clk),
+    .clk      (clk_packet),
     .rst_n    (rst_n),
     .in_valid (mean_start),
     .in_evm   (evm_sum[head.ctx]),
@@ -562,7 +596,7 @@ module ks_sequencer
     context_record.evm       = evm_mean;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_packet or negedge rst_n) begin
     if (!rst_n) begin
       record_state <= RECORD_IDLE;
       record       <= '0;
@@ -605,7 +639,7 @@ module ks_sequencer
     .T    (status_t),
     .DEPTH(DEPTH)
   ) u_status_fifo (
-    .clk      (clk),
+    .clk      (clk_packet),
     .rst_n    (rst_n),
     .in_valid (record_state == RECORD_PUSH),
     .in_ready (fifo_ready),
@@ -615,6 +649,13 @@ module ks_sequencer
     .out_data (m_axis_status_tdata),
     .count    (record_count)
   );
+
+  // ---------------------------------------------------------------------------
+  // Packet clock enable
+  // ---------------------------------------------------------------------------
+  assign packet_en = det_valid || hdr_valid || overflow_valid || quality_valid || sym_done_valid
+                  || active != '0 || owner_valid || head_valid || record_state != RECORD_IDLE
+                  || m_axis_status_tvalid;
 
   // ---------------------------------------------------------------------------
   // Events, lock and power
@@ -696,7 +737,48 @@ module ks_sequencer
 
   a_pulses : assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({det_valid, frame_valid, hdr_valid, sym_done_valid, overflow_valid}));
+
+  // The packet clock may stop only where no register of its domain would load.
+  // Case equality keeps registers that were never written comparable.
+  a_packet_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+    !packet_en |=> {back_hdr, back_hdr_ok, back_lost_ctx, back_quality_desc, back_quality,
+                    back_done_desc, back_done_sent, next_tag, token_write, token_read, token_count,
+                    record_state, record, start_ctx, start_det, start_two_fp, frame_nsym,
+                    extent_symbols, extent_span, extent_end, u_status_fifo.write_ptr,
+                    u_status_fifo.read_ptr, u_status_fifo.fill, u_status_fifo.ready_q}
+               === $past({back_hdr, back_hdr_ok, back_lost_ctx, back_quality_desc, back_quality,
+                          back_done_desc, back_done_sent, next_tag, token_write, token_read,
+                          token_count, record_state, record, start_ctx, start_det, start_two_fp,
+                          frame_nsym, extent_symbols, extent_span, extent_end,
+                          u_status_fifo.write_ptr, u_status_fifo.read_ptr, u_status_fifo.fill,
+                          u_status_fifo.ready_q}));
+
+  a_contexts_in_packet : assert property (@(posedge clk) disable iff (!rst_n)
+    allocate != '0 || active != '0 |-> packet_en);
+
+  a_mean_in_packet : assert property (@(posedge clk) disable iff (!rst_n)
+    mean_start || mean_busy |-> packet_en);
   // verilog_format: on
+
+`ifndef SYNTHESIS
+  // Slots are compared through packed copies, which the simulators take in
+  // $past
+  for (genvar i = 0; i < DEPTH; i++) begin : g_slot_stopped
+    token_t  token_slot;
+    status_t status_slot;
+
+    assign token_slot  = tokens[i];
+    assign status_slot = u_status_fifo.slots[i];
+
+    // verilog_format: off
+    a_token_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+      !packet_en |=> token_slot === $past(token_slot));
+
+    a_status_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+      !packet_en |=> status_slot === $past(status_slot));
+    // verilog_format: on
+  end
+`endif
 
 `ifndef SYNTHESIS
   // Every confirmation is owed one record until its record is written

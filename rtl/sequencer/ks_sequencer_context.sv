@@ -403,6 +403,18 @@ module ks_sequencer_context
 
   a_no_frames_after_end : assert property (@(posedge clk) disable iff (!rst_n)
     ctx.framing_done |-> !beat_end);
+
+  // The sequencer stops this clock only while the context is free and not
+  // being allocated, so nothing may load then
+  a_free_holds : assert property (@(posedge clk) disable iff (!rst_n)
+    !allocate && !ctx.active |=> {ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed,
+                                  outstanding, delivered_q, complete_q, tally, snapshot,
+                                  snapshot_valid, tentative_last, held_valid, held_kind,
+                                  held_index, held_evm}
+                             === $past({ctx, outcome_q, flags_q, hdr_framed, hdr_sent,
+                                        capture_framed, outstanding, delivered_q, complete_q,
+                                        tally, snapshot, snapshot_valid, tentative_last,
+                                        held_valid, held_kind, held_index, held_evm}));
   // verilog_format: on
 
 endmodule

@@ -243,6 +243,21 @@ module ks_sequencer_mean #(
 
   a_snr_before_mean : assert property (@(posedge clk) disable iff (!rst_n)
     scale_valid_q |-> running);
+
+  // The sequencer stops this clock only while the mean is neither started
+  // nor busy, so nothing may load then
+  a_idle_holds : assert property (@(posedge clk) disable iff (!rst_n)
+    !in_valid && !busy |=> {loaded, running, finish, step, divisor, evm_rem, evm_quotient, sum_q,
+                            count_q, lead_valid_q, log_valid_q, ratio_valid_q, scale_valid_q,
+                            sum_lead_q, sum_mantissa_q, count_lead_q, count_mantissa_q, zero_q,
+                            zero_log_q, zero_ratio_q, zero_scale_q, sum_log_q, count_log_q,
+                            ratio_log_q, snr_product_q, snr_q, count_zero}
+                       === $past({loaded, running, finish, step, divisor, evm_rem, evm_quotient,
+                                  sum_q, count_q, lead_valid_q, log_valid_q, ratio_valid_q,
+                                  scale_valid_q, sum_lead_q, sum_mantissa_q, count_lead_q,
+                                  count_mantissa_q, zero_q, zero_log_q, zero_ratio_q,
+                                  zero_scale_q, sum_log_q, count_log_q, ratio_log_q,
+                                  snr_product_q, snr_q, count_zero}));
   // verilog_format: on
 
 endmodule

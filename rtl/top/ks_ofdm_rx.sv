@@ -441,6 +441,7 @@ module ks_ofdm_rx
   ) u_sequencer (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .test_mode            (test_mode),
     .rx_enable            (rx_enable),
     .rx_idle              (rx_idle),
     .static_set           (static_set),
