@@ -10,23 +10,30 @@ module tb_front_end;
   localparam int WINDOW_BEATS = 16;
   localparam int RANDOM_BEATS = 20000;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          in_valid;
-  logic      [LANES*2*ADC_W-1:0] in_data;
-  fe_set_t                       fe_set;
-  sync_set_t                     sync_set;
-  logic                          out_valid;
-  fe_beat_t                      out_beat;
-  logic                          locked;
-  logic                          energy_wake;
-  logic                          power_step;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           in_valid;
+  logic       [LANES*2*ADC_W-1:0] in_data;
+  fe_set_t                        fe_set;
+  sync_set_t                      sync_set;
+  logic                           out_valid;
+  fe_beat_t                       out_beat;
+  logic                           locked;
+  logic                           energy_wake;
+  logic                           power_step;
+  logic       [       GAIN_W-1:0] rf_gain;
+  logic       [       TIME_W-1:0] settle_stamp;
+  fe_status_t                     fe_status;
+  longint                         compared_cycles;
+  longint                         stopped_cycles;
+  int                             gate_errors;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
   ) u_dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .in_valid    (in_valid),
     .in_data     (in_data),
     .fe_set      (fe_set),
@@ -44,9 +51,9 @@ module tb_front_end;
     .out_beat    (out_beat),
     .energy_wake (energy_wake),
     .power_step  (power_step),
-    .rf_gain     (),
-    .settle_stamp(),
-    .fe_status   ()
+    .rf_gain     (rf_gain),
+    .settle_stamp(settle_stamp),
+    .fe_status   (fe_status)
   );
 
   initial clk = 1'b0;
@@ -315,6 +322,9 @@ module tb_front_end;
 
   initial begin
     errors                 = 0;
+    compared_cycles        = 0;
+    stopped_cycles         = 0;
+    gate_errors            = 0;
     beats_checked          = 0;
     saturated              = 0;
     accepted               = 0;
@@ -521,9 +531,69 @@ module tb_front_end;
     end
     $display("front end: %0d beats, %0d saturated lanes, %0d wake beats, %0d steps", beats_checked,
              saturated, wake_count, step_count);
+    if (stopped_cycles == 0) begin
+      $error("front end: the loop clock never stopped in %0d cycles", compared_cycles);
+      errors++;
+    end
+    $display(
+      "front end: loop clock stopped in %0d of %0d cycles, %0d differences from the open gate",
+      stopped_cycles, compared_cycles, gate_errors);
+    errors += gate_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Same unit with its clock gate held open
+  // ---------------------------------------------------------------------------
+  logic                    open_out_valid;
+  fe_beat_t                open_out_beat;
+  logic                    open_energy_wake;
+  logic                    open_power_step;
+  logic       [GAIN_W-1:0] open_rf_gain;
+  logic       [TIME_W-1:0] open_settle_stamp;
+  fe_status_t              open_fe_status;
+
+  ks_front_end #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
+    .fe_set      (fe_set),
+    .sync_set    (sync_set),
+    .static_set  ('0),
+    .two_fp      (1'b0),
+    .locked      (locked),
+    .framing     (1'b0),
+    .det_valid   (1'b0),
+    .det_start   ('0),
+    .searching   (1'b0),
+    .false_alarm (1'b0),
+    .det_dropped (1'b0),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat),
+    .energy_wake (open_energy_wake),
+    .power_step  (open_power_step),
+    .rf_gain     (open_rf_gain),
+    .settle_stamp(open_settle_stamp),
+    .fe_status   (open_fe_status)
+  );
+
+  // Every output must equal that of the unit whose gate is held open. The
+  // beat is compared while valid only, since the pipeline is not reset.
+  always @(negedge clk) begin
+    compared_cycles <= compared_cycles + 1;
+    if (!u_dut.loop_en) stopped_cycles <= stopped_cycles + 1;
+    if ({out_valid, energy_wake, power_step, rf_gain, settle_stamp, fe_status}
+        !== {open_out_valid, open_energy_wake, open_power_step, open_rf_gain, open_settle_stamp,
+             open_fe_status} || (out_valid && out_beat !== open_out_beat)) begin
+      $error("front end: outputs differ from the unit with its clock gate open");
+      gate_errors++;
+    end
   end
 
 endmodule

@@ -24,6 +24,8 @@ module tb_front_end_agc;
   logic       [  TIME_W-1:0] settle_stamp;
   agc_state_e                state;
   logic       [         8:0] level;
+  logic                      clk_measure;
+  logic                      measure_en;
 
   // Windows without a mean, so the wake is the power rule
   assign window_wake = window_power > (WINDOW_W'(energy_thresh) << 6);
@@ -33,6 +35,7 @@ module tb_front_end_agc;
     .LATENCY (LATENCY)
   ) u_dut (
     .clk         (clk),
+    .clk_measure (clk_measure),
     .rst_n       (rst_n),
     .fe_set      (fe_set),
     .in_valid    (in_valid),
@@ -51,7 +54,16 @@ module tb_front_end_agc;
     .gain        (gain),
     .settle_stamp(settle_stamp),
     .state       (state),
-    .level       (level)
+    .level       (level),
+    .measure_en  (measure_en)
+  );
+
+  // The measurement registers run behind a clock gate as in the front end
+  ks_clock_gate u_gate (
+    .clk_i (clk),
+    .en_i  (measure_en),
+    .test_i(1'b0),
+    .clk_o (clk_measure)
   );
 
   initial clk = 1'b0;

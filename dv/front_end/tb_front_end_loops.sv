@@ -31,12 +31,16 @@ module tb_front_end_loops;
   logic        [       GAIN_W-1:0] rf_gain;
   logic        [       TIME_W-1:0] settle_stamp;
   fe_status_t                      fe_status;
+  longint                          compared_cycles;
+  longint                          stopped_cycles;
+  int                              gate_errors;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
   ) u_dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .in_valid    (in_valid),
     .in_data     (in_data),
     .fe_set      (fe_set),
@@ -1043,6 +1047,117 @@ module tb_front_end_loops;
     use_sync = 1'b0;
   endtask
 
+  // Edges of the loop clock, with both instances compared in every cycle:
+  // start values written while each loop is stopped and while it is frozen,
+  // the IQ freeze and enable dropped for one beat in each update step, the DC
+  // loop enabled in the beat after a block end, and AGC measurements killed by
+  // clipping at several offsets. Every test starts with a reset in mid-block.
+  task automatic wait_iq_step(int target, int limit);
+    int waited;
+    waited = 0;
+    while (int'(u_dut.u_iq.step_q) != target && waited < limit) begin
+      beat();
+      waited++;
+    end
+    check(int'(u_dut.u_iq.step_q) == target, $sformatf("iq update step %0d not reached", target));
+  endtask
+
+  task automatic test_gate_edges();
+    int killed;
+    int waited;
+
+    reset_all();
+    source                 = SOURCE_GAUSS;
+    amplitude              = 150.0;
+    noise_sigma            = 5.0;
+    imbalance_gain         = 10.0 ** (0.5 / 20.0);
+    imbalance_phase        = 3.0 * PI / 180.0;
+    true_dc_i              = 30;
+    true_dc_q              = -20;
+    sync_set.energy_thresh = 16'hFFFF;
+    fe_set.iq_window       = 4'd0;
+    run(300);
+    fe_set.dc_i     = 12'sd37;
+    fe_set.dc_q     = -12'sd21;
+    fe_set.iq_gain  = 16'sd16000;
+    fe_set.iq_phase = 16'sd300;
+    run(100);
+    check(fe_status.dc_i == 12'sd37 && fe_status.iq_gain == 16'sd16000,
+          "start values written while stopped not applied");
+
+    // DC enabled in the beat after a block end
+    waited = 0;
+    while (!u_dut.u_control.block_end && waited < 200) begin
+      beat();
+      waited++;
+    end
+    beat();
+    fe_set.dc_en = 1'b1;
+    fe_set.iq_en = 1'b1;
+    run(64 * 12);
+
+    // Start values written while frozen
+    fe_set.dc_freeze = 1'b1;
+    fe_set.iq_freeze = 1'b1;
+    run(40);
+    fe_set.dc_i    = 12'sd5;
+    fe_set.iq_gain = 16'sd17000;
+    run(200);
+    fe_set.dc_freeze = 1'b0;
+    fe_set.iq_freeze = 1'b0;
+
+    // Freeze, then enable, dropped for one beat in each update step
+    for (int drop = 0; drop < 2; drop++) begin
+      for (int target = 0; target < 6; target++) begin
+        if (target == 0) begin
+          waited = 0;
+          while (!u_dut.u_iq.take && waited < 64 * 40) begin
+            beat();
+            waited++;
+          end
+          check(u_dut.u_iq.take, "iq take not reached");
+        end else begin
+          wait_iq_step(target, 64 * 40);
+        end
+        if (drop == 0) fe_set.iq_freeze = 1'b1;
+        else fe_set.iq_en = 1'b0;
+        beat();
+        fe_set.iq_freeze = 1'b0;
+        fe_set.iq_en     = 1'b1;
+        run(3);
+      end
+    end
+    run(64 * 4);
+
+    // AGC measurements killed by clipping at several offsets
+    killed = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      agc_setup(8, 20);
+      source      = SOURCE_GAUSS;
+      amplitude   = 100.0;
+      noise_sigma = 20.0;
+      waited      = 0;
+      while (!((u_dut.u_agc.state_q == AGC_COARSE || u_dut.u_agc.state_q == AGC_FINE)
+               && u_dut.u_agc.fresh_count_q == 5'd10) && waited < 4000) begin
+        beat();
+        waited++;
+      end
+      check(waited < 4000, "AGC measurement not reached");
+      run(offset);
+      amplitude = 20000.0;
+      for (int n = 0; n < 8; n++) begin
+        beat();
+        if (u_dut.u_agc.kill && (u_dut.u_agc.exponent_valid_q || u_dut.u_agc.level_valid_q)) begin
+          killed++;
+        end
+      end
+      amplitude = 100.0;
+      run(200);
+    end
+    check(killed != 0, "no AGC measurement was killed by a clip step");
+    $display("gate edges: %0d AGC measurements killed by clipping", killed);
+  endtask
+
   // No step from the AGC's own change, a step from a real rise
   task automatic test_step_mask();
     reset_all();
@@ -1077,10 +1192,13 @@ module tb_front_end_loops;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n    = 1'b0;
-    in_valid = 1'b0;
-    fe_set   = '0;
-    errors   = 0;
+    rst_n           = 1'b0;
+    in_valid        = 1'b0;
+    fe_set          = '0;
+    errors          = 0;
+    compared_cycles = 0;
+    stopped_cycles  = 0;
+    gate_errors     = 0;
     for (int n = 0; n < 576; n++) begin
       pilot_i[n] = ($urandom % 2 == 0 ? 1.0 : -1.0) / $sqrt(2.0);
       pilot_q[n] = ($urandom % 2 == 0 ? 1.0 : -1.0) / $sqrt(2.0);
@@ -1104,10 +1222,68 @@ module tb_front_end_loops;
     coarse_window(11, CLIP_RELEASE);
     coarse_window(11, CLIP_FROZEN);
     test_step_mask();
+    test_gate_edges();
 
+    check(stopped_cycles != 0, "the loop clock never stopped");
+    $display(
+      "front-end loops: loop clock stopped in %0d of %0d cycles, %0d differences from the open gate",
+      stopped_cycles, compared_cycles, gate_errors);
+    errors += gate_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Same unit with its clock gate held open
+  // ---------------------------------------------------------------------------
+  logic                    open_out_valid;
+  fe_beat_t                open_out_beat;
+  logic                    open_energy_wake;
+  logic                    open_power_step;
+  logic       [GAIN_W-1:0] open_rf_gain;
+  logic       [TIME_W-1:0] open_settle_stamp;
+  fe_status_t              open_fe_status;
+
+  ks_front_end #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .in_valid    (in_valid),
+    .in_data     (in_data),
+    .fe_set      (fe_set),
+    .sync_set    (sync_set),
+    .static_set  (static_set),
+    .two_fp      (two_fp),
+    .locked      (locked),
+    .framing     (framing),
+    .det_valid   (det_valid),
+    .det_start   (det_start),
+    .searching   (searching),
+    .false_alarm (false_alarm),
+    .det_dropped (det_dropped),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat),
+    .energy_wake (open_energy_wake),
+    .power_step  (open_power_step),
+    .rf_gain     (open_rf_gain),
+    .settle_stamp(open_settle_stamp),
+    .fe_status   (open_fe_status)
+  );
+
+  // Every output must equal that of the unit whose gate is held open. The
+  // beat is compared while valid only, since the pipeline is not reset.
+  always @(negedge clk) begin
+    compared_cycles <= compared_cycles + 1;
+    if (!u_dut.loop_en) stopped_cycles <= stopped_cycles + 1;
+    if ({out_valid, energy_wake, power_step, rf_gain, settle_stamp, fe_status}
+        !== {open_out_valid, open_energy_wake, open_power_step, open_rf_gain, open_settle_stamp,
+             open_fe_status} || (out_valid && out_beat !== open_out_beat)) begin
+      $error("front end: outputs differ from the unit with its clock gate open");
+      gate_errors++;
+    end
   end
 
 endmodule

@@ -12,6 +12,7 @@ module ks_front_end
 ) (
   input  logic                            clk,
   input  logic                            rst_n,
+  input  logic                            test_mode,
   input  logic                            in_valid,
   input  logic        [LANES*2*ADC_W-1:0] in_data,
   input  fe_set_t                         fe_set,
@@ -72,6 +73,27 @@ module ks_front_end
     if (rounded < OUT_MIN) return out_value_t'(OUT_MIN);
     return out_value_t'(rounded);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Loop clock
+  // ---------------------------------------------------------------------------
+  // The held block sums and update state of the DC and IQ loops and the AGC's
+  // level pipeline and hold level run on clk_loop. Their enables cover every
+  // load, and idle listening opens the gate for a few cycles per block.
+  logic dc_update_en;
+  logic iq_update_en;
+  logic agc_measure_en;
+  logic loop_en;
+  logic clk_loop;
+
+  assign loop_en = dc_update_en || iq_update_en || agc_measure_en;
+
+  ks_clock_gate u_gate_loop (
+    .clk_i (clk),
+    .en_i  (loop_en),
+    .test_i(test_mode),
+    .clk_o (clk_loop)
+  );
 
   // ---------------------------------------------------------------------------
   // Input register and sample count
@@ -320,6 +342,7 @@ module ks_front_end
     .RESIDUAL_W(RESIDUAL_W)
   ) u_dc (
     .clk       (clk),
+    .clk_update(clk_loop),
     .rst_n     (rst_n),
     .enable    (fe_set.dc_en),
     .freeze    (fe_set.dc_freeze),
@@ -333,7 +356,8 @@ module ks_front_end
     .commit    (dc_commit),
     .load      (dc_load),
     .dc_i      (dc_i),
-    .dc_q      (dc_q)
+    .dc_q      (dc_q),
+    .update_en (dc_update_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,6 +367,7 @@ module ks_front_end
     .SPLIT_W(SPLIT_W)
   ) u_iq (
     .clk        (clk),
+    .clk_update (clk_loop),
     .rst_n      (rst_n),
     .enable     (fe_set.iq_en),
     .freeze     (fe_set.iq_freeze),
@@ -361,7 +386,8 @@ module ks_front_end
     .idle       (idle),
     .iq_gain    (iq_gain),
     .iq_phase   (iq_phase),
-    .apply      (iq_apply)
+    .apply      (iq_apply),
+    .update_en  (iq_update_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -374,6 +400,7 @@ module ks_front_end
     .LATENCY (AGC_LATENCY)
   ) u_agc (
     .clk         (clk),
+    .clk_measure (clk_loop),
     .rst_n       (rst_n),
     .fe_set      (fe_set),
     .in_valid    (in_valid),
@@ -392,7 +419,8 @@ module ks_front_end
     .gain        (rf_gain),
     .settle_stamp(settle_stamp),
     .state       (agc_state),
-    .level       (agc_level)
+    .level       (agc_level),
+    .measure_en  (agc_measure_en)
   );
 
   // ---------------------------------------------------------------------------

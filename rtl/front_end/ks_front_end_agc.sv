@@ -9,6 +9,7 @@ module ks_front_end_agc
   parameter int LATENCY  = 9
 ) (
   input  logic                      clk,
+  input  logic                      clk_measure,
   input  logic                      rst_n,
   // verilator lint_off UNUSEDSIGNAL
   // The DC and IQ fields of the settings belong to the other loops.
@@ -30,7 +31,8 @@ module ks_front_end_agc
   output logic       [  GAIN_W-1:0] gain,
   output logic       [  TIME_W-1:0] settle_stamp,
   output agc_state_e                state,
-  output logic       [         8:0] level
+  output logic       [         8:0] level,
+  output logic                      measure_en
 );
 
   // ---------------------------------------------------------------------------
@@ -169,7 +171,7 @@ module ks_front_end_agc
   assign measure = fresh_window && (state_q == AGC_COARSE || state_q == AGC_FINE)
                  && !exponent_valid_q && !level_valid_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_measure or negedge rst_n) begin
     if (!rst_n) begin
       exponent_valid_q <= 1'b0;
       exponent_q       <= '0;
@@ -384,8 +386,6 @@ module ks_front_end_agc
       clip_history_q  <= '0;
       clip_steps_q    <= '0;
       clip_settle_q   <= 1'b0;
-      hold_power_q    <= '0;
-      hold_valid_q    <= 1'b0;
       trigger_seen_q  <= 1'b0;
       trigger_wait_q  <= '0;
     end else begin
@@ -402,12 +402,6 @@ module ks_front_end_agc
         clip_steps_q <= clip_steps_q + 1'b1;
       end
 
-      if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) hold_valid_q <= 1'b0;
-      else if (fresh_window && !hold_valid_q) begin
-        hold_power_q <= window_power;
-        hold_valid_q <= 1'b1;
-      end
-
       if (state_next == AGC_LISTEN || state_next == AGC_OFF) begin
         trigger_seen_q <= 1'b0;
         trigger_wait_q <= '0;
@@ -420,12 +414,33 @@ module ks_front_end_agc
     end
   end
 
+  // The first settled window of a frozen word
+  always_ff @(posedge clk_measure or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_power_q <= '0;
+      hold_valid_q <= 1'b0;
+    end else if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) begin
+      hold_valid_q <= 1'b0;
+    end else if (fresh_window && !hold_valid_q) begin
+      hold_power_q <= window_power;
+      hold_valid_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Measurement clock enable
+  // ---------------------------------------------------------------------------
+  // The level pipeline moves only from a measurement, and the hold level only
+  // while the word is frozen or until its flag clears
+  assign measure_en = measure || exponent_valid_q || level_valid_q || state_q == AGC_FROZEN
+                    || hold_valid_q;
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign gain         = gain_q;
+  assign gain = gain_q;
   assign settle_stamp = settle_stamp_q;
-  assign state        = state_q;
+  assign state = state_q;
 
   always_comb begin
     if (last_level_q < 0) level = '0;
@@ -453,6 +468,13 @@ module ks_front_end_agc
 
   a_fresh_bound : assert property (@(posedge clk) disable iff (!rst_n)
     fresh_count_q <= FRESH_W'(WINDOW_BEATS) && loss_count_q <= LOSS_W'(LOSS_BEATS));
+
+  // The measurement clock stops only where none of its registers would load
+  a_measure_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+    !measure_en |=> {exponent_valid_q, exponent_q, mantissa_q, level_valid_q, level_q,
+                     last_level_q, hold_power_q, hold_valid_q}
+                === $past({exponent_valid_q, exponent_q, mantissa_q, level_valid_q, level_q,
+                           last_level_q, hold_power_q, hold_valid_q}));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

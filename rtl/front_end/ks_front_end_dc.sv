@@ -8,6 +8,7 @@ module ks_front_end_dc
   parameter int RESIDUAL_W = ADC_W + 3
 ) (
   input  logic                         clk,
+  input  logic                         clk_update,
   input  logic                         rst_n,
   input  logic                         enable,
   input  logic                         freeze,
@@ -21,7 +22,8 @@ module ks_front_end_dc
   input  logic                         commit,
   input  logic                         load,
   output logic signed [     ADC_W-1:0] dc_i,
-  output logic signed [     ADC_W-1:0] dc_q
+  output logic signed [     ADC_W-1:0] dc_q,
+  output logic                         update_en
 );
 
   // ---------------------------------------------------------------------------
@@ -73,18 +75,22 @@ module ks_front_end_dc
     if (!rst_n) begin
       current_i_q <= '0;
       current_q_q <= '0;
-      held_i_q    <= '0;
-      held_q_q    <= '0;
     end else if (block_end) begin
       current_i_q <= '0;
       current_q_q <= '0;
-      if (load) begin
-        held_i_q <= sum_i;
-        held_q_q <= sum_q;
-      end
     end else if (in_valid) begin
       current_i_q <= sum_i;
       current_q_q <= sum_q;
+    end
+  end
+
+  always_ff @(posedge clk_update or negedge rst_n) begin
+    if (!rst_n) begin
+      held_i_q <= '0;
+      held_q_q <= '0;
+    end else if (block_end && load) begin
+      held_i_q <= sum_i;
+      held_q_q <= sum_q;
     end
   end
 
@@ -93,14 +99,19 @@ module ks_front_end_dc
   // ---------------------------------------------------------------------------
   estimate_t estimate_i_q;
   estimate_t estimate_q_q;
+  estimate_t start_i_value;
+  estimate_t start_q_value;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign start_i_value = estimate_t'(start_i) <<< FRAC_W;
+  assign start_q_value = estimate_t'(start_q) <<< FRAC_W;
+
+  always_ff @(posedge clk_update or negedge rst_n) begin
     if (!rst_n) begin
       estimate_i_q <= '0;
       estimate_q_q <= '0;
     end else if (!enable) begin
-      estimate_i_q <= estimate_t'(start_i) <<< FRAC_W;
-      estimate_q_q <= estimate_t'(start_q) <<< FRAC_W;
+      estimate_i_q <= start_i_value;
+      estimate_q_q <= start_q_value;
     end else if (commit && !freeze) begin
       estimate_i_q <= update(estimate_i_q, held_i_q, shift);
       estimate_q_q <= update(estimate_q_q, held_q_q, shift);
@@ -111,6 +122,14 @@ module ks_front_end_dc
   assign dc_q = applied(estimate_q_q);
 
   // ---------------------------------------------------------------------------
+  // Update clock enable
+  // ---------------------------------------------------------------------------
+  // A stopped loop reloads its start value only when that differs
+  assign update_en = (block_end && load)
+                  || (enable ? commit && !freeze
+                             : estimate_i_q != start_i_value || estimate_q_q != start_q_value);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
@@ -118,6 +137,11 @@ module ks_front_end_dc
   // The disable conditions read the asynchronous reset as a sampled signal.
   a_frozen_holds : assert property (@(posedge clk) disable iff (!rst_n)
     $past(enable && freeze) |-> $stable(estimate_i_q) && $stable(estimate_q_q));
+
+  // The update clock stops only where none of its registers would load
+  a_update_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+    !update_en |=> {held_i_q, held_q_q, estimate_i_q, estimate_q_q}
+               === $past({held_i_q, held_q_q, estimate_i_q, estimate_q_q}));
 
   a_estimate_range : assert property (@(posedge clk) disable iff (!rst_n)
     estimate_i_q >= ESTIMATE_MIN && estimate_i_q <= ESTIMATE_MAX

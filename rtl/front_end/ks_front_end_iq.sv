@@ -8,6 +8,7 @@ module ks_front_end_iq
   parameter int SPLIT_W = 29
 ) (
   input  logic                      clk,
+  input  logic                      clk_update,
   input  logic                      rst_n,
   input  logic                      enable,
   input  logic                      freeze,
@@ -26,7 +27,8 @@ module ks_front_end_iq
   input  logic                      idle,
   output logic signed [       15:0] iq_gain,
   output logic signed [       15:0] iq_phase,
-  output logic                      apply
+  output logic                      apply,
+  output logic                      update_en
 );
 
   // ---------------------------------------------------------------------------
@@ -137,6 +139,7 @@ module ks_front_end_iq
   block_t next_q;
   block_t next_c;
   logic   block_done;
+  logic   held_load;
 
   assign block_done = block_end_q[DELAY-1];
   assign next_i = current_i_q + (split_valid ? block_t'(split_i) : '0);
@@ -148,22 +151,28 @@ module ks_front_end_iq
       current_i_q <= '0;
       current_q_q <= '0;
       current_c_q <= '0;
-      held_i_q    <= '0;
-      held_q_q    <= '0;
-      held_c_q    <= '0;
     end else if (block_done) begin
       current_i_q <= '0;
       current_q_q <= '0;
       current_c_q <= '0;
-      if (load_q[DELAY-1]) begin
-        held_i_q <= next_i;
-        held_q_q <= next_q;
-        held_c_q <= next_c;
-      end
     end else if (split_valid) begin
       current_i_q <= next_i;
       current_q_q <= next_q;
       current_c_q <= next_c;
+    end
+  end
+
+  assign held_load = block_done && load_q[DELAY-1];
+
+  always_ff @(posedge clk_update or negedge rst_n) begin
+    if (!rst_n) begin
+      held_i_q <= '0;
+      held_q_q <= '0;
+      held_c_q <= '0;
+    end else if (held_load) begin
+      held_i_q <= next_i;
+      held_q_q <= next_q;
+      held_c_q <= next_c;
     end
   end
 
@@ -179,7 +188,7 @@ module ks_front_end_iq
   scaled_t      scaled_q_q;
   scaled_t      scaled_c_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_update or negedge rst_n) begin
     if (!rst_n) begin
       block_shift_q <= '0;
       scaled_i_q    <= '0;
@@ -231,7 +240,7 @@ module ks_front_end_iq
   assign gain_sum = sum_t'(gain_q) + (sum_t'(product_q) >>> (16 + int'(shift)));
   assign phase_sum = sum_t'(phase_q) - (sum_t'(correlation_q) >>> int'(shift));
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_update or negedge rst_n) begin
     if (!rst_n) begin
       step_q          <= SUM;
       power_i_q       <= '0;
@@ -318,6 +327,28 @@ module ks_front_end_iq
   assign apply    = apply_now && enable;
 
   // ---------------------------------------------------------------------------
+  // Update clock enable
+  // ---------------------------------------------------------------------------
+  // The weight and the scaled sums follow a held load by one and two cycles.
+  // Both flags are set in reset, so that the two cycles after it load as the
+  // ungated registers would. A stopped or frozen loop only clears sums that
+  // are not empty and reloads a start value that differs.
+  logic [DELAY-1:0] moved_q;
+  logic             sums_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) moved_q <= '1;
+    else moved_q <= {moved_q[DELAY-2:0], held_load};
+  end
+
+  assign sums_empty = step_q == SUM && blocks_q == '0;
+
+  assign update_en = held_load || moved_q != '0
+                  || (enable && !freeze && (take || step_q != SUM))
+                  || ((!enable || freeze) && !sums_empty)
+                  || (!enable && (gain_q != start_gain || phase_q != start_phase));
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
@@ -338,6 +369,20 @@ module ks_front_end_iq
 
   a_block_count : assert property (@(posedge clk) disable iff (!rst_n)
     blocks_q <= blocks_needed || step_q != SUM);
+
+  a_empty_sums : assert property (@(posedge clk) disable iff (!rst_n)
+    sums_empty |-> power_i_q == '0 && power_q_q == '0 && cross_sum_q == '0);
+
+  // The update clock stops only where none of its registers would load
+  a_update_stopped : assert property (@(posedge clk) disable iff (!rst_n)
+    !update_en |=> {held_i_q, held_q_q, held_c_q, block_shift_q, scaled_i_q, scaled_q_q,
+                    scaled_c_q, step_q, power_i_q, power_q_q, cross_sum_q, blocks_q, norm_q,
+                    difference_q, correlation_q, product_q, gain_q, phase_q, pending_gain_q,
+                    pending_phase_q}
+               === $past({held_i_q, held_q_q, held_c_q, block_shift_q, scaled_i_q, scaled_q_q,
+                          scaled_c_q, step_q, power_i_q, power_q_q, cross_sum_q, blocks_q,
+                          norm_q, difference_q, correlation_q, product_q, gain_q, phase_q,
+                          pending_gain_q, pending_phase_q}));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

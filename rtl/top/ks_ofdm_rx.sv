@@ -211,6 +211,7 @@ module ks_ofdm_rx
   ) u_front_end (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .in_valid    (s_axis_tvalid & s_axis_tready),
     .in_data     (s_axis_tdata),
     .fe_set      (fe_set),
