@@ -101,6 +101,14 @@ module ks_sequencer_formal
   logic        [   PTR_W-1:0] fifo_read;
   logic        [   PTR_W-1:0] fifo_write;
   status_t     [   0:DEPTH-1] fifo_slots;
+  logic                       packet_en;
+  logic                       packet_hold_ok;
+  logic                       packet_cover_ok;
+  logic                       context_0_hold_ok;
+  logic                       context_1_hold_ok;
+  logic                       mean_hold_ok;
+  logic        [ DEPTH_W-1:0] fifo_fill;
+  logic                       fifo_ready_q;
 
   // The unit is elaborated with its default configuration before this module
   ks_sequencer u_sequencer (
@@ -169,7 +177,15 @@ module ks_sequencer_formal
     .record                   (record),
     .\u_status_fifo.read_ptr  (fifo_read),
     .\u_status_fifo.write_ptr (fifo_write),
-    .\u_status_fifo.slots     (fifo_slots)
+    .\u_status_fifo.slots     (fifo_slots),
+    .packet_en                (packet_en),
+    .packet_hold_ok           (packet_hold_ok),
+    .packet_cover_ok          (packet_cover_ok),
+    .\g_ctx[0].u_context.hold_ok (context_0_hold_ok),
+    .\g_ctx[1].u_context.hold_ok (context_1_hold_ok),
+    .\u_mean.hold_ok          (mean_hold_ok),
+    .\u_status_fifo.fill      (fifo_fill),
+    .\u_status_fifo.ready_q   (fifo_ready_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -266,7 +282,42 @@ module ks_sequencer_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stopped packet clock
+  // ---------------------------------------------------------------------------
+  // The proof runs the unit with its gate open, so every register loads on
+  // every clock. No register of the packet domain may change in a cycle after
+  // packet_en was low, which makes the gated unit equal to this one. The
+  // unit's own flags cover its other registers.
+  logic   history_q;
+  logic   packet_en_q;
+  token_t [0:DEPTH-1] tokens_q;
+  status_t [0:DEPTH-1] fifo_slots_q;
+  logic [PTR_W-1:0] fifo_read_q;
+  logic [PTR_W-1:0] fifo_write_q;
+  logic [DEPTH_W-1:0] fifo_fill_q;
+  logic fifo_ready_q_q;
+  logic stopped_ok;
+
+  always_ff @(posedge clk) begin
+    history_q      <= rst_n;
+    packet_en_q    <= packet_en;
+    tokens_q       <= tokens;
+    fifo_slots_q   <= fifo_slots;
+    fifo_read_q    <= fifo_read;
+    fifo_write_q   <= fifo_write;
+    fifo_fill_q    <= fifo_fill;
+    fifo_ready_q_q <= fifo_ready_q;
+  end
+
+  assign stopped_ok = packet_hold_ok && packet_cover_ok && context_0_hold_ok && context_1_hold_ok
+    && mean_hold_ok && (!history_q || packet_en_q
+                        || (tokens == tokens_q && fifo_slots == fifo_slots_q
+                            && fifo_read == fifo_read_q && fifo_write == fifo_write_q
+                            && fifo_fill == fifo_fill_q && fifo_ready_q == fifo_ready_q_q));
+
   // verilog_format: off
+  i_packet_stopped : assert property (@(posedge clk) !rst_n || stopped_ok);
   i_contexts : assert property (@(posedge clk) !rst_n || context_state);
   i_queue : assert property (@(posedge clk) !rst_n || queue_state);
   i_tags : assert property (@(posedge clk) !rst_n || tag_state);

@@ -5,7 +5,7 @@ span
 
 [options]
 records: mode prove
-records: depth 4
+records: depth 8
 latency: mode prove
 span: mode prove
 
@@ -15,8 +15,11 @@ latency: abc pdr
 span: abc pdr
 
 [script]
-read_slang --no-implicit-memories --ignore-assertions --top ks_sequencer -f rtl/common/common.f -f rtl/sequencer/sequencer.f
-expose ks_sequencer/w:confirm ks_sequencer/w:allocate ks_sequencer/w:release_ctx ks_sequencer/w:u_status_fifo.in_valid ks_sequencer/w:fifo_ready ks_sequencer/w:token_count ks_sequencer/w:record_count ks_sequencer/w:token_read ks_sequencer/w:token_write ks_sequencer/w:tokens ks_sequencer/w:head ks_sequencer/w:next_tag ks_sequencer/w:record_state ks_sequencer/w:mean_busy ks_sequencer/w:complete ks_sequencer/w:record ks_sequencer/w:u_status_fifo.read_ptr ks_sequencer/w:u_status_fifo.write_ptr ks_sequencer/w:u_status_fifo.slots
+read_slang -D FORMAL --no-implicit-memories --ignore-assertions --top ks_sequencer -f rtl/common/common.f -f rtl/sequencer/sequencer.f syn/sg13g2_cells.v
+# The proofs run the unit with its clock gate held open, as test_mode does.
+# The kit cell is read by its ports alone, and its output is tied to the clock.
+connect -set clk_packet clk ks_sequencer
+expose ks_sequencer/w:confirm ks_sequencer/w:allocate ks_sequencer/w:release_ctx ks_sequencer/w:u_status_fifo.in_valid ks_sequencer/w:fifo_ready ks_sequencer/w:token_count ks_sequencer/w:record_count ks_sequencer/w:token_read ks_sequencer/w:token_write ks_sequencer/w:tokens ks_sequencer/w:head ks_sequencer/w:next_tag ks_sequencer/w:record_state ks_sequencer/w:mean_busy ks_sequencer/w:complete ks_sequencer/w:record ks_sequencer/w:u_status_fifo.read_ptr ks_sequencer/w:u_status_fifo.write_ptr ks_sequencer/w:u_status_fifo.slots ks_sequencer/w:packet_en ks_sequencer/w:packet_hold_ok ks_sequencer/w:packet_cover_ok ks_sequencer/w:g_ctx*.u_context.hold_ok ks_sequencer/w:u_mean.hold_ok ks_sequencer/w:u_status_fifo.fill ks_sequencer/w:u_status_fifo.ready_q
 records: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
 latency: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
 span: read_slang -D FORMAL --top ks_sequencer_span_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_span_formal.sv
@@ -32,6 +35,7 @@ latency: prep -top ks_sequencer_formal
 span: prep -top ks_sequencer_span_formal
 
 [files]
+syn/sg13g2_cells.v syn/sg13g2_cells.v
 rtl/common rtl/common
 rtl/sequencer rtl/sequencer
 formal/ks_sequencer_props.sv formal/ks_sequencer_props.sv

@@ -760,6 +760,45 @@ module ks_sequencer
     mean_start || mean_busy |-> packet_en);
   // verilog_format: on
 
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Proof form of the stopped packet clock
+  // ---------------------------------------------------------------------------
+  // The proof exposes these flags, since it reads no concurrent assertion of
+  // the unit. The token slots and the status FIFO are checked by the proof
+  // harness itself.
+  // verilog_format: off
+  logic packet_hold_ok;
+  logic packet_cover_ok;
+  logic hold_history_q;
+  logic packet_en_q;
+  logic [$bits({back_hdr, back_hdr_ok, back_lost_ctx, back_quality_desc, back_quality,
+                back_done_desc, back_done_sent, next_tag, token_write, token_read, token_count,
+                record_state, record, start_ctx, start_det, start_two_fp, frame_nsym,
+                extent_symbols, extent_span, extent_end})-1:0] packet_now, packet_q;
+
+  assign packet_now = {back_hdr, back_hdr_ok, back_lost_ctx, back_quality_desc, back_quality,
+                       back_done_desc, back_done_sent, next_tag, token_write, token_read,
+                       token_count, record_state, record, start_ctx, start_det, start_two_fp,
+                       frame_nsym, extent_symbols, extent_span, extent_end};
+  // verilog_format: on
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_history_q <= 1'b0;
+      packet_en_q    <= 1'b1;
+    end else begin
+      hold_history_q <= 1'b1;
+      packet_en_q    <= packet_en;
+    end
+  end
+
+  always_ff @(posedge clk) packet_q <= packet_now;
+
+  assign packet_hold_ok = !hold_history_q || packet_en_q || packet_now == packet_q;
+  assign packet_cover_ok = packet_en || (allocate == '0 && active == '0 && !mean_start && !mean_busy);
+`endif
+
 `ifndef SYNTHESIS
   // Slots are compared through packed copies, which the simulators take in
   // $past

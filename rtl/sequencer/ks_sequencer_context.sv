@@ -373,6 +373,38 @@ module ks_sequencer_context
   assign evm_sum        = tally.evm;
   assign quality_count  = tally.count;
 
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Proof form of the stopped packet clock
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  logic hold_ok;
+  logic hold_history_q;
+  logic free_q;
+  logic [$bits({ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed, outstanding,
+                delivered_q, complete_q, tally, snapshot, snapshot_valid, tentative_last,
+                held_valid, held_kind, held_index, held_evm})-1:0] state_now, state_q;
+
+  assign state_now = {ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed, outstanding,
+                      delivered_q, complete_q, tally, snapshot, snapshot_valid, tentative_last,
+                      held_valid, held_kind, held_index, held_evm};
+  // verilog_format: on
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_history_q <= 1'b0;
+      free_q         <= 1'b0;
+    end else begin
+      hold_history_q <= 1'b1;
+      free_q         <= !allocate && !ctx.active;
+    end
+  end
+
+  always_ff @(posedge clk) state_q <= state_now;
+
+  assign hold_ok = !hold_history_q || !free_q || state_now == state_q;
+`endif
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------

@@ -231,6 +231,42 @@ module ks_sequencer_mean #(
   assign out_snr   = count_zero ? '0 : snr_q;
   assign out_evm   = count_zero ? '0 : evm_quotient;
 
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Proof form of the stopped packet clock
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  logic hold_ok;
+  logic hold_history_q;
+  logic idle_q;
+  logic [$bits({loaded, running, finish, step, divisor, evm_rem, evm_quotient, sum_q, count_q,
+                lead_valid_q, log_valid_q, ratio_valid_q, scale_valid_q, sum_lead_q,
+                sum_mantissa_q, count_lead_q, count_mantissa_q, zero_q, zero_log_q, zero_ratio_q,
+                zero_scale_q, sum_log_q, count_log_q, ratio_log_q, snr_product_q, snr_q,
+                count_zero})-1:0] state_now, state_q;
+
+  assign state_now = {loaded, running, finish, step, divisor, evm_rem, evm_quotient, sum_q, count_q,
+                      lead_valid_q, log_valid_q, ratio_valid_q, scale_valid_q, sum_lead_q,
+                      sum_mantissa_q, count_lead_q, count_mantissa_q, zero_q, zero_log_q,
+                      zero_ratio_q, zero_scale_q, sum_log_q, count_log_q, ratio_log_q,
+                      snr_product_q, snr_q, count_zero};
+  // verilog_format: on
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_history_q <= 1'b0;
+      idle_q         <= 1'b0;
+    end else begin
+      hold_history_q <= 1'b1;
+      idle_q         <= !in_valid && !busy;
+    end
+  end
+
+  always_ff @(posedge clk) state_q <= state_now;
+
+  assign hold_ok = !hold_history_q || !idle_q || state_now == state_q;
+`endif
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
