@@ -25,7 +25,7 @@ their clock.
      - ``clk``
    * - Front end
      - ``ks_front_end``
-     - ``clk``
+     - ``clk``, ``clk_loop`` for the loop updates
    * - Synchronizer
      - ``ks_sync``
      - ``clk``
@@ -52,7 +52,8 @@ their clock.
      - ``clk_back``
    * - Sequencer
      - ``ks_sequencer``
-     - ``clk``
+     - ``clk`` for framer control, events and power outputs,
+       ``clk_packet`` otherwise
 
 ``clk_back`` and ``clk_est`` come from clock-gate wrappers enabled by
 ``en_back`` and ``en_est``. The enables are combinational from the
@@ -64,6 +65,16 @@ active, the framer is framing or a gated unit reports busy. It raises
 ``est_needed`` at a context's allocation and holds it until the estimator has
 written that context's last channel entry and is no longer busy. Signals from
 the sequencer to gated units are otherwise levels (``ctx_state``).
+
+``clk_loop`` and ``clk_packet`` come from clock gates inside the front end
+and the sequencer, held open by ``test_mode``. The front end opens
+``clk_loop`` for a held block sum, a loop update or an AGC measurement
+(``front_end.rst`` Section 1). The sequencer opens ``clk_packet`` for a
+detection, a back-end report, an active context, an owned packet, a queued
+token or record, or a queued status record (``sequencer.rst`` Section 1).
+Both enables cover every load of their domain, so neither gate changes an
+output. While the receiver listens with nothing in flight, ``clk_packet``
+stops and ``clk_loop`` runs for a few cycles per block of 64 beats.
 
 2. Stream conventions
 =====================

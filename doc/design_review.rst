@@ -424,3 +424,86 @@ way. Its findings are listed below.
      - Minor
      - Text corrected. The engine latency is given once per ``W``.
      - None, text only
+
+6. Idle-listen clock gating
+===========================
+
+The plans of the idle-listen clock gates were reviewed against the
+requirements before their RTL landed. The findings on the sequencer's and
+the front end's gates are listed below.
+
+.. list-table:: Idle-listen clock gating findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G2
+     - A check that only the valid bits are low while a gate is closed
+       passes a register that reloads on an ungated condition. The
+       sequencer's back-end report fields and packet extent loaded on every
+       cycle, so no such check could cover them.
+     - Serious
+     - The report fields load only with their valid and the extent only
+       while a packet is owned. Every module with gated registers asserts
+       that none of them changes in a cycle after its enable was low, and
+       the sequencer asserts that the context and mean conditions imply
+       ``packet_en``.
+     - ``sequencer``, ``sequencer_random_init``, ``front_end``,
+       ``front_end_random_state``, ``front_end_loops`` (assertions in the
+       instance with the gate open)
+   * - G4
+     - The plan named neither the documents nor the mutant rows that the
+       gates move.
+     - Minor
+     - ``sequencer.rst``, ``front_end.rst`` and the clock table of
+       ``design.rst`` describe both gates. The rows of the framer-control
+       block (M28, M29) and of the front-end files (M01, M32 to M42) follow
+       their lines.
+     - The mutant run of each moved row, with its old verdict
+   * - G7
+     - The sequencer proofs run on one clock, so they would prove the
+       record properties of the ungated unit only.
+     - Serious
+     - The proof ties the gate cell's output to the clock, as
+       ``test_mode`` does, and proves with the record properties that no
+       register of the packet domain changes in a cycle after
+       ``packet_en`` was low. The unit with the gate closed then equals the
+       proved one. The induction depth of the records job rose from 4 to 8
+       for it.
+     - ``formal-sequencer-records`` (``i_packet_stopped``),
+       ``formal-sequencer-latency``
+   * - G8
+     - The sequencer's enable holds terms (``m_axis_status_tvalid``,
+       ``det_valid``) that the planned stimulus did not drive at the gate's
+       edges.
+     - Minor
+     - Records are held in the status FIFO into idle and taken one at a
+       time, and the clock must stop while listening. The existing timeout,
+       disabled and dropped scenarios run under the comparison.
+     - ``sequencer`` (gate edges scenario and the two-instance comparison)
+   * - G9
+     - The loop enables hold compare terms that only register writes reach.
+     - Minor
+     - Start values written while each loop is disabled and frozen, the IQ
+       freeze and enable dropped at a take and in each update step, the DC
+       loop enabled after a block end, AGC measurements killed by clipping,
+       and a reset in mid-block before every case.
+     - ``front_end_loops`` (gate edges case and the two-instance
+       comparison)
+   * - G10
+     - Nothing compares ``test_mode`` low against high across units.
+     - Minor
+     - Not done here. The top tests run with the gates working, and the
+       same-seed comparison of whole top tests is left to the integration.
+     - ``top-smoke``, ``top-loops-idle-wake`` with ``test_mode`` low
+   * - G11
+     - The idle figures of the plans are per-register extrapolation on a
+       netlist without a clock tree.
+     - Minor
+     - Not done here. The gates' savings are not measured by this change,
+       and the figure must come from ``make power`` on the merged design.
+     - ``make power`` (not run)

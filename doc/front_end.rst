@@ -46,6 +46,54 @@ cycle ``t`` leaves in cycle ``t + 5``. Every loop resets disabled, and a
 disabled loop applies its register value (``FE_DC``, ``FE_IQ``,
 ``FE_GAIN``) exactly as before the loops were added.
 
+The sample path, the energy detector, the block accumulators of the DC and
+IQ loops and the AGC's gain, settle and fresh-window state act on idle noise
+in every cycle and stay on ``clk``. The registers that load at most a few
+times per block run on ``clk_loop``, the output of one clock gate enabled by
+``loop_en``, the OR of the three terms below. ``test_mode`` holds the gate
+open.
+
+.. list-table:: Loop clock domain
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Module
+     - Registers
+     - Enable term
+   * - ``ks_front_end_dc``
+     - Held block sums, estimates
+     - A held load (block end with ``dc_load``), a commit of an enabled and
+       unfrozen loop, or a disabled loop whose estimate differs from
+       ``FE_DC``
+   * - ``ks_front_end_iq``
+     - Held block sums, block weight, scaled sums, window sums, block
+       count, update steps, pending and applied values
+     - A held load and the two cycles after it, a take or an update step of
+       an enabled and unfrozen estimate, a stopped or frozen estimate whose
+       window is not empty, or a disabled estimate whose values differ from
+       ``FE_IQ``
+   * - ``ks_front_end_agc``
+     - Level pipeline, last level, hold level
+     - A measurement or its two following stages, a frozen word, or a hold
+       level still marked valid
+
+Each term is high in every cycle in which one of its registers would load,
+so the gated unit gives the same outputs as the ungated one in every cycle.
+The two flags that follow a held load of the IQ estimate are set in reset,
+so that the weight and the scaled sums load in the two cycles after it as
+they would on ``clk``. While listening with the loops enabled and settled,
+the gate is open for a few cycles per block of 64 beats. The energy
+detector's step reference and block power (76 registers, loaded every 16
+beats) and the control's data start (32 registers, loaded per detection)
+are left on ``clk``, because their saving is under a tenth of a milliwatt
+each. The accumulators of a disabled loop are not gated either, because
+the first commit after the loop is enabled reads a block summed before.
+
+Synthesis alone at the slow corner (``make synth-front_end``) gives 39,683
+cells, of which 3,739 are registers and one is the clock gate
+(``sg13g2_slgcp_1``), in 525,897 um2, and meets 96 MHz with 0.09 ns of
+slack by the layout estimate.
+
 2. Ports
 ========
 
@@ -61,6 +109,9 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronized reset
+   * - ``test_mode``
+     - in
+     - Holds the loop clock gate open
    * - ``in_valid``
      - in
      - Accepted ADC beat (``s_axis_tvalid`` and ``s_axis_tready``)
@@ -589,6 +640,14 @@ correction settings change only while the pipeline is empty.
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
 
+``tb_front_end`` and ``tb_front_end_loops`` run a second instance with
+``test_mode`` high beside the unit on the same inputs. Every output of the
+two must be equal in every cycle (the output beat while valid), and the loop
+clock must have been stopped in some cycles. The assertions of the loop
+modules check that no register of the loop clock domain changes in a cycle
+after its enable term was low, in both instances. ``tb_front_end_agc`` runs
+the AGC behind its own clock gate.
+
 ``make test-front_end_agc`` runs ``tb_front_end_agc`` on the AGC alone. It
 drives the window power directly and compares the level readback and the
 coarse step of 1,761 measurements bit for bit with the integer model of
@@ -668,3 +727,9 @@ IQ apply outside an idle beat) run throughout.
      - No ``power_step`` in 600 beats after a change of 20 dB, one step
        from a rise of 11 dB after them, and one from a rise 100 samples
        after a change
+   * - Gate edges
+     - ``FE_DC`` and ``FE_IQ`` written while each loop is disabled and
+       while it is frozen, ``IQ_FREEZE`` and then ``IQ_EN`` dropped for one
+       beat at a take and in each update step, ``DC_EN`` raised in the beat
+       after a block end, and AGC measurements killed by clipping at eight
+       offsets (at least one killed in flight)

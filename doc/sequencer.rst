@@ -16,8 +16,47 @@ one a tag, allocates one of the two packet contexts, starts and stops the
 framer, tracks every framed header and data symbol until it is consumed or
 lost, takes the header result, aborts packets on the errors of
 ``interface.rst`` Section 8, and writes exactly one record per confirmation
-in confirmation order. It runs on ``clk``, which is never gated, and drives
-the clock enables of the gated units. Both builds use the same unit.
+in confirmation order. It drives the clock enables of the gated units.
+Both builds use the same unit.
+
+Most of the unit runs on ``clk_packet``, the output of its own clock gate,
+which stops while the receiver listens with nothing in flight. The gate's
+enable ``packet_en`` is the OR of the terms below, each of which covers the
+loads of the registers listed with it. ``test_mode`` holds the gate open.
+
+.. list-table:: Packet clock domain
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Enable term
+     - Registers it covers
+   * - ``det_valid``
+     - Token slots, ``token_write``, ``next_tag``, start capture
+       (``frame_ctx``, ``frame_det``, ``frame_two_fp``), allocation of a
+       context
+   * - ``hdr_valid``, ``overflow_valid``, ``quality_valid``,
+       ``sym_done_valid``
+     - The registered fields of each back-end report, loaded with their
+       valid only
+   * - Any context active
+     - Both contexts (every symbol, header, channel, abort, completion and
+       release event acts only on an active context)
+   * - Owned packet
+     - ``frame_nsym`` and the packet extent of Section 3, loaded only while
+       a packet is owned
+   * - Token queued, or record not idle
+     - Record state and record, the mean (Section 7.2), ``token_read`` and
+       the token count
+   * - Status record queued
+     - The status FIFO
+
+The enable is high in every cycle in which a register of the domain would
+load, so the gated unit gives the same outputs as the ungated one in every
+cycle. The report fields and the extent hold stale values while the gate is
+closed, and are read only after a cycle in which it was open. The framer
+control, the timeout timer, ``oldest``, the event pulses, ``locked`` and the
+power outputs stay on ``clk``, because they load on every cycle or change
+while listening (a false alarm, a missed detection).
 
 The source files are listed below.
 
@@ -51,6 +90,9 @@ The ports are given below. The types are those of ``ks_pkg``.
    * - ``clk``, ``rst_n``
      - in
      - Clock and asynchronous reset, active low
+   * - ``test_mode``
+     - in
+     - Holds the packet clock gate open
    * - ``rx_enable``, ``rx_idle``
      - in, out
      - Reception enable, and idle (no context, no framing, units idle)
@@ -395,10 +437,11 @@ The latencies are listed below in ``clk`` cycles.
    * - Detection to a dropped or disabled record at the FIFO output
      - 3
 
-Synthesis alone at the slow corner (``make synth-sequencer``) gives 9,833
-cells, of which 2,149 are registers, and meets 96 MHz with 0.06 ns of slack
-by the layout estimate. The critical paths run from the input ports under
-the unit constraints' 30 % input budget.
+Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,321
+cells, of which 2,011 are registers and one is the clock gate
+(``sg13g2_slgcp_1``), in 170,738 um2, and meets 96 MHz with 0.005 ns of
+slack by the layout estimate. The critical paths run from the input ports
+under the unit constraints' 30 % input budget.
 
 10. Verification
 ================
@@ -472,6 +515,17 @@ Both run the same scenarios, listed below.
      - Reset with packets and records in flight, then a detection in the
        first cycle after it and a fresh run
 
+   * - Gate edges
+     - Three records held in the status FIFO with ready low while the unit
+       is otherwise idle, then taken one at a time with idle cycles between
+
 The testbench also checks the event counts against the records, the power
 outputs against the context state, and that no record leaves before its
-header result or channel estimate.
+header result or channel estimate. A second instance with ``test_mode``
+high runs beside the unit on the same inputs, and every output of the two
+must be equal in every cycle of every scenario (the status data while
+valid). The packet clock must be stopped while the unit listens after reset
+and after the scenarios. The unit's assertions check that no register of the
+packet domain changes in a cycle after ``packet_en`` was low, in both
+instances, and the proof of ``formal.rst`` checks the same in the ungated
+model.
