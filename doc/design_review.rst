@@ -497,9 +497,12 @@ the front end's gates are listed below.
    * - G10
      - Nothing compares ``test_mode`` low against high across units.
      - Minor
-     - Not done here. The top tests run with the gates working, and the
-       same-seed comparison of whole top tests is left to the integration.
-     - ``top-smoke``, ``top-loops-idle-wake`` with ``test_mode`` low
+     - ``top-smoke``, ``top-loops-idle-wake`` and ``top-false-trigger`` were
+       run once more by hand with the testbench's ``test_mode`` high, which
+       opens every gate, and gave logs identical to the runs with it low.
+       The logs hold the records, counters and checks, not every port
+       value. No make target runs this comparison.
+     - ``top-smoke``, ``top-loops-idle-wake``, ``top-false-trigger``
    * - G11
      - The idle figures of the plans are per-register extrapolation on a
        netlist without a clock tree.
