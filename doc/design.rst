@@ -25,7 +25,7 @@ their clock.
      - ``clk`` for the APB response, gated clocks of its own otherwise
    * - Front end
      - ``ks_front_end``
-     - ``clk``
+     - ``clk``, ``clk_loop`` for the loop updates
    * - Synchronizer
      - ``ks_sync``
      - ``clk``
@@ -52,7 +52,8 @@ their clock.
      - ``clk_back``
    * - Sequencer
      - ``ks_sequencer``
-     - ``clk``
+     - ``clk`` for framer control, events and power outputs,
+       ``clk_packet`` otherwise
 
 ``clk_back`` and ``clk_est`` come from clock-gate wrappers enabled by
 ``en_back`` and ``en_est``. The enables are combinational from the
@@ -106,6 +107,16 @@ which 5,509 sit behind the three gates. In the synthesized no-buffer build
 with an ideal clock (``make gating-nobuf``), the enables of the three gates
 meet their setup check with at least 9.42 ns and their hold check with at
 least 0.09 ns over the slow and fast corners.
+
+``clk_loop`` and ``clk_packet`` come from clock gates inside the front end
+and the sequencer, held open by ``test_mode``. The front end opens
+``clk_loop`` for a held block sum, a loop update or an AGC measurement
+(``front_end.rst`` Section 1). The sequencer opens ``clk_packet`` for a
+detection, a back-end report, an active context, an owned packet, a queued
+token or record, or a queued status record (``sequencer.rst`` Section 1).
+Both enables cover every load of their domain, so neither gate changes an
+output. While the receiver listens with nothing in flight, ``clk_packet``
+stops and ``clk_loop`` runs for a few cycles per block of 64 beats.
 
 2. Stream conventions
 =====================

@@ -212,6 +212,7 @@ module ks_ofdm_rx
   ) u_front_end (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .in_valid    (s_axis_tvalid & s_axis_tready),
     .in_data     (s_axis_tdata),
     .fe_set      (fe_set),
@@ -442,6 +443,7 @@ module ks_ofdm_rx
   ) u_sequencer (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .test_mode            (test_mode),
     .rx_enable            (rx_enable),
     .rx_idle              (rx_idle),
     .static_set           (static_set),
