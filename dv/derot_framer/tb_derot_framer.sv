@@ -14,6 +14,11 @@ module tb_derot_framer;
   localparam real TOLERANCE = 2.0;
   localparam real NOISE_RMS = 40.0;
   localparam int WATCHDOG_CYCLES = 100000;
+  // The synchronizer's correlators run from at least 650 samples before the
+  // first window start of a packet it detects. The bench opens them only
+  // 16 samples before it, and for random wake bursts in between.
+  localparam int WAKE_LEAD = 16;
+  localparam int WAKE_AFTER_START = 4;
 
   logic                     clk;
   logic                     clk_core;
@@ -32,6 +37,10 @@ module tb_derot_framer;
   logic                     framing;
   logic                     out_valid;
   frame_beat_t              out_beat;
+  logic                     corr_active;
+  logic                     open_framing;
+  logic                     open_out_valid;
+  frame_beat_t              open_out_beat;
 
   ks_clock_gate u_gate (
     .clk_i (clk),
@@ -46,6 +55,8 @@ module tb_derot_framer;
     .clk         (clk),
     .clk_core    (clk_core),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
+    .corr_active (corr_active),
     .static_set  (static_set),
     .in_valid    (in_valid),
     .in_beat     (in_beat),
@@ -59,6 +70,30 @@ module tb_derot_framer;
     .framing     (framing),
     .out_valid   (out_valid),
     .out_beat    (out_beat)
+  );
+
+  // Same framer with its delay-line clock held open
+  ks_derot_framer #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .clk_core    (clk_core),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .corr_active (corr_active),
+    .static_set  (static_set),
+    .in_valid    (in_valid),
+    .in_beat     (in_beat),
+    .start       (start),
+    .start_ctx   (start_ctx),
+    .start_det   (start_det),
+    .start_two_fp(start_two_fp),
+    .stop        (stop),
+    .nsym_valid  (nsym_valid),
+    .nsym        (nsym),
+    .framing     (open_framing),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat)
   );
 
   initial clk = 1'b0;
@@ -212,8 +247,34 @@ module tb_derot_framer;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Transparency of the delay-line clock gate
+  // ---------------------------------------------------------------------------
+  int     mismatches;
+  longint closed_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
+      if (mismatches < 10) $error("framer: gated and open framers differ at stamp %0d", stamp);
+      mismatches++;
+    end
+    if (rst_n && !u_dut.line_enable) closed_cycles++;
+  end
+
+  // Wake bursts of the correlators, one every 701 cycles, 1 to 259 cycles
+  // long. They draw no random numbers, so the stimulus of the cases stays
+  // as it was.
+  int     wake_left;
+  longint wake_cycle;
+
+  always @(posedge clk) begin
+    wake_cycle++;
+    if (wake_left > 0) wake_left <= wake_left - 1;
+    else if (wake_cycle % 701 == 0) wake_left <= 1 + 43 * int'((wake_cycle / 701) % 7);
+  end
+
   // Replays of the delay line, one per start inside a window
-  localparam int REPLAYS = 4;
+  localparam int REPLAYS = 5;
 
   int     replays;
   longint last_replay;
@@ -244,6 +305,7 @@ module tb_derot_framer;
 
   command_t commands    [$];
   bit       gate_starts;
+  int       since_start;
 
   // Complex Gaussian samples of the given RMS, or full-scale corners
   function automatic void next_sample(longint at, real rms, bit corners);
@@ -258,10 +320,20 @@ module tb_derot_framer;
 
   // One beat, with any command due at its stamp
   task automatic drive_beat(bit corners, real rms);
+    bit wake;
     @(negedge clk);
     start      = 1'b0;
     stop       = 1'b0;
     nsym_valid = 1'b0;
+    wake       = wake_left > 0 || since_start < WAKE_AFTER_START;
+    foreach (commands[k]) begin
+      if (commands[k].kind == CMD_START
+          && stamp + LANES > commands[k].first_body - longint'(static_set.backoff) - WAKE_LEAD) begin
+        wake = 1'b1;
+      end
+    end
+    corr_active = wake;
+    since_start++;
     while (commands.size() != 0 && commands[0].at <= stamp) begin
       command_t c;
       c = commands.pop_front();
@@ -272,6 +344,7 @@ module tb_derot_framer;
           start_det.start = TIME_W'(c.first_body);
           start_det.cfo   = PHASE_W'(c.cfo);
           start_two_fp    = c.two_fp;
+          since_start     = 0;
           if (gate_starts) core_enable = 1'b0;
         end
         CMD_STOP: stop = 1'b1;
@@ -296,10 +369,11 @@ module tb_derot_framer;
       drive_beat(corners, rms);
       if (gaps && $urandom_range(11) == 0) begin
         @(negedge clk);
-        in_valid   = 1'b0;
-        start      = 1'b0;
-        stop       = 1'b0;
-        nsym_valid = 1'b0;
+        in_valid    = 1'b0;
+        corr_active = wake_left > 0;
+        start       = 1'b0;
+        stop        = 1'b0;
+        nsym_valid  = 1'b0;
       end
     end
   endtask
@@ -421,6 +495,7 @@ module tb_derot_framer;
     longint body_b;
     longint cfo;
     longint first;
+    longint closed_before;
     int     gate_left;
 
     // Starts at the latest the synchronizer and sequencer allow, in the beat
@@ -628,30 +703,61 @@ module tb_derot_framer;
     commands.push_back(simple_command(taken_at(window_start(body, 0, 1) + 10), CMD_NSYM, 1));
     expect_packet(1, body, 0, cfo, 1'b0, 2);
     wait_idle();
+
+    // Idle listening: a long stretch with only wake bursts, then a packet
+    // whose second start lands inside its data window and replays
+    closed_before = closed_cycles;
+    set_symbol(128, 16, 6);
+    run(5000);
+    if (closed_cycles - closed_before < 3000) begin
+      $error("framer: delay-line clock closed in only %0d idle cycles",
+             closed_cycles - closed_before);
+      errors++;
+    end
+    load_packet(stamp + 800, 128, 16, 1'b0, -1.8e6, body);
+    cfo = cfo_word(-1.8e6);
+    commands.push_back(start_command(body - 6 - 100, 0, body, cfo, 1'b0));
+    first  = window_start(body, 6, 2);
+    body_b = first + 40 + 6 + 1;
+    load_packet(body_b - 6 - 16 - 128 - 1024 + 16, 128, 16, 1'b0, 0.9e6, body_b);
+    body_b = first + 40 + 6 + 1;
+    commands.push_back(start_command(taken_at(first + 20), 1, body_b, cfo_word(0.9e6), 1'b0));
+    commands.push_back(simple_command(taken_at(window_start(body_b, 6, 1) + 40), CMD_NSYM, 1));
+    expect_packet(0, body, 6, cfo, 1'b0, 2);
+    expected[$].content = 1'b0;
+    expect_packet(1, body_b, 6, cfo_word(0.9e6), 1'b0, 2);
+    wait_idle();
+    run(3000);
   endtask
 
   initial begin
-    errors       = 0;
-    stamp        = 0;
-    windows_seen = 0;
-    beats_seen   = 0;
-    worst_error  = 0.0;
-    saturated    = 0;
-    in_window    = 1'b0;
-    gate_starts  = 1'b0;
-    core_enable  = 1'b1;
-    in_valid     = 1'b0;
-    in_beat      = '0;
-    start        = 1'b0;
-    start_ctx    = '0;
-    start_det    = '0;
-    start_two_fp = 1'b0;
-    stop         = 1'b0;
-    nsym_valid   = 1'b0;
-    nsym         = '0;
-    static_set   = '0;
-    replays      = 0;
-    last_replay  = 0;
+    errors        = 0;
+    mismatches    = 0;
+    wake_left     = 0;
+    wake_cycle    = 0;
+    closed_cycles = 0;
+    since_start   = WAKE_AFTER_START;
+    corr_active   = 1'b0;
+    stamp         = 0;
+    windows_seen  = 0;
+    beats_seen    = 0;
+    worst_error   = 0.0;
+    saturated     = 0;
+    in_window     = 1'b0;
+    gate_starts   = 1'b0;
+    core_enable   = 1'b1;
+    in_valid      = 1'b0;
+    in_beat       = '0;
+    start         = 1'b0;
+    start_ctx     = '0;
+    start_det     = '0;
+    start_two_fp  = 1'b0;
+    stop          = 1'b0;
+    nsym_valid    = 1'b0;
+    nsym          = '0;
+    static_set    = '0;
+    replays       = 0;
+    last_replay   = 0;
     set_symbol(64, 16, 0);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -667,6 +773,9 @@ module tb_derot_framer;
 
     $display("framer: %0d windows, %0d beats, worst error %.2f LSB, %0d clipped samples",
              windows_seen, beats_seen, worst_error, saturated);
+    $display("framer: delay-line clock closed in %0d cycles, %0d cycles differ from the open clock",
+             closed_cycles, mismatches);
+    if (mismatches != 0) errors++;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -36,6 +36,10 @@ module tb_sample_side;
   logic                            framing;
   logic                            out_valid;
   frame_beat_t                     out_beat;
+  logic                            corr_active;
+  logic                            open_framing;
+  logic                            open_out_valid;
+  frame_beat_t                     open_out_beat;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -69,6 +73,7 @@ module tb_sample_side;
   ) u_sync (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .rx_enable   (1'b1),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -82,7 +87,8 @@ module tb_sample_side;
     .det_valid   (det_valid),
     .det         (det),
     .false_alarm (false_alarm),
-    .search      (searching)
+    .search      (searching),
+    .corr_active (corr_active)
   );
 
   ks_derot_framer #(
@@ -91,6 +97,8 @@ module tb_sample_side;
     .clk         (clk),
     .clk_core    (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
+    .corr_active (corr_active),
     .static_set  (static_set),
     .in_valid    (fe_valid),
     .in_beat     (fe_beat),
@@ -104,6 +112,30 @@ module tb_sample_side;
     .framing     (framing),
     .out_valid   (out_valid),
     .out_beat    (out_beat)
+  );
+
+  // Same framer with its delay-line clock held open
+  ks_derot_framer #(
+    .CFG(CFG_NOBUF)
+  ) u_framer_open (
+    .clk         (clk),
+    .clk_core    (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .corr_active (corr_active),
+    .static_set  (static_set),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .start       (start),
+    .start_ctx   (start_ctx),
+    .start_det   (start_det),
+    .start_two_fp(start_two_fp),
+    .stop        (1'b0),
+    .nsym_valid  (nsym_valid),
+    .nsym        (nsym),
+    .framing     (open_framing),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat)
   );
 
   initial clk = 1'b0;
@@ -252,6 +284,20 @@ module tb_sample_side;
   end
 
   // ---------------------------------------------------------------------------
+  // Transparency of the delay-line clock gate
+  // ---------------------------------------------------------------------------
+  int     mismatches;
+  longint closed_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
+      if (mismatches < 10) $error("sample side: gated and open framers differ at cycle %0d", cycle);
+      mismatches++;
+    end
+    if (rst_n && !u_framer.line_enable) closed_cycles++;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   task automatic play(stream_model stream);
@@ -286,6 +332,8 @@ module tb_sample_side;
     automatic real gains  [] = '{1.0};
 
     errors                 = 0;
+    mismatches             = 0;
+    closed_cycles          = 0;
     detections             = 0;
     windows                = 0;
     worst_error            = 0.0;
@@ -322,39 +370,43 @@ module tb_sample_side;
       '{512, 64, 60, 1'b1, 1, -2.7e6},
       '{512, 128, 64, 1'b0, 2, 4.8e6}
     };
+    // The second pass listens under the energy gate, with long idle stretches
     expected_windows = 0;
-    foreach (cases[k]) begin
-      static_set.log2n      = 4'($clog2(cases[k].n));
-      static_set.cp_quarter = cases[k].prefix == cases[k].n / 4;
-      static_set.backoff    = BACKOFF_W'(cases[k].backoff);
-      packet_two_fp         = cases[k].two_fp;
-      packet_nsym           = cases[k].nsym;
-      stream                = new(NOISE_RMS);
-      packet                = new(cases[k].n, cases[k].prefix, cases[k].two_fp, cases[k].nsym + 2);
-      packet.build();
-      body_re = new[cases[k].n];
-      body_im = new[cases[k].n];
-      for (int i = 0; i < cases[k].n; i++) begin
-        body_re[i] = packet.re[packet.fp_body+i];
-        body_im[i] = packet.im[packet.fp_body+i];
-      end
-      for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
-      stream.silence(600);
-      stream.place(packet, 30.0, cases[k].cfo_hz, delays, gains);
-      stream.silence(2048);
-      stream.digitize();
-      play(stream);
-      repeat (100) @(negedge clk);
-      expected_windows += (cases[k].two_fp ? 2 : 1) + 1 + cases[k].nsym;
-      if (framing) begin
-        $error("sample side: still framing after packet %0d", k);
-        errors++;
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (cases[k]) begin
+        sync_set.energy_gate = pass == 1;
+        static_set.log2n = 4'($clog2(cases[k].n));
+        static_set.cp_quarter = cases[k].prefix == cases[k].n / 4;
+        static_set.backoff = BACKOFF_W'(cases[k].backoff);
+        packet_two_fp = cases[k].two_fp;
+        packet_nsym = cases[k].nsym;
+        stream = new(NOISE_RMS);
+        packet = new(cases[k].n, cases[k].prefix, cases[k].two_fp, cases[k].nsym + 2);
+        packet.build();
+        body_re = new[cases[k].n];
+        body_im = new[cases[k].n];
+        for (int i = 0; i < cases[k].n; i++) begin
+          body_re[i] = packet.re[packet.fp_body+i];
+          body_im[i] = packet.im[packet.fp_body+i];
+        end
+        for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+        stream.silence(pass == 1 ? 8000 : 600);
+        stream.place(packet, 30.0, cases[k].cfo_hz, delays, gains);
+        stream.silence(2048);
+        stream.digitize();
+        play(stream);
+        repeat (100) @(negedge clk);
+        expected_windows += (cases[k].two_fp ? 2 : 1) + 1 + cases[k].nsym;
+        if (framing) begin
+          $error("sample side: still framing after packet %0d", k);
+          errors++;
+        end
       end
     end
 
-    if (detections != cases.size() || windows != expected_windows) begin
+    if (detections != 2 * cases.size() || windows != expected_windows) begin
       $error("sample side: %0d detections and %0d windows, want %0d and %0d", detections, windows,
-             cases.size(), expected_windows);
+             2 * cases.size(), expected_windows);
       errors++;
     end
     // Residual CFO after derotation, from the phase advance between the
@@ -366,6 +418,13 @@ module tb_sample_side;
     $display("sample side: %0d windows, worst error %.2f LSB, worst residual CFO %.0f Hz", windows,
              worst_error, worst_residual);
     $display("sample side: last window sample to eop, at most %0d cycles", worst_latency);
+    $display("sample side: delay-line clock closed in %0d cycles, %0d cycles differ",
+             closed_cycles, mismatches);
+    if (mismatches != 0) errors++;
+    if (closed_cycles < 5 * 1500) begin
+      $error("sample side: delay-line clock closed in only %0d cycles", closed_cycles);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

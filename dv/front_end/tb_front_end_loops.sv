@@ -73,6 +73,7 @@ module tb_front_end_loops;
   ) u_sync (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .rx_enable   (1'b1),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -86,7 +87,8 @@ module tb_front_end_loops;
     .det_valid   (sync_valid),
     .det         (sync_det),
     .false_alarm (sync_false_alarm),
-    .search      (sync_search)
+    .search      (sync_search),
+    .corr_active ()
   );
 
   assign searching = use_sync ? sync_search : searching_tb;

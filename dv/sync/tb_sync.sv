@@ -34,6 +34,16 @@ module tb_sync;
   logic                            false_alarm;
   logic                            searching;
   logic        [       TIME_W-1:0] settle_stamp;
+  logic                            corr_active;
+  logic                            open_det_valid;
+  sync_det_t                       open_det;
+  logic                            open_false_alarm;
+  logic                            open_searching;
+  logic                            open_corr_active;
+  int                              mismatches;
+  longint                          closed_cycles;
+  int                              alarms_in_angle;
+  int                              asleep_holdoff_drops;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -67,6 +77,7 @@ module tb_sync;
   ) u_dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .rx_enable   (rx_enable),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -80,7 +91,8 @@ module tb_sync;
     .det_valid   (det_valid),
     .det         (det),
     .false_alarm (false_alarm),
-    .search      (searching)
+    .search      (searching),
+    .corr_active (corr_active)
   );
 
   initial clk = 1'b0;
@@ -456,6 +468,9 @@ module tb_sync;
     end
     $display("sync: RMS CFO error over %0d packets, coarse %.0f Hz, refined %.0f Hz", measured,
              $sqrt(sum_square_coarse / measured), $sqrt(sum_square_fine / measured));
+    $display("sync: correlator clock closed in %0d cycles, %0d cycles differ from the open clock",
+             closed_cycles, mismatches);
+    if (mismatches != 0) errors++;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -474,6 +489,8 @@ module tb_sync;
     sum_square_coarse      = 0.0;
     sum_square_fine        = 0.0;
     measured               = 0;
+    mismatches             = 0;
+    closed_cycles          = 0;
     in_valid               = 1'b0;
     in_data                = '0;
     rx_enable              = 1'b0;
@@ -499,6 +516,7 @@ module tb_sync;
       first_path_cases();
       report();
     end
+
 
     // Sizes, channels and SNR from 5 to 30 dB, CFO over the acquisition range
     cases = '{
@@ -564,6 +582,8 @@ module tb_sync;
     disabled_packet();
     back_to_back();
     training_in_full_pilot();
+    idle_listening();
+    gate_edges();
     warm_up_after_reset();
 
     report();
@@ -755,6 +775,264 @@ module tb_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Idle listening with the correlator clock gated
+  // ---------------------------------------------------------------------------
+  // Long stretches of noise under the energy gate with a truncated training
+  // (false alarm) and a packet between them, then reception dropped inside a
+  // search and inside a peak refinement. The correlator clock must be closed
+  // for most of the noise, and the outputs must match the open clock.
+  task automatic idle_listening();
+    stream_model stream;
+    packet_model truncated;
+    packet_model packet;
+    longint      base;
+    longint      closed_before;
+    int          alarms;
+    set_symbol(128, 16);
+    sync_set.energy_gate = 1'b1;
+    stream               = new(NOISE_RMS);
+    truncated            = new(128, 16, 1'b0, 0, 300);
+    truncated.build();
+    truncated.re = truncated.re[0:299];
+    truncated.im = truncated.im[0:299];
+    packet       = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(20000);
+    stream.place(truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(8000);
+    stream.place(packet, 15.0, -2.0e6, mild_delays, mild_gains);
+    stream.silence(12000);
+    stream.digitize();
+    base          = sent;
+    alarms        = false_alarms;
+    closed_before = closed_cycles;
+    play(stream);
+    flush();
+    check("idle listening", stream, base, 1, alarms);
+    if (closed_cycles - closed_before < 6000) begin
+      $error("idle listening: correlator clock closed in only %0d cycles",
+             closed_cycles - closed_before);
+      errors++;
+    end
+
+    // Reception dropped for 40 cycles inside the search, then for 3 cycles
+    // inside the peak refinement of the next packet
+    for (int k = 0; k < 2; k++) begin
+      bit dropped;
+      dropped = 1'b0;
+      stream  = new(NOISE_RMS);
+      stream.silence(6000);
+      stream.place(packet, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+      stream.silence(6000);
+      stream.digitize();
+      fork
+        begin
+          if (k == 0) begin
+            wait (searching);
+            repeat (100) @(negedge clk);
+            rx_enable = 1'b0;
+            repeat (40) @(negedge clk);
+          end else begin
+            wait (u_dut.peak_busy);
+            @(negedge clk);
+            rx_enable = 1'b0;
+            repeat (3) @(negedge clk);
+          end
+          rx_enable = 1'b1;
+          dropped   = 1'b1;
+        end
+      join_none
+      play(stream);
+      flush();
+      disable fork;
+      rx_enable = 1'b1;
+      if (!dropped) begin
+        $error("idle listening: reception was not dropped in case %0d", k);
+        errors++;
+      end
+      detections.delete();
+    end
+    sync_set.energy_gate = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Edges of the correlator clock gate
+  // ---------------------------------------------------------------------------
+  // One beat in every gap + 1 cycles, so that samples are taken in each cycle
+  // around the end of the drain
+  task automatic play_spaced(stream_model stream, int gap);
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      @(negedge clk);
+      in_valid = 1'b0;
+      repeat (gap - 1) @(negedge clk);
+    end
+  endtask
+
+  // A hole of 40 cycles in the input during the warm-up, in the middle of the
+  // search and in the peak refinement
+  task automatic play_holes(stream_model stream);
+    bit holes[3];
+    holes = '{1'b0, 1'b0, 1'b0};
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      if ((!holes[0] && u_dut.auto_warm_q == 12) || (!holes[1] && u_dut.xcorr_warm_q == 10)
+          || (!holes[2] && u_dut.peak_busy)) begin
+        if (u_dut.peak_busy) holes[2] = 1'b1;
+        else if (searching) holes[1] = 1'b1;
+        else holes[0] = 1'b1;
+        @(negedge clk);
+        in_valid = 1'b0;
+        repeat (39) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    if (!(holes[0] && holes[1] && holes[2])) begin
+      $error("gate edges: holes in warm-up, search and peak %0d%0d%0d", holes[0], holes[1],
+             holes[2]);
+      errors++;
+    end
+  endtask
+
+  task automatic gate_edges();
+    stream_model stream;
+    packet_model truncated;
+    packet_model packet;
+    longint      base;
+    int          alarms;
+
+    // Samples taken around the end of the drain, energy gate clear
+    set_symbol(128, 16);
+    for (int gap = 26; gap <= 36; gap++) begin
+      stream = new(NOISE_RMS);
+      stream.silence(160);
+      stream.digitize();
+      base   = sent;
+      alarms = false_alarms;
+      play_spaced(stream, gap);
+      flush();
+      check($sformatf("beats %0d cycles apart", gap), stream, base, -1, alarms);
+    end
+
+    // Holes in the input with the energy gate set
+    sync_set.energy_gate = 1'b1;
+    packet               = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream = new(NOISE_RMS);
+    stream.silence(4000);
+    stream.place(packet, 20.0, 0.7e6, mild_delays, mild_gains);
+    stream.silence(4000);
+    stream.digitize();
+    base = sent;
+    play_holes(stream);
+    flush();
+    check("holes in warm-up, search and peak", stream, base, -1, false_alarms);
+
+    // Search windows that end while the coarse angle is being computed
+    truncated = new(128, 16, 1'b0, 0, 1200);
+    truncated.build();
+    truncated.re = truncated.re[0:1199];
+    truncated.im = truncated.im[0:1199];
+    alarms_in_angle = 0;
+    for (int window = 560; window <= 720; window += 16) begin
+      sync_set.search_window = 12'(window);
+      stream                 = new(NOISE_RMS);
+      stream.silence(3000);
+      stream.place(truncated, 20.0, -1.2e6, flat_delays, flat_gains, 1'b0);
+      stream.silence(3000);
+      stream.digitize();
+      base   = sent;
+      alarms = false_alarms;
+      play(stream);
+      flush();
+      check($sformatf("search window %0d", window), stream, base, 1, alarms);
+    end
+    sync_set.search_window = 12'd2048;
+    if (alarms_in_angle == 0) begin
+      $error("gate edges: no search ended while the coarse angle was computed");
+      errors++;
+    end
+
+    // Energy gate cleared while asleep, and set again in the warm-up
+    stream = new(NOISE_RMS);
+    stream.silence(12000);
+    stream.place(packet, 15.0, 2.1e6, flat_delays, flat_gains);
+    stream.silence(4000);
+    stream.digitize();
+    base = sent;
+    fork
+      begin
+        repeat (2) begin
+          repeat (500) @(negedge clk);
+          sync_set.energy_gate = 1'b0;
+          wait (u_dut.auto_warm_q == 10);
+          @(negedge clk);
+          sync_set.energy_gate = 1'b1;
+        end
+      end
+    join_none
+    play(stream);
+    flush();
+    disable fork;
+    sync_set.energy_gate = 1'b1;
+    check("energy gate written while asleep and in the warm-up", stream, base, -1, false_alarms);
+
+    // Reception dropped while asleep with the hold-off of a detection pending.
+    // The packet ends 260 samples into its full-pilot body, so the wake level
+    // falls before the hold-off ends.
+    set_symbol(512, 128);
+    packet = new(512, 128, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream = new(NOISE_RMS);
+    stream.silence(3000);
+    stream.place(packet, 20.0, -0.6e6, flat_delays, flat_gains);
+    for (int i = stream.placed[0].fp_body + 260; i < stream.signal_re.size(); i++) begin
+      stream.signal_re[i] = 0.0;
+      stream.signal_im[i] = 0.0;
+    end
+    stream.silence(4000);
+    stream.digitize();
+    base                 = sent;
+    asleep_holdoff_drops = 0;
+    fork
+      begin
+        wait (u_dut.holdoff_q && !corr_active);
+        @(negedge clk);
+        asleep_holdoff_drops++;
+        rx_enable = 1'b0;
+        repeat (5) @(negedge clk);
+        rx_enable = 1'b1;
+      end
+    join_none
+    play(stream);
+    flush();
+    disable fork;
+    rx_enable = 1'b1;
+    check("reception dropped while asleep in the hold-off", stream, base, -1, false_alarms);
+    if (asleep_holdoff_drops != 1) begin
+      $error("gate edges: reception was not dropped while asleep in the hold-off");
+      errors++;
+    end
+    sync_set.energy_gate = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reception disabled
   // ---------------------------------------------------------------------------
   task automatic disabled_packet();
@@ -888,5 +1166,54 @@ module tb_sync;
       errors++;
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Gated against open correlator clock
+  // ---------------------------------------------------------------------------
+  // The second instance and its monitors come after the stimulus, so that the
+  // cases draw the same random numbers as before they were added
+  ks_sync #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .rx_enable   (rx_enable),
+    .static_set  (static_set),
+    .sync_set    (sync_set),
+    .sync_ref    (sync_ref),
+    .chan_len    (chan_len),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .settle_stamp(settle_stamp),
+    .det_valid   (open_det_valid),
+    .det         (open_det),
+    .false_alarm (open_false_alarm),
+    .search      (open_searching),
+    .corr_active (open_corr_active)
+  );
+
+  // Every output of the gated synchronizer must equal that of the open one in
+  // every cycle of every case
+  always @(posedge clk) begin
+    if (rst_n && {det_valid, det, false_alarm, searching, corr_active}
+                 !== {open_det_valid, open_det, open_false_alarm, open_searching, open_corr_active}) begin
+      if (mismatches < 10) begin
+        $error("sync: gated and open synchronizers differ at cycle %0d", cycle);
+      end
+      mismatches++;
+    end
+    if (rst_n && !corr_active) closed_cycles++;
+  end
+
+  // Searches that end while the coarse angle is computed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.state_q.name() == "SEARCH" && u_dut.coarse_busy && !u_dut.peak_busy
+        && (u_dut.window_over || u_dut.tail_over || u_dut.step_seen)) begin
+      alarms_in_angle++;
+    end
+  end
 
 endmodule

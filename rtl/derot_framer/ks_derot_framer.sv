@@ -10,6 +10,8 @@ module ks_derot_framer
   input  logic                     clk,
   input  logic                     clk_core,
   input  logic                     rst_n,
+  input  logic                     test_mode,
+  input  logic                     corr_active,
   input  static_set_t              static_set,
   input  logic                     in_valid,
   input  fe_beat_t                 in_beat,
@@ -82,6 +84,34 @@ module ks_derot_framer
   end
 
   // ---------------------------------------------------------------------------
+  // Delay-line clock
+  // ---------------------------------------------------------------------------
+  // The macros are clocked while the synchronizer's correlators run, from a
+  // start until framing rises, and while framing. Every beat from the first
+  // window start of a packet on is written while the correlators search for
+  // it, so a window never reads a slot that was skipped while the clock was
+  // stopped. The clock also runs until the write address has wrapped once
+  // after reset, so that every slot holds a known word.
+  logic line_enable;
+  logic start_wait_q;
+  logic wrapped_q;
+  logic clk_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_wait_q <= 1'b0;
+    else start_wait_q <= start || (start_wait_q && !framing);
+  end
+
+  assign line_enable = corr_active || framing || start || start_wait_q || !wrapped_q;
+
+  ks_clock_gate u_gate_line (
+    .clk_i (clk),
+    .en_i  (line_enable),
+    .test_i(test_mode),
+    .clk_o (clk_line)
+  );
+
+  // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
   // Each beat is read back LEAD_BEATS + ceil(b / 4) beats after it was
@@ -109,6 +139,7 @@ module ks_derot_framer
       delay_q         <= addr_t'(BASE_DEPTH - 1);
       total_q         <= addr_t'(BASE_DEPTH - 1);
       filled_q        <= 1'b0;
+      wrapped_q       <= 1'b0;
       delayed_valid_q <= 1'b0;
       delayed_stamp_q <= '0;
     end else begin
@@ -120,6 +151,7 @@ module ks_derot_framer
         write_addr_q    <= write_addr_q + 1'b1;
         delayed_stamp_q <= in_beat.time_stamp - TIME_W'({total_q, 2'b00});
         if (write_addr_q == addr_t'(BASE_DEPTH - 1)) filled_q <= 1'b1;
+        if (write_addr_q == addr_t'(DEPTH - 1)) wrapped_q <= 1'b1;
       end
     end
   end
@@ -128,7 +160,7 @@ module ks_derot_framer
     .WIDTH(WORD_W),
     .DEPTH(DEPTH)
   ) u_delay_line (
-    .clk  (clk),
+    .clk  (clk_line),
     .we   (in_valid),
     .waddr(write_addr_q),
     .wdata(in_beat.lane),

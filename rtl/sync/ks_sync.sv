@@ -12,6 +12,7 @@ module ks_sync
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
+  input  logic                         test_mode,
   input  logic                         rx_enable,
   // verilator lint_off UNUSEDSIGNAL
   // Only the symbol size and back-off fields of the static settings are read
@@ -29,7 +30,8 @@ module ks_sync
   output logic                         det_valid,
   output sync_det_t                    det,
   output logic                         false_alarm,
-  output logic                         search
+  output logic                         search,
+  output logic                         corr_active
 );
 
   // ---------------------------------------------------------------------------
@@ -49,6 +51,10 @@ module ks_sync
   localparam int RUN_W = $clog2(PLATEAU_END + 1);
   localparam int XWARM_W = $clog2(XCORR_WARM + 1);
   localparam int SYMBOL_W = LOG2_NMAX + 2;
+  // Every correlator register settles within 12 cycles of its last cause
+  // (the fine CORDIC after a clear of the peak window)
+  localparam int DRAIN_CYCLES = 31;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef logic [TIME_W-1:0] stamp_t;
   typedef logic signed [TIME_W-1:0] elapsed_t;
@@ -81,6 +87,39 @@ module ks_sync
   assign searching = state_q == SEARCH || state_q == PEAK;
 
   // ---------------------------------------------------------------------------
+  // Correlator clock
+  // ---------------------------------------------------------------------------
+  // The input register, the correlators and the stamps taken from them change
+  // only in a cycle that takes a sample, within the drain after one, while a
+  // search runs or while the coarse or fine angle is being computed. The
+  // state machine and its counters stay on clk, because rx_enable and the
+  // energy gate move them without a sample.
+  logic               active;
+  logic               take;
+  logic               coarse_busy;
+  logic               peak_busy;
+  logic [DRAIN_W-1:0] drain_q;
+  logic               clk_corr;
+
+  assign active = rx_enable && (!sync_set.energy_gate || energy_wake || searching);
+  assign take   = in_valid && active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_q <= '0;
+    else if (take || searching || peak_busy || coarse_busy) drain_q <= DRAIN_W'(DRAIN_CYCLES);
+    else if (drain_q != '0) drain_q <= drain_q - 1'b1;
+  end
+
+  assign corr_active = take || drain_q != '0 || searching || peak_busy || coarse_busy;
+
+  ks_clock_gate u_gate_corr (
+    .clk_i (clk),
+    .en_i  (corr_active),
+    .test_i(test_mode),
+    .clk_o (clk_corr)
+  );
+
+  // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
   // With the energy gate set the register holds its value until the wake
@@ -91,23 +130,20 @@ module ks_sync
     return value_t'(value);
   endfunction
 
-  logic               active;
   logic               valid_q;
   value_t [LANES-1:0] sample_i_q;
   value_t [LANES-1:0] sample_q_q;
   stamp_t             stamp_q;
 
-  assign active = rx_enable && (!sync_set.energy_gate || energy_wake || searching);
-
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= 1'b0;
       sample_i_q <= '0;
       sample_q_q <= '0;
       stamp_q    <= '0;
     end else begin
-      valid_q <= in_valid && active;
-      if (in_valid && active) begin
+      valid_q <= take;
+      if (take) begin
         for (int l = 0; l < LANES; l++) begin
           sample_i_q[l] <= saturate(in_beat.lane[l].i);
           sample_q_q[l] <= saturate(in_beat.lane[l].q);
@@ -134,7 +170,7 @@ module ks_sync
   ks_sync_auto #(
     .IN_W(IN_W)
   ) u_auto (
-    .clk           (clk),
+    .clk           (clk_corr),
     .rst_n         (rst_n),
     .in_valid      (valid_q),
     .in_i          (sample_i_q),
@@ -170,7 +206,7 @@ module ks_sync
   stamp_t [BLOCK_DELAY-1:0] block_stamp_q;
   logic                     block_settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) block_stamp_q <= '0;
     else block_stamp_q <= {block_stamp_q[BLOCK_DELAY-2:0], stamp_q};
   end
@@ -179,7 +215,7 @@ module ks_sync
                          >= elapsed_t'(BLOCK_SPAN);
 
   ks_sync_coarse u_coarse (
-    .clk        (clk),
+    .clk        (clk_corr),
     .rst_n      (rst_n),
     .start      (trigger),
     .cut        (plateau_cut),
@@ -187,13 +223,14 @@ module ks_sync
     .settled    (block_settled),
     .block_re   (block_re),
     .block_im   (block_im),
+    .busy       (coarse_busy),
     .done       (coarse_done),
     .cfo        (coarse_cfo)
   );
 
   // The SNR class at the last block of the coarse sum sets the weight of the
   // fine word. Later beats can sit on the falling edge of the plateau.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) low_snr_q <= 1'b0;
     else if (trigger) low_snr_q <= !auto_clean;
     else if (state_q == SEARCH && block_valid && !coarse_done && !plateau_end_q) begin
@@ -202,7 +239,7 @@ module ks_sync
   end
 
   // The cross-correlation derotates with the upper half of the coarse word
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) step_q <= '0;
     else if (trigger) step_q <= '0;
     else if (coarse_done) step_q <= coarse_cfo[PHASE_W-1-:16];
@@ -233,7 +270,7 @@ module ks_sync
   // The level step of the cross-correlation follows the training power, about
   // 0.35 to 0.7 of the RMS of a derotated component, and stays fixed after
   // the plateau.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
       scale_q <= '0;
     end else if (auto_valid && (trigger || (state_q == SEARCH && auto_above))) begin
@@ -250,7 +287,7 @@ module ks_sync
   ks_sync_xcorr #(
     .IN_W(IN_W)
   ) u_xcorr (
-    .clk          (clk),
+    .clk          (clk_corr),
     .rst_n        (rst_n),
     .in_valid     (valid_q && searching),
     .in_i         (sample_i_q),
@@ -282,7 +319,6 @@ module ks_sync
   // ---------------------------------------------------------------------------
   logic      [ XWARM_W-1:0] xcorr_warm_q;
   logic                     peak_enable;
-  logic                     peak_busy;
   logic                     peak_found;
   sync_det_t                peak_det;
 
@@ -302,7 +338,7 @@ module ks_sync
   assign peak_enable = state_q == SEARCH && xcorr_warm_q == XWARM_W'(XCORR_WARM) && below_q
                      && long_plateau_q && past_prefix;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
       below_q        <= 1'b0;
       fall_stamp_q   <= '0;
@@ -325,7 +361,7 @@ module ks_sync
   assign spread_from = fall_stamp_q + TIME_W'(prefix_len) + TIME_W'(SPREAD_DELAY);
 
   ks_sync_peak u_peak (
-    .clk         (clk),
+    .clk         (clk_corr),
     .rst_n       (rst_n),
     .clear       (state_q != PEAK && state_q != SEARCH),
     .enable      (peak_enable),
@@ -372,18 +408,30 @@ module ks_sync
   assign plateau_cut   = state_q == SEARCH && auto_valid && !plateau_end_q && !auto_above_half
                        && below_run_q == RUN_W'(PLATEAU_END - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Stamps of the search, loaded only on correlator events
+  always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= OFF;
-      auto_warm_q     <= '0;
-      xcorr_warm_q    <= '0;
-      below_run_q     <= '0;
-      plateau_end_q   <= 1'b0;
       trigger_stamp_q <= '0;
       plateau_stamp_q <= '0;
       holdoff_end_q   <= '0;
-      holdoff_q       <= 1'b0;
-      false_alarm_q   <= 1'b0;
+    end else if (rx_enable) begin
+      if (trigger) trigger_stamp_q <= auto_stamp;
+      if (plateau_cut) plateau_stamp_q <= auto_stamp;
+      if (state_q == PEAK && peak_found) begin
+        holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= OFF;
+      auto_warm_q   <= '0;
+      xcorr_warm_q  <= '0;
+      below_run_q   <= '0;
+      plateau_end_q <= 1'b0;
+      holdoff_q     <= 1'b0;
+      false_alarm_q <= 1'b0;
     end else begin
       false_alarm_q <= 1'b0;
 
@@ -402,11 +450,10 @@ module ks_sync
 
           ARMED: begin
             if (trigger) begin
-              state_q         <= SEARCH;
-              trigger_stamp_q <= auto_stamp;
-              xcorr_warm_q    <= '0;
-              below_run_q     <= '0;
-              plateau_end_q   <= 1'b0;
+              state_q       <= SEARCH;
+              xcorr_warm_q  <= '0;
+              below_run_q   <= '0;
+              plateau_end_q <= 1'b0;
             end
           end
 
@@ -418,10 +465,7 @@ module ks_sync
               below_run_q <= auto_above_half ? '0
                            : below_run_q == RUN_W'(PLATEAU_END) ? below_run_q : below_run_q + 1'b1;
             end
-            if (plateau_cut) begin
-              plateau_end_q   <= 1'b1;
-              plateau_stamp_q <= auto_stamp;
-            end
+            if (plateau_cut) plateau_end_q <= 1'b1;
             if (peak_busy) begin
               state_q <= PEAK;
             end else if (window_over || tail_over || step_seen) begin
@@ -432,9 +476,8 @@ module ks_sync
 
           PEAK: begin
             if (peak_found) begin
-              state_q       <= ARMED;
-              holdoff_q     <= 1'b1;
-              holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);
+              state_q   <= ARMED;
+              holdoff_q <= 1'b1;
             end
           end
 
@@ -475,6 +518,16 @@ module ks_sync
 
   a_warm_range : assert property (@(posedge clk) disable iff (!rst_n)
     auto_warm_q <= WARM_W'(AUTO_WARM) && below_run_q <= RUN_W'(PLATEAU_END));
+
+  // Checked where the gate is held open (test_mode), the correlator registers
+  // of this module keep their value in every cycle that the gate would close.
+  a_corr_closed_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !corr_active |=> $stable({valid_q, sample_i_q, sample_q_q, stamp_q, block_stamp_q, low_snr_q,
+                              step_q, scale_q, below_q, fall_stamp_q, long_plateau_q,
+                              trigger_stamp_q, plateau_stamp_q, holdoff_end_q}));
+
+  a_corr_closed_drained : assert property (@(posedge clk) disable iff (!rst_n)
+    !corr_active |-> !valid_q && !auto_valid && !xcorr_valid && !block_valid);
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 

@@ -13,6 +13,7 @@ module ks_sync_coarse
   input  logic                      settled,
   input  logic signed [       31:0] block_re,
   input  logic signed [       31:0] block_im,
+  output logic                      busy,
   output logic                      done,
   output logic signed [PHASE_W-1:0] cfo
 );
@@ -148,6 +149,7 @@ module ks_sync_coarse
     end
   end
 
+  assign busy = state_q == SCALE || state_q == ROTATE;
   assign done = state_q == DONE;
   assign cfo  = signed'(cfo_q);
 

@@ -98,6 +98,7 @@ module ks_ofdm_rx
   logic          det_valid;
   sync_det_t     det;
   logic          false_alarm;
+  logic          corr_active;
 
   logic          frame_start;
   logic [CTX_W-1:0] frame_ctx;
@@ -241,6 +242,7 @@ module ks_ofdm_rx
   ) u_sync (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .rx_enable   (rx_enable),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -254,7 +256,8 @@ module ks_ofdm_rx
     .det_valid   (det_valid),
     .det         (det),
     .false_alarm (false_alarm),
-    .search      (searching)
+    .search      (searching),
+    .corr_active (corr_active)
   );
 
   // ---------------------------------------------------------------------------
@@ -266,6 +269,8 @@ module ks_ofdm_rx
     .clk        (clk),
     .clk_core   (clk_back),
     .rst_n      (rst_sync_n),
+    .test_mode  (test_mode),
+    .corr_active(corr_active),
     .static_set (static_set),
     .in_valid   (fe_valid),
     .in_beat    (fe_beat),

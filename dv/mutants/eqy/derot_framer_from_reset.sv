@@ -33,6 +33,8 @@ module derot_framer_from_reset
     .clk         (clk),
     .clk_core    (clk),
     .rst_n       (rst_n && started),
+    .test_mode   (1'b1),
+    .corr_active (1'b1),
     .static_set  (static_set),
     .in_valid    (in_valid),
     .in_beat     (in_beat),
