@@ -41,6 +41,10 @@ module tb_derot_framer;
   logic                     open_framing;
   logic                     open_out_valid;
   frame_beat_t              open_out_beat;
+  int                       mismatches;
+  longint                   closed_cycles;
+  int                       wake_left;
+  longint                   wake_cycle;
 
   ks_clock_gate u_gate (
     .clk_i (clk),
@@ -70,30 +74,6 @@ module tb_derot_framer;
     .framing     (framing),
     .out_valid   (out_valid),
     .out_beat    (out_beat)
-  );
-
-  // Same framer with its delay-line clock held open
-  ks_derot_framer #(
-    .CFG(CFG_NOBUF)
-  ) u_open (
-    .clk         (clk),
-    .clk_core    (clk_core),
-    .rst_n       (rst_n),
-    .test_mode   (1'b1),
-    .corr_active (corr_active),
-    .static_set  (static_set),
-    .in_valid    (in_valid),
-    .in_beat     (in_beat),
-    .start       (start),
-    .start_ctx   (start_ctx),
-    .start_det   (start_det),
-    .start_two_fp(start_two_fp),
-    .stop        (stop),
-    .nsym_valid  (nsym_valid),
-    .nsym        (nsym),
-    .framing     (open_framing),
-    .out_valid   (open_out_valid),
-    .out_beat    (open_out_beat)
   );
 
   initial clk = 1'b0;
@@ -245,32 +225,6 @@ module tb_derot_framer;
         if (out_beat.eop) in_window = 1'b0;
       end
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Transparency of the delay-line clock gate
-  // ---------------------------------------------------------------------------
-  int     mismatches;
-  longint closed_cycles;
-
-  always @(posedge clk) begin
-    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
-      if (mismatches < 10) $error("framer: gated and open framers differ at stamp %0d", stamp);
-      mismatches++;
-    end
-    if (rst_n && !u_dut.line_enable) closed_cycles++;
-  end
-
-  // Wake bursts of the correlators, one every 701 cycles, 1 to 259 cycles
-  // long. They draw no random numbers, so the stimulus of the cases stays
-  // as it was.
-  int     wake_left;
-  longint wake_cycle;
-
-  always @(posedge clk) begin
-    wake_cycle++;
-    if (wake_left > 0) wake_left <= wake_left - 1;
-    else if (wake_cycle % 701 == 0) wake_left <= 1 + 43 * int'((wake_cycle / 701) % 7);
   end
 
   // Replays of the delay line, one per start inside a window
@@ -785,6 +739,51 @@ module tb_derot_framer;
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gated against open delay-line clock
+  // ---------------------------------------------------------------------------
+  // The second instance and its monitors come after the stimulus, so that the
+  // cases draw the same random numbers as before they were added
+  ks_derot_framer #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .clk_core    (clk_core),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .corr_active (corr_active),
+    .static_set  (static_set),
+    .in_valid    (in_valid),
+    .in_beat     (in_beat),
+    .start       (start),
+    .start_ctx   (start_ctx),
+    .start_det   (start_det),
+    .start_two_fp(start_two_fp),
+    .stop        (stop),
+    .nsym_valid  (nsym_valid),
+    .nsym        (nsym),
+    .framing     (open_framing),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat)
+  );
+
+  // Outputs compared in every cycle
+  always @(posedge clk) begin
+    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
+      if (mismatches < 10) $error("framer: gated and open framers differ at stamp %0d", stamp);
+      mismatches++;
+    end
+    if (rst_n && !u_dut.line_enable) closed_cycles++;
+  end
+
+  // Wake bursts of the correlators, one every 701 cycles, 1 to 259 cycles
+  // long, drawing no random numbers
+  always @(posedge clk) begin
+    wake_cycle++;
+    if (wake_left > 0) wake_left <= wake_left - 1;
+    else if (wake_cycle % 701 == 0) wake_left <= 1 + 43 * int'((wake_cycle / 701) % 7);
   end
 
 endmodule

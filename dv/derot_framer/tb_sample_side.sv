@@ -40,6 +40,8 @@ module tb_sample_side;
   logic                            open_framing;
   logic                            open_out_valid;
   frame_beat_t                     open_out_beat;
+  int                              mismatches;
+  longint                          closed_cycles;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -112,30 +114,6 @@ module tb_sample_side;
     .framing     (framing),
     .out_valid   (out_valid),
     .out_beat    (out_beat)
-  );
-
-  // Same framer with its delay-line clock held open
-  ks_derot_framer #(
-    .CFG(CFG_NOBUF)
-  ) u_framer_open (
-    .clk         (clk),
-    .clk_core    (clk),
-    .rst_n       (rst_n),
-    .test_mode   (1'b1),
-    .corr_active (corr_active),
-    .static_set  (static_set),
-    .in_valid    (fe_valid),
-    .in_beat     (fe_beat),
-    .start       (start),
-    .start_ctx   (start_ctx),
-    .start_det   (start_det),
-    .start_two_fp(start_two_fp),
-    .stop        (1'b0),
-    .nsym_valid  (nsym_valid),
-    .nsym        (nsym),
-    .framing     (open_framing),
-    .out_valid   (open_out_valid),
-    .out_beat    (open_out_beat)
   );
 
   initial clk = 1'b0;
@@ -284,20 +262,6 @@ module tb_sample_side;
   end
 
   // ---------------------------------------------------------------------------
-  // Transparency of the delay-line clock gate
-  // ---------------------------------------------------------------------------
-  int     mismatches;
-  longint closed_cycles;
-
-  always @(posedge clk) begin
-    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
-      if (mismatches < 10) $error("sample side: gated and open framers differ at cycle %0d", cycle);
-      mismatches++;
-    end
-    if (rst_n && !u_framer.line_enable) closed_cycles++;
-  end
-
-  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   task automatic play(stream_model stream);
@@ -428,6 +392,43 @@ module tb_sample_side;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gated against open delay-line clock
+  // ---------------------------------------------------------------------------
+  // The second framer and its monitor come after the stimulus, so that the
+  // cases draw the same random numbers as before they were added
+  ks_derot_framer #(
+    .CFG(CFG_NOBUF)
+  ) u_framer_open (
+    .clk         (clk),
+    .clk_core    (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .corr_active (corr_active),
+    .static_set  (static_set),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .start       (start),
+    .start_ctx   (start_ctx),
+    .start_det   (start_det),
+    .start_two_fp(start_two_fp),
+    .stop        (1'b0),
+    .nsym_valid  (nsym_valid),
+    .nsym        (nsym),
+    .framing     (open_framing),
+    .out_valid   (open_out_valid),
+    .out_beat    (open_out_beat)
+  );
+
+  // Outputs compared in every cycle
+  always @(posedge clk) begin
+    if (rst_n && {framing, out_valid, out_beat} !== {open_framing, open_out_valid, open_out_beat}) begin
+      if (mismatches < 10) $error("sample side: gated and open framers differ at cycle %0d", cycle);
+      mismatches++;
+    end
+    if (rst_n && !u_framer.line_enable) closed_cycles++;
   end
 
 endmodule
