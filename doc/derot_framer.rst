@@ -27,7 +27,7 @@ The unit holds the parts below.
      - Clock
      - Function
    * - ``ks_derot_framer``
-     - ``clk``
+     - ``clk``, ``clk_line``
      - Request capture, delay line in ``ks_ram_2p``, replay delay
    * - ``ks_derot_framer_ctrl``
      - ``clk_core``
@@ -36,12 +36,13 @@ The unit holds the parts below.
      - ``clk_core``
      - Lane phases, four 14-stage CORDIC rotators, output
 
-The delay line and the capture of ``start``, ``stop`` and ``nsym_valid`` are
-always clocked. Each of these pulses flips a request bit on ``clk``, and the
-core takes the request when the bit differs from its own copy, so a pulse
-that arrives while ``clk_core`` is gated waits for the first core edge.
-``clk_core`` must run while ``framing`` is high, because the windows are cut
-from the live stream.
+The capture of ``start``, ``stop`` and ``nsym_valid`` is always clocked.
+Each of these pulses flips a request bit on ``clk``, and the core takes the
+request when the bit differs from its own copy, so a pulse that arrives
+while ``clk_core`` is gated waits for the first core edge. ``clk_core`` must
+run while ``framing`` is high, because the windows are cut from the live
+stream. The delay line's address, fill and stamp registers run on ``clk``
+and its macros on ``clk_line`` (Section 3.1).
 
 2. Ports
 ========
@@ -61,6 +62,12 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``rst_n``
      - in
      - Synchronized reset
+   * - ``test_mode``
+     - in
+     - Holds the delay-line clock open
+   * - ``corr_active``
+     - in
+     - The synchronizer's correlator clock runs
    * - ``static_set``
      - in
      - ``log2n``, ``cp_quarter`` and ``backoff``
@@ -110,6 +117,47 @@ deadline up to ``b = 53``. Larger back-offs rely on the synchronizer's
 measured deadline of ``det.start + 175``, which leaves up to 69 samples. A
 start that comes too late frames nothing, ``framing`` falls again, and an
 assertion fires.
+
+3.1 Delay-line clock
+--------------------
+
+The four macros behind ``ks_ram_2p`` are clocked by ``clk_line``, from a
+``ks_clock_gate`` whose enable is high in the cases below.
+
+.. list-table:: Delay-line clock enable
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Term
+     - Reason
+   * - ``corr_active``
+     - The synchronizer can still find a packet in the samples being written
+   * - ``start``, or a start seen and ``framing`` still low
+     - The request is waiting for ``clk_core``
+   * - ``framing``
+     - Windows are cut from the line
+   * - Write address not yet wrapped after reset
+     - Every word is written once, so no read returns an unknown word
+
+The write address and the time stamps stay on ``clk``, so a beat that
+arrives while the clock is stopped is not written and its slot keeps an
+older beat. Such a slot is read up to ``K + R`` beats later under the stamp
+of the beat that was skipped. No window reaches it. The first window of a
+packet starts at ``W0 = det.start - b``, and a trigger needs 24 beats of the
+autocorrelation after the correlators last woke, the plateau must last 768
+samples from the trigger, and the crossing must pass the prefix after it.
+That puts ``W0`` at least 650 samples after the first sample that the
+correlators took, and from that sample until the detection ``corr_active``
+stays high in every cycle. The synchronizer's drain then covers the two
+cycles to ``start``, and ``framing`` covers the rest of the packet. A replay
+reads beats before ``W0`` again but opens the window only at ``W0``, and the
+realignment takes the beat of ``W0`` and the one after it. With
+``energy_gate`` clear the correlators run whenever samples flow and the
+line with them.
+
+The read data and the stamps of skipped slots can differ from those of an
+always-clocked line while the framer is idle, but ``framing``, ``out_valid``
+and ``out_beat`` cannot. ``test_mode`` holds the clock open.
 
 4. Windows
 ==========
@@ -224,9 +272,10 @@ at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``. After a replay every
 window of the packet takes ``R`` cycles more.
 
 Synthesis alone at the slow corner (``make synth-derot_framer``) gives
-38,086 cells, of which 5,500 are registers, and an area of 0.98 mm2 with the
-delay line macros. It meets 96 MHz with 0.06 ns of slack by the layout
-estimate.
+38,051 cells, of which 5,502 are registers, and an area of 0.98 mm2 with the
+delay line macros. Both ports of the four macros are clocked by the one
+clock-gate cell (``sg13g2_slgcp_1``). It meets 96 MHz with 0.09 ns of slack
+by the layout estimate.
 
 7. Verification
 ===============
@@ -241,6 +290,16 @@ and checks the windows and the residual CFO after derotation.
 
 ``make test-derot_framer_random_state`` runs the same testbench with every register
 of ``ks_derot_framer`` starting from a random value before reset.
+
+Both ``tb_derot_framer`` and ``tb_sample_side`` hold a second framer with
+``test_mode`` set on the same inputs and fail in any cycle in which
+``framing``, ``out_valid`` or ``out_beat`` differ between the two. In
+``tb_derot_framer`` the correlators are modelled as running only from 16
+samples before each first window start until four beats after its start
+pulse, plus bursts of 1 to 259 cycles every 701 cycles, which is far later
+than the synchronizer's 650 samples. ``tb_sample_side`` runs its five
+packets a second time with the energy gate set and 8,000 samples of noise
+before each, taking ``corr_active`` from the synchronizer.
 
 .. list-table:: Framer test cases
    :header-rows: 1
@@ -271,3 +330,7 @@ of ``ks_derot_framer`` starting from a random value before reset.
      - Full-scale corners under a CFO of an eighth of a turn per sample
    * - Gaps and reset
      - Input gaps in a packet, reset inside a window, then a clean packet
+   * - Idle listening
+     - 5,000 beats with the correlators asleep but for their bursts (the
+       line clock must be closed for at least 3,000), then ``N`` 128 with a
+       start inside its data window and a replay

@@ -28,10 +28,11 @@ their clock.
      - ``clk``
    * - Synchronizer
      - ``ks_sync``
-     - ``clk``
+     - ``clk`` for the search control, ``clk_corr`` otherwise
    * - Derotator and framer
      - ``ks_derot_framer``
-     - ``clk`` for the delay line and start capture, ``clk_back`` otherwise
+     - ``clk`` for the start capture and the line addresses, ``clk_line``
+       for the delay-line macros, ``clk_back`` otherwise
    * - FFT
      - ``ks_fft``
      - ``clk_back``
@@ -64,6 +65,15 @@ active, the framer is framing or a gated unit reports busy. It raises
 ``est_needed`` at a context's allocation and holds it until the estimator has
 written that context's last channel entry and is no longer busy. Signals from
 the sequencer to gated units are otherwise levels (``ctx_state``).
+
+The synchronizer gates its own correlators on ``clk_corr``, enabled by its
+``corr_active`` output: in each cycle that takes a sample, for 31 cycles
+after the last one, and while a search, the coarse angle or the peak window
+runs (``sync.rst`` Section 1.1). The framer gates its delay-line macros on
+``clk_line``, enabled by ``corr_active``, a pending start, ``framing`` and
+the first wrap of the write address after reset (``derot_framer.rst``
+Section 3.1). Both gates are transparent to the units' outputs, and
+``test_mode`` holds them open.
 
 2. Stream conventions
 =====================

@@ -424,3 +424,56 @@ way. Its findings are listed below.
      - Minor
      - Text corrected. The engine latency is given once per ``W``.
      - None, text only
+
+6. Idle-listen clock gating
+===========================
+
+The clock gates added for idle listening were planned per unit and the plans
+were reviewed before the RTL was written. The findings on the synchronizer
+and the framer are listed below.
+
+.. list-table:: Clock-gating review, synchronizer and framer
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - With only the delay-line macros gated, the write address and the fill
+       flag advance after reset while no word is written, so the first wake
+       reads unknown words under ``delayed_valid_q`` and
+       ``a_delayed_known`` fires.
+     - Serious
+     - The line clock stays open until the write address has wrapped once
+       after reset. The address and stamps stay on ``clk``, and
+       ``a_delayed_known`` is unchanged.
+     - ``derot_framer``, ``derot_framer_random_state`` (idle case after a
+       reset), ``sample_side`` (energy gate set, 8,000 samples of noise)
+   * - G2
+     - The planned check that valid stages are empty when the gate closes
+       does not show that a register holds its value.
+     - Minor
+     - ``a_corr_closed_stable`` checks, on ``clk``, that every register of
+       ``ks_sync`` on ``clk_corr`` is stable after a cycle with the enable
+       low, which bites in the ``test_mode`` instance. The registers of the
+       four correlator modules and the delay-line words are covered by the
+       output comparison only. The line's words are not transparent by
+       design (``derot_framer.rst`` Section 3.1).
+     - ``sync``, ``sync_random_state``, ``sync_first_path``
+   * - G3
+     - The synchronizer case did not reach the edges of the gate.
+     - Minor
+     - The gate-edge case adds beats 26 to 36 cycles apart, 40-cycle holes
+       in the warm-up, search and peak, search windows ending in the coarse
+       angle, energy-gate writes while asleep and in the warm-up, and
+       ``rx_enable`` dropped while asleep in a hold-off.
+     - ``sync`` (gate edges)
+   * - G4
+     - The plan named no document or mutant updates.
+     - Minor
+     - ``sync.rst``, ``derot_framer.rst`` and ``design.rst`` describe the
+       gates. Rows M04 to M07 point to their moved lines.
+     - The mutant runs of M04 to M07

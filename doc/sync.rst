@@ -12,8 +12,7 @@ Kinsale-OFDM receiver: synchronizer
 
 ``ks_sync`` finds packets in the front-end stream, measures the start of the
 first full-pilot body and the CFO, and rejects triggers that no full-pilot
-symbol confirms. It runs on ``clk``, never stalls and holds no RAM. It serves
-both builds.
+symbol confirms. It never stalls and holds no RAM. It serves both builds.
 
 The unit holds five parts, each in its own module.
 
@@ -40,6 +39,46 @@ while the synchronizer sleeps, so nothing behind it toggles. Both correlators
 work on the register, the autocorrelation always and the cross-correlation
 only during a search.
 
+1.1 Clocks
+----------
+
+The search state machine, the warm-up and run counters, the hold-off flag and
+the drain counter run on ``clk``, because ``rx_enable`` and the energy gate
+move them without a sample. The input register, the four correlator modules
+and the stamps, scale, step and SNR class that follow them run on
+``clk_corr``, from a ``ks_clock_gate`` enabled by ``corr_active``. The terms
+of the enable are listed below.
+
+.. list-table:: Terms of ``corr_active``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Term
+     - Cycles covered
+   * - ``in_valid && active``
+     - The cycle in which the input register takes a beat
+   * - Drain counter not zero
+     - 31 cycles after the last of the other terms, for the beats still in
+       the 8-stage autocorrelation and cross-correlation pipelines, the block
+       stamps and the CORDIC flushes
+   * - ``search``
+     - A search or peak refinement, and the clear of the peak window in the
+       cycle after it ends
+   * - Coarse angle in progress
+     - The scaling and the 14-stage CORDIC of the coarse CFO
+   * - Peak window busy
+     - Tracking, refinement and the fine CORDIC
+
+Every register on ``clk_corr`` loads only from a valid stage, on a trigger,
+plateau end, crossing or detection (all taken from a valid stage), or while
+the coarse or peak logic runs by itself. Configuration is read only in valid
+stages. Every such register settles within 12 cycles of its last cause, the
+fine CORDIC after a clear being the longest, so when the enable is low the
+domain holds exactly the values that a free clock would give it and the
+outputs are unchanged. With ``energy_gate`` clear, ``active`` follows
+``rx_enable`` and the gate is open whenever samples flow. ``corr_active``
+also enables the framer's delay line. ``test_mode`` holds the gate open.
+
 2. Ports
 ========
 
@@ -55,6 +94,9 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronized reset
+   * - ``test_mode``
+     - in
+     - Holds the correlator clock open
    * - ``rx_enable``
      - in
      - Low stops the search at once, with no detection and no false alarm
@@ -83,6 +125,13 @@ The ports are those of the instance in ``ks_ofdm_rx``.
    * - ``false_alarm``
      - out
      - One-cycle pulse per rejected trigger
+   * - ``search``
+     - out
+     - High during a search or peak refinement
+   * - ``corr_active``
+     - out
+     - High in every cycle in which the correlator clock runs (without
+       ``test_mode``)
 
 ``chan_len`` comes from the packet settings before the sequencer captures
 them at confirmation, so a write of the channel length during a search can
@@ -316,9 +365,11 @@ history and the three steps of the start are taken while the CORDIC runs.
 With gaps in the input the energy history waits for its beats, which costs
 no samples against the deadline.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 125,765
-cells, of which 12,263 are registers, and an area of 1.66 mm2. It meets
-96 MHz with 0.35 ns of slack by the layout estimate.
+Synthesis alone at the slow corner (``make synth-sync``) gives 125,915
+cells, of which 12,396 are registers, and an area of 1.67 mm2. Of the
+registers, 12,372 are on ``clk_corr`` behind the one clock-gate cell
+(``sg13g2_slgcp_1``) and 24 on ``clk``. It meets 96 MHz with 0.35 ns of slack
+by the layout estimate.
 
 10. Settings
 ============
@@ -370,6 +421,15 @@ or up to ``L - 1 - d`` samples early, with ``d`` the delay of the later
 path. The testbench sets ``L`` of the other cases to the span of their
 channel.
 
+Each of these runs also holds a second synchronizer with ``test_mode`` set,
+fed with the same beats, and fails in any cycle in which ``det_valid``,
+``det``, ``false_alarm``, ``search`` or ``corr_active`` differ between the
+two. In that instance the assertion ``a_corr_closed_stable`` checks that the
+registers of ``ks_sync`` on ``clk_corr`` hold their values after every cycle
+with the enable low, and ``a_corr_closed_drained`` checks in both that no
+valid stage is left when the gate closes. The registers inside the four
+correlator modules are covered by the output comparison only.
+
 .. list-table:: Test cases
    :header-rows: 1
    :widths: 34 66
@@ -409,6 +469,19 @@ channel.
    * - False trigger before two equal paths
      - A truncated training 14 dB over the noise, then a packet 16 dB
        stronger on two equal paths 20 samples apart
+   * - Idle listening
+     - Energy gate set, 20,000 samples of noise, a truncated training
+       (false alarm), 8,000 samples, a packet at 15 dB, 12,000 samples, then
+       ``rx_enable`` dropped for 40 cycles inside a search and for 3 cycles
+       in a peak refinement. The correlator clock must be closed for at least
+       6,000 cycles of the first part
+   * - Gate edges
+     - Single beats 26 to 36 cycles apart around the end of the drain, holes
+       of 40 cycles in the warm-up, the search and the peak refinement,
+       search windows of 560 to 720 samples that end while the coarse angle
+       is computed (at least one required), the energy gate cleared while
+       asleep and set again in the warm-up, and ``rx_enable`` dropped while
+       asleep with a hold-off pending
    * - Weak first path in a long window (``make test-sync_first_path``)
      - A first path 3, 6 and 10 dB under a later one 5 to 13 samples after
        it, at ``C`` = 64 with ``b`` = 4 and ``L`` = 58, and at ``C`` = 128
