@@ -14,6 +14,11 @@ module tb_sync;
   localparam real ECHO_NOISE_RMS = 2.0;
   localparam int LEAD = 600;
   localparam int GAP = 2048;
+  // Reception drops of the gate cases
+  localparam int DROP_NONE = 0;
+  localparam int DROP_SEARCH = 1;
+  localparam int DROP_PEAK = 2;
+  localparam int DROP_ASLEEP = 3;
 
   logic                            clk;
   logic                            rst_n;
@@ -43,7 +48,12 @@ module tb_sync;
   int                              mismatches;
   longint                          closed_cycles;
   int                              alarms_in_angle;
-  int                              asleep_holdoff_drops;
+  int                              drop_mode;
+  int                              drop_wait;
+  int                              drop_left;
+  int                              drops;
+  int                              gate_writes_left;
+  int                              gate_wait;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -491,6 +501,12 @@ module tb_sync;
     measured               = 0;
     mismatches             = 0;
     closed_cycles          = 0;
+    drop_mode              = DROP_NONE;
+    drop_wait              = 0;
+    drop_left              = 0;
+    drops                  = 0;
+    gate_writes_left       = 0;
+    gate_wait              = 0;
     in_valid               = 1'b0;
     in_data                = '0;
     rx_enable              = 1'b0;
@@ -819,35 +835,18 @@ module tb_sync;
     // Reception dropped for 40 cycles inside the search, then for 3 cycles
     // inside the peak refinement of the next packet
     for (int k = 0; k < 2; k++) begin
-      bit dropped;
-      dropped = 1'b0;
-      stream  = new(NOISE_RMS);
+      stream = new(NOISE_RMS);
       stream.silence(6000);
       stream.place(packet, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
       stream.silence(6000);
       stream.digitize();
-      fork
-        begin
-          if (k == 0) begin
-            wait (searching);
-            repeat (100) @(negedge clk);
-            rx_enable = 1'b0;
-            repeat (40) @(negedge clk);
-          end else begin
-            wait (u_dut.peak_busy);
-            @(negedge clk);
-            rx_enable = 1'b0;
-            repeat (3) @(negedge clk);
-          end
-          rx_enable = 1'b1;
-          dropped   = 1'b1;
-        end
-      join_none
+      drops     = 0;
+      drop_mode = k == 0 ? DROP_SEARCH : DROP_PEAK;
       play(stream);
       flush();
-      disable fork;
+      drop_mode = DROP_NONE;
       rx_enable = 1'b1;
-      if (!dropped) begin
+      if (drops != 1) begin
         $error("idle listening: reception was not dropped in case %0d", k);
         errors++;
       end
@@ -974,21 +973,12 @@ module tb_sync;
     stream.place(packet, 15.0, 2.1e6, flat_delays, flat_gains);
     stream.silence(4000);
     stream.digitize();
-    base = sent;
-    fork
-      begin
-        repeat (2) begin
-          repeat (500) @(negedge clk);
-          sync_set.energy_gate = 1'b0;
-          wait (u_dut.auto_warm_q == 10);
-          @(negedge clk);
-          sync_set.energy_gate = 1'b1;
-        end
-      end
-    join_none
+    base             = sent;
+    gate_wait        = 500;
+    gate_writes_left = 2;
     play(stream);
     flush();
-    disable fork;
+    gate_writes_left     = 0;
     sync_set.energy_gate = 1'b1;
     check("energy gate written while asleep and in the warm-up", stream, base, -1, false_alarms);
 
@@ -1008,24 +998,15 @@ module tb_sync;
     end
     stream.silence(4000);
     stream.digitize();
-    base                 = sent;
-    asleep_holdoff_drops = 0;
-    fork
-      begin
-        wait (u_dut.holdoff_q && !corr_active);
-        @(negedge clk);
-        asleep_holdoff_drops++;
-        rx_enable = 1'b0;
-        repeat (5) @(negedge clk);
-        rx_enable = 1'b1;
-      end
-    join_none
+    base      = sent;
+    drops     = 0;
+    drop_mode = DROP_ASLEEP;
     play(stream);
     flush();
-    disable fork;
+    drop_mode = DROP_NONE;
     rx_enable = 1'b1;
     check("reception dropped while asleep in the hold-off", stream, base, -1, false_alarms);
-    if (asleep_holdoff_drops != 1) begin
+    if (drops != 1) begin
       $error("gate edges: reception was not dropped while asleep in the hold-off");
       errors++;
     end
@@ -1213,6 +1194,40 @@ module tb_sync;
     if (rst_n && u_dut.state_q.name() == "SEARCH" && u_dut.coarse_busy && !u_dut.peak_busy
         && (u_dut.window_over || u_dut.tail_over || u_dut.step_seen)) begin
       alarms_in_angle++;
+    end
+  end
+
+  // Reception drops and energy-gate writes of the gate cases. They run from
+  // the clock rather than from forked processes, which would change the
+  // random numbers of the other cases in Verilator.
+  always @(negedge clk) begin
+    if (drop_left > 0) begin
+      drop_left--;
+      if (drop_left == 0) begin
+        rx_enable = 1'b1;
+        drops++;
+        drop_mode = DROP_NONE;
+      end
+    end else if (drop_wait > 0) begin
+      drop_wait--;
+      if (drop_wait == 0) begin
+        rx_enable = 1'b0;
+        drop_left = drop_mode == DROP_SEARCH ? 40 : drop_mode == DROP_PEAK ? 3 : 5;
+      end
+    end else if ((drop_mode == DROP_SEARCH && searching) || (drop_mode == DROP_PEAK && u_dut.peak_busy)
+                 || (drop_mode == DROP_ASLEEP && u_dut.holdoff_q && !corr_active)) begin
+      drop_wait = drop_mode == DROP_SEARCH ? 100 : 1;
+    end
+
+    if (gate_writes_left > 0) begin
+      if (gate_wait > 0) begin
+        gate_wait--;
+        if (gate_wait == 0) sync_set.energy_gate = 1'b0;
+      end else if (u_dut.auto_warm_q == 10) begin
+        sync_set.energy_gate = 1'b1;
+        gate_writes_left--;
+        gate_wait = 500;
+      end
     end
   end
 
