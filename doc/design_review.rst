@@ -458,10 +458,11 @@ and the framer are listed below.
      - Minor
      - ``a_corr_closed_stable`` checks, on ``clk``, that every register of
        ``ks_sync`` on ``clk_corr`` is stable after a cycle with the enable
-       low, which bites in the ``test_mode`` instance. The registers of the
-       four correlator modules and the delay-line words are covered by the
-       output comparison only. The line's words are not transparent by
-       design (``derot_framer.rst`` Section 3.1).
+       low, which bites in the ``test_mode`` instance, and ``tb_sync``
+       checks the same on every register of the four correlator modules.
+       The delay-line words are not transparent by design
+       (``derot_framer.rst`` Section 3.1) and are covered by the output
+       comparison.
      - ``sync``, ``sync_random_state``, ``sync_first_path``
    * - G3
      - The synchronizer case did not reach the edges of the gate.

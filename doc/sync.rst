@@ -426,9 +426,10 @@ fed with the same beats, and fails in any cycle in which ``det_valid``,
 ``det``, ``false_alarm``, ``search`` or ``corr_active`` differ between the
 two. In that instance the assertion ``a_corr_closed_stable`` checks that the
 registers of ``ks_sync`` on ``clk_corr`` hold their values after every cycle
-with the enable low, and ``a_corr_closed_drained`` checks in both that no
-valid stage is left when the gate closes. The registers inside the four
-correlator modules are covered by the output comparison only.
+with the enable low, and the testbench checks the same for every register of
+the four correlator modules and of their CORDICs, whose stage registers are
+covered through their valid bits. ``a_corr_closed_drained`` checks in both
+instances that no valid stage is left when the gate closes.
 
 .. list-table:: Test cases
    :header-rows: 1

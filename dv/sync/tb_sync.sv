@@ -1231,4 +1231,120 @@ module tb_sync;
     end
   end
 
+  // Every register of the open synchronizer's correlator modules must hold
+  // its value after a cycle in which the gate of the other would be closed
+  // verilog_format: off
+  a_open_auto_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_auto.above_half_q, u_open.u_auto.above_q,
+                                  u_open.u_auto.beat_im_q, u_open.u_auto.beat_power_q,
+                                  u_open.u_auto.beat_re_q, u_open.u_auto.block_beat_q,
+                                  u_open.u_auto.block_end_q, u_open.u_auto.clean_q,
+                                  u_open.u_auto.history_im_q, u_open.u_auto.history_power_q,
+                                  u_open.u_auto.history_re_q, u_open.u_auto.lag_i_q,
+                                  u_open.u_auto.lag_q_q, u_open.u_auto.lagged_power_q,
+                                  u_open.u_auto.lane_im_q, u_open.u_auto.lane_power_q,
+                                  u_open.u_auto.lane_re_q, u_open.u_auto.limit_q,
+                                  u_open.u_auto.log_power_q, u_open.u_auto.magnitude_q,
+                                  u_open.u_auto.norm_im_q, u_open.u_auto.norm_power_q,
+                                  u_open.u_auto.norm_re_q, u_open.u_auto.power_pass_q,
+                                  u_open.u_auto.power_square_q, u_open.u_auto.product_q,
+                                  u_open.u_auto.square_im_q, u_open.u_auto.square_re_q,
+                                  u_open.u_auto.stamp_beat_q, u_open.u_auto.stamp_lane_q,
+                                  u_open.u_auto.stamp_limit_q, u_open.u_auto.stamp_norm_q,
+                                  u_open.u_auto.stamp_out_q, u_open.u_auto.stamp_product_q,
+                                  u_open.u_auto.stamp_square_q, u_open.u_auto.stamp_sum_q,
+                                  u_open.u_auto.sum_im_q, u_open.u_auto.sum_power_q,
+                                  u_open.u_auto.sum_re_q, u_open.u_auto.thresh_power_q,
+                                  u_open.u_auto.valid_beat_q, u_open.u_auto.valid_lane_q,
+                                  u_open.u_auto.valid_limit_q, u_open.u_auto.valid_norm_q,
+                                  u_open.u_auto.valid_out_q, u_open.u_auto.valid_product_q,
+                                  u_open.u_auto.valid_square_q, u_open.u_auto.valid_sum_q}));
+
+  a_open_coarse_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_coarse.blocks_q, u_open.u_coarse.cfo_q,
+                                  u_open.u_coarse.previous_im_q, u_open.u_coarse.previous_re_q,
+                                  u_open.u_coarse.scaled_im_q, u_open.u_coarse.scaled_re_q,
+                                  u_open.u_coarse.scaled_valid_q, u_open.u_coarse.state_q,
+                                  u_open.u_coarse.sum_im_q, u_open.u_coarse.sum_re_q,
+                                  u_open.u_coarse.use_previous_q}));
+
+  a_open_xcorr_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_xcorr.above_q, u_open.u_xcorr.beat_power_q,
+                                  u_open.u_xcorr.beat_spread_q, u_open.u_xcorr.corr_im_q,
+                                  u_open.u_xcorr.corr_re_q, u_open.u_xcorr.cosine_q,
+                                  u_open.u_xcorr.data_i_q, u_open.u_xcorr.data_q_q,
+                                  u_open.u_xcorr.excess_q, u_open.u_xcorr.far_path_q,
+                                  u_open.u_xcorr.group_a_q, u_open.u_xcorr.group_b_q,
+                                  u_open.u_xcorr.group_c_q, u_open.u_xcorr.group_d_q,
+                                  u_open.u_xcorr.half_im_q, u_open.u_xcorr.half_im_square_q,
+                                  u_open.u_xcorr.half_re_q, u_open.u_xcorr.half_re_square_q,
+                                  u_open.u_xcorr.i_cos_q, u_open.u_xcorr.i_sin_q,
+                                  u_open.u_xcorr.level_i_q, u_open.u_xcorr.level_q_q,
+                                  u_open.u_xcorr.limit_power_q, u_open.u_xcorr.limit_q,
+                                  u_open.u_xcorr.limit_square_q, u_open.u_xcorr.out_above_q,
+                                  u_open.u_xcorr.out_excess_q, u_open.u_xcorr.out_far_path_q,
+                                  u_open.u_xcorr.out_im_q, u_open.u_xcorr.out_path_q,
+                                  u_open.u_xcorr.out_power_q, u_open.u_xcorr.out_re_q,
+                                  u_open.u_xcorr.out_spread_q, u_open.u_xcorr.path_q,
+                                  u_open.u_xcorr.phase_q, u_open.u_xcorr.power_im_q,
+                                  u_open.u_xcorr.power_q, u_open.u_xcorr.power_re_q,
+                                  u_open.u_xcorr.q_cos_q, u_open.u_xcorr.q_sin_q,
+                                  u_open.u_xcorr.sine_q, u_open.u_xcorr.spread_history_q,
+                                  u_open.u_xcorr.spread_open_q, u_open.u_xcorr.spread_sum_q,
+                                  u_open.u_xcorr.square_q, u_open.u_xcorr.stamp_group_q,
+                                  u_open.u_xcorr.stamp_half_q, u_open.u_xcorr.stamp_level_q,
+                                  u_open.u_xcorr.stamp_out_q, u_open.u_xcorr.stamp_power_q,
+                                  u_open.u_xcorr.stamp_product_q, u_open.u_xcorr.stamp_square_q,
+                                  u_open.u_xcorr.stamp_trig_q, u_open.u_xcorr.valid_group_q,
+                                  u_open.u_xcorr.valid_half_q, u_open.u_xcorr.valid_level_q,
+                                  u_open.u_xcorr.valid_out_q, u_open.u_xcorr.valid_power_q,
+                                  u_open.u_xcorr.valid_product_q, u_open.u_xcorr.valid_square_q,
+                                  u_open.u_xcorr.valid_trig_q, u_open.u_xcorr.window_group_q,
+                                  u_open.u_xcorr.window_half_q, u_open.u_xcorr.window_power_q,
+                                  u_open.u_xcorr.window_square_q}));
+
+  a_open_peak_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_peak.advance_im_q, u_open.u_peak.advance_re_q,
+                                  u_open.u_peak.advance_valid_q, u_open.u_peak.angle_done_q,
+                                  u_open.u_peak.base_lag_q, u_open.u_peak.before_q,
+                                  u_open.u_peak.best_valid_q, u_open.u_peak.candidate_valid_q,
+                                  u_open.u_peak.cfo_q, u_open.u_peak.cumulative_q,
+                                  u_open.u_peak.det_q, u_open.u_peak.energy_q,
+                                  u_open.u_peak.energy_valid_q, u_open.u_peak.extra_q,
+                                  u_open.u_peak.far_path_q, u_open.u_peak.first_im_q,
+                                  u_open.u_peak.first_re_q, u_open.u_peak.floor_energy_q,
+                                  u_open.u_peak.found_q, u_open.u_peak.front_offset_q,
+                                  u_open.u_peak.front_q, u_open.u_peak.history_q,
+                                  u_open.u_peak.last_q, u_open.u_peak.metric_q,
+                                  u_open.u_peak.pair_energy_q, u_open.u_peak.pair_older_q,
+                                  u_open.u_peak.pair_q, u_open.u_peak.pair_valid_q,
+                                  u_open.u_peak.path_q, u_open.u_peak.peak_index_q,
+                                  u_open.u_peak.peak_power_q, u_open.u_peak.running_q,
+                                  u_open.u_peak.second_im_q, u_open.u_peak.second_re_q,
+                                  u_open.u_peak.select_valid_q, u_open.u_peak.slot_q,
+                                  u_open.u_peak.start_valid_q, u_open.u_peak.state_q,
+                                  u_open.u_peak.tail_offset_q, u_open.u_peak.tail_q,
+                                  u_open.u_peak.window_start_q}));
+
+  // The CORDIC registers have no reset, so they are compared with ===. The
+  // stage registers load only on their bit of valid_q.
+  a_open_coarse_cordic_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> {u_open.u_coarse.u_cordic.out_x_q, u_open.u_coarse.u_cordic.out_y_q, u_open.u_coarse.u_cordic.out_z_q,
+                           u_open.u_coarse.u_cordic.scaled_x_q, u_open.u_coarse.u_cordic.scaled_y_q, u_open.u_coarse.u_cordic.start_z_q,
+                           u_open.u_coarse.u_cordic.valid_q}
+                          === $past({u_open.u_coarse.u_cordic.out_x_q, u_open.u_coarse.u_cordic.out_y_q, u_open.u_coarse.u_cordic.out_z_q,
+                                     u_open.u_coarse.u_cordic.scaled_x_q, u_open.u_coarse.u_cordic.scaled_y_q, u_open.u_coarse.u_cordic.start_z_q,
+                                     u_open.u_coarse.u_cordic.valid_q}));
+
+
+  a_open_peak_cordic_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> {u_open.u_peak.u_cordic.out_x_q, u_open.u_peak.u_cordic.out_y_q, u_open.u_peak.u_cordic.out_z_q,
+                           u_open.u_peak.u_cordic.scaled_x_q, u_open.u_peak.u_cordic.scaled_y_q, u_open.u_peak.u_cordic.start_z_q,
+                           u_open.u_peak.u_cordic.valid_q}
+                          === $past({u_open.u_peak.u_cordic.out_x_q, u_open.u_peak.u_cordic.out_y_q, u_open.u_peak.u_cordic.out_z_q,
+                                     u_open.u_peak.u_cordic.scaled_x_q, u_open.u_peak.u_cordic.scaled_y_q, u_open.u_peak.u_cordic.start_z_q,
+                                     u_open.u_peak.u_cordic.valid_q}));
+
+  // verilog_format: on
+
 endmodule
