@@ -14,6 +14,11 @@ module tb_sync;
   localparam real ECHO_NOISE_RMS = 2.0;
   localparam int LEAD = 600;
   localparam int GAP = 2048;
+  // Reception drops of the gate cases
+  localparam int DROP_NONE = 0;
+  localparam int DROP_SEARCH = 1;
+  localparam int DROP_PEAK = 2;
+  localparam int DROP_ASLEEP = 3;
 
   logic                            clk;
   logic                            rst_n;
@@ -34,6 +39,21 @@ module tb_sync;
   logic                            false_alarm;
   logic                            searching;
   logic        [       TIME_W-1:0] settle_stamp;
+  logic                            corr_active;
+  logic                            open_det_valid;
+  sync_det_t                       open_det;
+  logic                            open_false_alarm;
+  logic                            open_searching;
+  logic                            open_corr_active;
+  int                              mismatches;
+  longint                          closed_cycles;
+  int                              alarms_in_angle;
+  int                              drop_mode;
+  int                              drop_wait;
+  int                              drop_left;
+  int                              drops;
+  int                              gate_writes_left;
+  int                              gate_wait;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -67,6 +87,7 @@ module tb_sync;
   ) u_dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .rx_enable   (rx_enable),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -80,7 +101,8 @@ module tb_sync;
     .det_valid   (det_valid),
     .det         (det),
     .false_alarm (false_alarm),
-    .search      (searching)
+    .search      (searching),
+    .corr_active (corr_active)
   );
 
   initial clk = 1'b0;
@@ -456,6 +478,9 @@ module tb_sync;
     end
     $display("sync: RMS CFO error over %0d packets, coarse %.0f Hz, refined %.0f Hz", measured,
              $sqrt(sum_square_coarse / measured), $sqrt(sum_square_fine / measured));
+    $display("sync: correlator clock closed in %0d cycles, %0d cycles differ from the open clock",
+             closed_cycles, mismatches);
+    if (mismatches != 0) errors++;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -474,6 +499,14 @@ module tb_sync;
     sum_square_coarse      = 0.0;
     sum_square_fine        = 0.0;
     measured               = 0;
+    mismatches             = 0;
+    closed_cycles          = 0;
+    drop_mode              = DROP_NONE;
+    drop_wait              = 0;
+    drop_left              = 0;
+    drops                  = 0;
+    gate_writes_left       = 0;
+    gate_wait              = 0;
     in_valid               = 1'b0;
     in_data                = '0;
     rx_enable              = 1'b0;
@@ -499,6 +532,7 @@ module tb_sync;
       first_path_cases();
       report();
     end
+
 
     // Sizes, channels and SNR from 5 to 30 dB, CFO over the acquisition range
     cases = '{
@@ -564,6 +598,8 @@ module tb_sync;
     disabled_packet();
     back_to_back();
     training_in_full_pilot();
+    idle_listening();
+    gate_edges();
     warm_up_after_reset();
 
     report();
@@ -755,6 +791,229 @@ module tb_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Idle listening with the correlator clock gated
+  // ---------------------------------------------------------------------------
+  // Long stretches of noise under the energy gate with a truncated training
+  // (false alarm) and a packet between them, then reception dropped inside a
+  // search and inside a peak refinement. The correlator clock must be closed
+  // for most of the noise, and the outputs must match the open clock.
+  task automatic idle_listening();
+    stream_model stream;
+    packet_model truncated;
+    packet_model packet;
+    longint      base;
+    longint      closed_before;
+    int          alarms;
+    set_symbol(128, 16);
+    sync_set.energy_gate = 1'b1;
+    stream               = new(NOISE_RMS);
+    truncated            = new(128, 16, 1'b0, 0, 300);
+    truncated.build();
+    truncated.re = truncated.re[0:299];
+    truncated.im = truncated.im[0:299];
+    packet       = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(20000);
+    stream.place(truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    stream.silence(8000);
+    stream.place(packet, 15.0, -2.0e6, mild_delays, mild_gains);
+    stream.silence(12000);
+    stream.digitize();
+    base          = sent;
+    alarms        = false_alarms;
+    closed_before = closed_cycles;
+    play(stream);
+    flush();
+    check("idle listening", stream, base, 1, alarms);
+    if (closed_cycles - closed_before < 6000) begin
+      $error("idle listening: correlator clock closed in only %0d cycles",
+             closed_cycles - closed_before);
+      errors++;
+    end
+
+    // Reception dropped for 40 cycles inside the search, then for 3 cycles
+    // inside the peak refinement of the next packet
+    for (int k = 0; k < 2; k++) begin
+      stream = new(NOISE_RMS);
+      stream.silence(6000);
+      stream.place(packet, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+      stream.silence(6000);
+      stream.digitize();
+      drops     = 0;
+      drop_mode = k == 0 ? DROP_SEARCH : DROP_PEAK;
+      play(stream);
+      flush();
+      drop_mode = DROP_NONE;
+      rx_enable = 1'b1;
+      if (drops != 1) begin
+        $error("idle listening: reception was not dropped in case %0d", k);
+        errors++;
+      end
+      detections.delete();
+    end
+    sync_set.energy_gate = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Edges of the correlator clock gate
+  // ---------------------------------------------------------------------------
+  // One beat in every gap + 1 cycles, so that samples are taken in each cycle
+  // around the end of the drain
+  task automatic play_spaced(stream_model stream, int gap);
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      @(negedge clk);
+      in_valid = 1'b0;
+      repeat (gap - 1) @(negedge clk);
+    end
+  endtask
+
+  // A hole of 40 cycles in the input during the warm-up, in the middle of the
+  // search and in the peak refinement
+  task automatic play_holes(stream_model stream);
+    bit holes[3];
+    holes = '{1'b0, 1'b0, 1'b0};
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      if ((!holes[0] && u_dut.auto_warm_q == 12) || (!holes[1] && u_dut.xcorr_warm_q == 10)
+          || (!holes[2] && u_dut.peak_busy)) begin
+        if (u_dut.peak_busy) holes[2] = 1'b1;
+        else if (searching) holes[1] = 1'b1;
+        else holes[0] = 1'b1;
+        @(negedge clk);
+        in_valid = 1'b0;
+        repeat (39) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    if (!(holes[0] && holes[1] && holes[2])) begin
+      $error("gate edges: holes in warm-up, search and peak %0d%0d%0d", holes[0], holes[1],
+             holes[2]);
+      errors++;
+    end
+  endtask
+
+  task automatic gate_edges();
+    stream_model stream;
+    packet_model truncated;
+    packet_model packet;
+    longint      base;
+    int          alarms;
+
+    // Samples taken around the end of the drain, energy gate clear
+    set_symbol(128, 16);
+    for (int gap = 26; gap <= 36; gap++) begin
+      stream = new(NOISE_RMS);
+      stream.silence(160);
+      stream.digitize();
+      base   = sent;
+      alarms = false_alarms;
+      play_spaced(stream, gap);
+      flush();
+      check($sformatf("beats %0d cycles apart", gap), stream, base, -1, alarms);
+    end
+
+    // Holes in the input with the energy gate set
+    sync_set.energy_gate = 1'b1;
+    packet               = new(128, 16, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream = new(NOISE_RMS);
+    stream.silence(4000);
+    stream.place(packet, 20.0, 0.7e6, mild_delays, mild_gains);
+    stream.silence(4000);
+    stream.digitize();
+    base = sent;
+    play_holes(stream);
+    flush();
+    check("holes in warm-up, search and peak", stream, base, -1, false_alarms);
+
+    // Search windows that end while the coarse angle is being computed
+    truncated = new(128, 16, 1'b0, 0, 1200);
+    truncated.build();
+    truncated.re = truncated.re[0:1199];
+    truncated.im = truncated.im[0:1199];
+    alarms_in_angle = 0;
+    for (int window = 560; window <= 720; window += 16) begin
+      sync_set.search_window = 12'(window);
+      stream                 = new(NOISE_RMS);
+      stream.silence(3000);
+      stream.place(truncated, 20.0, -1.2e6, flat_delays, flat_gains, 1'b0);
+      stream.silence(3000);
+      stream.digitize();
+      base   = sent;
+      alarms = false_alarms;
+      play(stream);
+      flush();
+      check($sformatf("search window %0d", window), stream, base, 1, alarms);
+    end
+    sync_set.search_window = 12'd2048;
+    if (alarms_in_angle == 0) begin
+      $error("gate edges: no search ended while the coarse angle was computed");
+      errors++;
+    end
+
+    // Energy gate cleared while asleep, and set again in the warm-up
+    stream = new(NOISE_RMS);
+    stream.silence(12000);
+    stream.place(packet, 15.0, 2.1e6, flat_delays, flat_gains);
+    stream.silence(4000);
+    stream.digitize();
+    base             = sent;
+    gate_wait        = 500;
+    gate_writes_left = 2;
+    play(stream);
+    flush();
+    gate_writes_left     = 0;
+    sync_set.energy_gate = 1'b1;
+    check("energy gate written while asleep and in the warm-up", stream, base, -1, false_alarms);
+
+    // Reception dropped while asleep with the hold-off of a detection pending.
+    // The packet ends 260 samples into its full-pilot body, so the wake level
+    // falls before the hold-off ends.
+    set_symbol(512, 128);
+    packet = new(512, 128, 1'b0, 2);
+    packet.build();
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream = new(NOISE_RMS);
+    stream.silence(3000);
+    stream.place(packet, 20.0, -0.6e6, flat_delays, flat_gains);
+    for (int i = stream.placed[0].fp_body + 260; i < stream.signal_re.size(); i++) begin
+      stream.signal_re[i] = 0.0;
+      stream.signal_im[i] = 0.0;
+    end
+    stream.silence(4000);
+    stream.digitize();
+    base      = sent;
+    drops     = 0;
+    drop_mode = DROP_ASLEEP;
+    play(stream);
+    flush();
+    drop_mode = DROP_NONE;
+    rx_enable = 1'b1;
+    check("reception dropped while asleep in the hold-off", stream, base, -1, false_alarms);
+    if (drops != 1) begin
+      $error("gate edges: reception was not dropped while asleep in the hold-off");
+      errors++;
+    end
+    sync_set.energy_gate = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reception disabled
   // ---------------------------------------------------------------------------
   task automatic disabled_packet();
@@ -888,5 +1147,204 @@ module tb_sync;
       errors++;
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Gated against open correlator clock
+  // ---------------------------------------------------------------------------
+  // The second instance and its monitors come after the stimulus, so that the
+  // cases draw the same random numbers as before they were added
+  ks_sync #(
+    .CFG(CFG_NOBUF)
+  ) u_open (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_mode   (1'b1),
+    .rx_enable   (rx_enable),
+    .static_set  (static_set),
+    .sync_set    (sync_set),
+    .sync_ref    (sync_ref),
+    .chan_len    (chan_len),
+    .in_valid    (fe_valid),
+    .in_beat     (fe_beat),
+    .energy_wake (energy_wake),
+    .power_step  (power_step),
+    .settle_stamp(settle_stamp),
+    .det_valid   (open_det_valid),
+    .det         (open_det),
+    .false_alarm (open_false_alarm),
+    .search      (open_searching),
+    .corr_active (open_corr_active)
+  );
+
+  // Every output of the gated synchronizer must equal that of the open one in
+  // every cycle of every case
+  always @(posedge clk) begin
+    if (rst_n && {det_valid, det, false_alarm, searching, corr_active}
+                 !== {open_det_valid, open_det, open_false_alarm, open_searching, open_corr_active}) begin
+      if (mismatches < 10) begin
+        $error("sync: gated and open synchronizers differ at cycle %0d", cycle);
+      end
+      mismatches++;
+    end
+    if (rst_n && !corr_active) closed_cycles++;
+  end
+
+  // Searches that end while the coarse angle is computed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.state_q.name() == "SEARCH" && u_dut.coarse_busy && !u_dut.peak_busy
+        && (u_dut.window_over || u_dut.tail_over || u_dut.step_seen)) begin
+      alarms_in_angle++;
+    end
+  end
+
+  // Reception drops and energy-gate writes of the gate cases. They run from
+  // the clock rather than from forked processes, which would change the
+  // random numbers of the other cases in Verilator.
+  always @(negedge clk) begin
+    if (drop_left > 0) begin
+      drop_left--;
+      if (drop_left == 0) begin
+        rx_enable = 1'b1;
+        drops++;
+        drop_mode = DROP_NONE;
+      end
+    end else if (drop_wait > 0) begin
+      drop_wait--;
+      if (drop_wait == 0) begin
+        rx_enable = 1'b0;
+        drop_left = drop_mode == DROP_SEARCH ? 40 : drop_mode == DROP_PEAK ? 3 : 5;
+      end
+    end else if ((drop_mode == DROP_SEARCH && searching) || (drop_mode == DROP_PEAK && u_dut.peak_busy)
+                 || (drop_mode == DROP_ASLEEP && u_dut.holdoff_q && !corr_active)) begin
+      drop_wait = drop_mode == DROP_SEARCH ? 100 : 1;
+    end
+
+    if (gate_writes_left > 0) begin
+      if (gate_wait > 0) begin
+        gate_wait--;
+        if (gate_wait == 0) sync_set.energy_gate = 1'b0;
+      end else if (u_dut.auto_warm_q == 10) begin
+        sync_set.energy_gate = 1'b1;
+        gate_writes_left--;
+        gate_wait = 500;
+      end
+    end
+  end
+
+  // Every register of the open synchronizer's correlator modules must hold
+  // its value after a cycle in which the gate of the other would be closed
+  // verilog_format: off
+  a_open_auto_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_auto.above_half_q, u_open.u_auto.above_q,
+                                  u_open.u_auto.beat_im_q, u_open.u_auto.beat_power_q,
+                                  u_open.u_auto.beat_re_q, u_open.u_auto.block_beat_q,
+                                  u_open.u_auto.block_end_q, u_open.u_auto.clean_q,
+                                  u_open.u_auto.history_im_q, u_open.u_auto.history_power_q,
+                                  u_open.u_auto.history_re_q, u_open.u_auto.lag_i_q,
+                                  u_open.u_auto.lag_q_q, u_open.u_auto.lagged_power_q,
+                                  u_open.u_auto.lane_im_q, u_open.u_auto.lane_power_q,
+                                  u_open.u_auto.lane_re_q, u_open.u_auto.limit_q,
+                                  u_open.u_auto.log_power_q, u_open.u_auto.magnitude_q,
+                                  u_open.u_auto.norm_im_q, u_open.u_auto.norm_power_q,
+                                  u_open.u_auto.norm_re_q, u_open.u_auto.power_pass_q,
+                                  u_open.u_auto.power_square_q, u_open.u_auto.product_q,
+                                  u_open.u_auto.square_im_q, u_open.u_auto.square_re_q,
+                                  u_open.u_auto.stamp_beat_q, u_open.u_auto.stamp_lane_q,
+                                  u_open.u_auto.stamp_limit_q, u_open.u_auto.stamp_norm_q,
+                                  u_open.u_auto.stamp_out_q, u_open.u_auto.stamp_product_q,
+                                  u_open.u_auto.stamp_square_q, u_open.u_auto.stamp_sum_q,
+                                  u_open.u_auto.sum_im_q, u_open.u_auto.sum_power_q,
+                                  u_open.u_auto.sum_re_q, u_open.u_auto.thresh_power_q,
+                                  u_open.u_auto.valid_beat_q, u_open.u_auto.valid_lane_q,
+                                  u_open.u_auto.valid_limit_q, u_open.u_auto.valid_norm_q,
+                                  u_open.u_auto.valid_out_q, u_open.u_auto.valid_product_q,
+                                  u_open.u_auto.valid_square_q, u_open.u_auto.valid_sum_q}));
+
+  a_open_coarse_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_coarse.blocks_q, u_open.u_coarse.cfo_q,
+                                  u_open.u_coarse.previous_im_q, u_open.u_coarse.previous_re_q,
+                                  u_open.u_coarse.scaled_im_q, u_open.u_coarse.scaled_re_q,
+                                  u_open.u_coarse.scaled_valid_q, u_open.u_coarse.state_q,
+                                  u_open.u_coarse.sum_im_q, u_open.u_coarse.sum_re_q,
+                                  u_open.u_coarse.use_previous_q}));
+
+  a_open_xcorr_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_xcorr.above_q, u_open.u_xcorr.beat_power_q,
+                                  u_open.u_xcorr.beat_spread_q, u_open.u_xcorr.corr_im_q,
+                                  u_open.u_xcorr.corr_re_q, u_open.u_xcorr.cosine_q,
+                                  u_open.u_xcorr.data_i_q, u_open.u_xcorr.data_q_q,
+                                  u_open.u_xcorr.excess_q, u_open.u_xcorr.far_path_q,
+                                  u_open.u_xcorr.group_a_q, u_open.u_xcorr.group_b_q,
+                                  u_open.u_xcorr.group_c_q, u_open.u_xcorr.group_d_q,
+                                  u_open.u_xcorr.half_im_q, u_open.u_xcorr.half_im_square_q,
+                                  u_open.u_xcorr.half_re_q, u_open.u_xcorr.half_re_square_q,
+                                  u_open.u_xcorr.i_cos_q, u_open.u_xcorr.i_sin_q,
+                                  u_open.u_xcorr.level_i_q, u_open.u_xcorr.level_q_q,
+                                  u_open.u_xcorr.limit_power_q, u_open.u_xcorr.limit_q,
+                                  u_open.u_xcorr.limit_square_q, u_open.u_xcorr.out_above_q,
+                                  u_open.u_xcorr.out_excess_q, u_open.u_xcorr.out_far_path_q,
+                                  u_open.u_xcorr.out_im_q, u_open.u_xcorr.out_path_q,
+                                  u_open.u_xcorr.out_power_q, u_open.u_xcorr.out_re_q,
+                                  u_open.u_xcorr.out_spread_q, u_open.u_xcorr.path_q,
+                                  u_open.u_xcorr.phase_q, u_open.u_xcorr.power_im_q,
+                                  u_open.u_xcorr.power_q, u_open.u_xcorr.power_re_q,
+                                  u_open.u_xcorr.q_cos_q, u_open.u_xcorr.q_sin_q,
+                                  u_open.u_xcorr.sine_q, u_open.u_xcorr.spread_history_q,
+                                  u_open.u_xcorr.spread_open_q, u_open.u_xcorr.spread_sum_q,
+                                  u_open.u_xcorr.square_q, u_open.u_xcorr.stamp_group_q,
+                                  u_open.u_xcorr.stamp_half_q, u_open.u_xcorr.stamp_level_q,
+                                  u_open.u_xcorr.stamp_out_q, u_open.u_xcorr.stamp_power_q,
+                                  u_open.u_xcorr.stamp_product_q, u_open.u_xcorr.stamp_square_q,
+                                  u_open.u_xcorr.stamp_trig_q, u_open.u_xcorr.valid_group_q,
+                                  u_open.u_xcorr.valid_half_q, u_open.u_xcorr.valid_level_q,
+                                  u_open.u_xcorr.valid_out_q, u_open.u_xcorr.valid_power_q,
+                                  u_open.u_xcorr.valid_product_q, u_open.u_xcorr.valid_square_q,
+                                  u_open.u_xcorr.valid_trig_q, u_open.u_xcorr.window_group_q,
+                                  u_open.u_xcorr.window_half_q, u_open.u_xcorr.window_power_q,
+                                  u_open.u_xcorr.window_square_q}));
+
+  a_open_peak_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> $stable({u_open.u_peak.advance_im_q, u_open.u_peak.advance_re_q,
+                                  u_open.u_peak.advance_valid_q, u_open.u_peak.angle_done_q,
+                                  u_open.u_peak.base_lag_q, u_open.u_peak.before_q,
+                                  u_open.u_peak.best_valid_q, u_open.u_peak.candidate_valid_q,
+                                  u_open.u_peak.cfo_q, u_open.u_peak.cumulative_q,
+                                  u_open.u_peak.det_q, u_open.u_peak.energy_q,
+                                  u_open.u_peak.energy_valid_q, u_open.u_peak.extra_q,
+                                  u_open.u_peak.far_path_q, u_open.u_peak.first_im_q,
+                                  u_open.u_peak.first_re_q, u_open.u_peak.floor_energy_q,
+                                  u_open.u_peak.found_q, u_open.u_peak.front_offset_q,
+                                  u_open.u_peak.front_q, u_open.u_peak.history_q,
+                                  u_open.u_peak.last_q, u_open.u_peak.metric_q,
+                                  u_open.u_peak.pair_energy_q, u_open.u_peak.pair_older_q,
+                                  u_open.u_peak.pair_q, u_open.u_peak.pair_valid_q,
+                                  u_open.u_peak.path_q, u_open.u_peak.peak_index_q,
+                                  u_open.u_peak.peak_power_q, u_open.u_peak.running_q,
+                                  u_open.u_peak.second_im_q, u_open.u_peak.second_re_q,
+                                  u_open.u_peak.select_valid_q, u_open.u_peak.slot_q,
+                                  u_open.u_peak.start_valid_q, u_open.u_peak.state_q,
+                                  u_open.u_peak.tail_offset_q, u_open.u_peak.tail_q,
+                                  u_open.u_peak.window_start_q}));
+
+  // The CORDIC registers have no reset, so they are compared with ===. The
+  // stage registers load only on their bit of valid_q.
+  a_open_coarse_cordic_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> {u_open.u_coarse.u_cordic.out_x_q, u_open.u_coarse.u_cordic.out_y_q, u_open.u_coarse.u_cordic.out_z_q,
+                           u_open.u_coarse.u_cordic.scaled_x_q, u_open.u_coarse.u_cordic.scaled_y_q, u_open.u_coarse.u_cordic.start_z_q,
+                           u_open.u_coarse.u_cordic.valid_q}
+                          === $past({u_open.u_coarse.u_cordic.out_x_q, u_open.u_coarse.u_cordic.out_y_q, u_open.u_coarse.u_cordic.out_z_q,
+                                     u_open.u_coarse.u_cordic.scaled_x_q, u_open.u_coarse.u_cordic.scaled_y_q, u_open.u_coarse.u_cordic.start_z_q,
+                                     u_open.u_coarse.u_cordic.valid_q}));
+
+
+  a_open_peak_cordic_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !open_corr_active |=> {u_open.u_peak.u_cordic.out_x_q, u_open.u_peak.u_cordic.out_y_q, u_open.u_peak.u_cordic.out_z_q,
+                           u_open.u_peak.u_cordic.scaled_x_q, u_open.u_peak.u_cordic.scaled_y_q, u_open.u_peak.u_cordic.start_z_q,
+                           u_open.u_peak.u_cordic.valid_q}
+                          === $past({u_open.u_peak.u_cordic.out_x_q, u_open.u_peak.u_cordic.out_y_q, u_open.u_peak.u_cordic.out_z_q,
+                                     u_open.u_peak.u_cordic.scaled_x_q, u_open.u_peak.u_cordic.scaled_y_q, u_open.u_peak.u_cordic.start_z_q,
+                                     u_open.u_peak.u_cordic.valid_q}));
+
+  // verilog_format: on
 
 endmodule
