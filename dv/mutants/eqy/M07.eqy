@@ -1,11 +1,11 @@
 # M07: a stop pending from reset meets an idle framer, which it leaves idle
 
 [gold]
-read_slang --ignore-assertions --blackboxed-module ks_ram_2p -U SYNTHESIS --blackboxed-module ks_clock_gate --top derot_framer_from_reset -f gold.f derot_framer_from_reset.sv
+read_slang --ignore-assertions --blackboxed-module ks_ram_2p_macro -U SYNTHESIS --blackboxed-module ks_clock_gate --top derot_framer_from_reset -f gold.f derot_framer_from_reset.sv
 prep -top derot_framer_from_reset
 
 [gate]
-read_slang --ignore-assertions --blackboxed-module ks_ram_2p -U SYNTHESIS --blackboxed-module ks_clock_gate --top derot_framer_from_reset -f gate.f derot_framer_from_reset.sv
+read_slang --ignore-assertions --blackboxed-module ks_ram_2p_macro -U SYNTHESIS --blackboxed-module ks_clock_gate --top derot_framer_from_reset -f gate.f derot_framer_from_reset.sv
 prep -top derot_framer_from_reset
 
 # The requests, the timeline state and the signals decoded from them are
