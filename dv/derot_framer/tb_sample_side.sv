@@ -48,6 +48,7 @@ module tb_sample_side;
   ) u_front_end (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_mode   (1'b0),
     .in_valid    (in_valid),
     .in_data     (in_data),
     .fe_set      (fe_set),
