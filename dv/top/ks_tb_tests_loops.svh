@@ -500,9 +500,11 @@ class ks_tb_loop_tests extends ks_tb_tests;
                         "clipping packet, step down", "clipping packet, frozen word"};
     int limits[4];
     set_noise(IDLE_NOISE_DB, IDLE_GAIN);
-    if (!rf_draw.randomize() with {settle == SETTLE_LIMIT; delay == 4 * SETTLE_LIMIT;}) begin
-      $fatal(1, "front-end draw did not randomize");
-    end
+    // The settle time and delay are set after the draw, because Verilator's
+    // solver refuses them as inline equalities against the delay's dist
+    if (!rf_draw.randomize()) $fatal(1, "front-end draw did not randomize");
+    rf_draw.settle = SETTLE_LIMIT;
+    rf_draw.delay  = 4 * SETTLE_LIMIT;
     limits = '{12 * SETTLE_LIMIT + 280, 16 * SETTLE_LIMIT + 240, 16 * SETTLE_LIMIT + 240,
                16 * SETTLE_LIMIT + 248};
     setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
@@ -600,8 +602,10 @@ class ks_tb_loop_tests extends ks_tb_tests;
       ks_tb_pkt_cfg list[$];
       real weak_db = IDLE_NOISE_DB + env.rng.range(30.0, 34.0);
       set_noise(IDLE_NOISE_DB, IDLE_GAIN);
-      if (run == 0 && !rf_draw.randomize() with {settle == SETTLE_RESET;}) begin
-        $fatal(1, "front-end draw did not randomize");
+      if (run == 0) begin
+        if (!rf_draw.randomize()) $fatal(1, "front-end draw did not randomize");
+        rf_draw.settle = SETTLE_RESET;
+        if (rf_draw.delay > 4 * SETTLE_RESET) rf_draw.delay = 4 * SETTLE_RESET;
       end
       setup(env.new_cfg(64, 16, 2, 4, 4), rf_draw);
       list.push_back(loop_packet(MOD_QAM16, weak_db, 2));
