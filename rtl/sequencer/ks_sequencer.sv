@@ -800,21 +800,31 @@ module ks_sequencer
 `endif
 
 `ifndef SYNTHESIS
-  // Slots are compared through packed copies, which the simulators take in
-  // $past
+  // Each slot is compared with a copy taken at the edge before. Verilator
+  // took $past of a signal in this loop from the loop's first slot, so the
+  // copies are explicit.
   for (genvar i = 0; i < DEPTH; i++) begin : g_slot_stopped
     token_t  token_slot;
     status_t status_slot;
+    token_t  token_before;
+    status_t status_before;
+    logic    stopped_before;
 
     assign token_slot  = tokens[i];
     assign status_slot = u_status_fifo.slots[i];
 
+    always_ff @(posedge clk) begin
+      token_before   <= token_slot;
+      status_before  <= status_slot;
+      stopped_before <= !packet_en;
+    end
+
     // verilog_format: off
     a_token_stopped : assert property (@(posedge clk) disable iff (!rst_n)
-      !packet_en |=> token_slot === $past(token_slot));
+      stopped_before && $past(rst_n) |-> token_slot === token_before);
 
     a_status_stopped : assert property (@(posedge clk) disable iff (!rst_n)
-      !packet_en |=> status_slot === $past(status_slot));
+      stopped_before && $past(rst_n) |-> status_slot === status_before);
     // verilog_format: on
   end
 `endif
