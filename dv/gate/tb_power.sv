@@ -14,6 +14,8 @@ module tb_power;
   localparam int IDLE_SETTLE = 2048;
   localparam int IDLE_WINDOW = 6000;
 
+  localparam int SEARCH_ENERGY_GATE = 16;
+
   // Active reception is dumped over one packet period at the minimum gap
   localparam int ACTIVE_PACKETS = 3;
   localparam int ACTIVE_SYMBOLS = 8;
@@ -83,25 +85,59 @@ module tb_power;
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
-  // Reception is enabled with the energy gate at its programmed threshold and
-  // only noise reaches the input
+  // Both scenarios run at N = 512, C = 64 with the energy gate set and the
+  // front-end loops enabled
+  task automatic program_receiver(ks_tb_env env);
+    env.programmer.sync_search[SEARCH_ENERGY_GATE] = 1'b1;
+    env.configure(env.new_cfg(512, 64, 8, 16, 16));
+    env.apb.write(REG_FE_LOOP, LOOPS_ALL);
+  endtask
+
+  // Only noise reaches the input, 3 dB under the wake level of ENERGY_THRESH
+  // as at the listening word of the loop tests
   task automatic idle(ks_tb_env env);
     ks_tb_pkt_cfg none    [$];
     expect_e      outcomes[$];
     ks_tb_packet  sent    [$];
     ks_tb_channel channel;
+    real          noise_db = db10(real'(env.programmer.sync_energy[15:0])) - LISTEN_MARGIN_DB;
 
-    env.configure(env.new_cfg(512, 64, 8, 16, 16));
-    channel = env.compose(none, 0, IDLE_SETTLE + IDLE_WINDOW + 1024, sent);
+    env.noise_rms        = $sqrt(10.0 ** (noise_db / 10.0));
+    env.source.noise_rms = env.noise_rms;
+    program_receiver(env);
+    channel = env.compose(none, 0, IDLE_SETTLE + IDLE_WINDOW + 2048, sent);
     fork
       env.play(channel, sent, outcomes);
       begin
         repeat (IDLE_SETTLE) @(posedge clk);
+        check_listening(env, noise_db);
         open_window();
         repeat (IDLE_WINDOW) @(posedge clk);
         close_window(env, "idle");
       end
     join
+  endtask
+
+  // The window opens only with the energy gate read back set and the AGC
+  // listening at FE_GAIN, that is with the loops settled and no wake
+  task automatic check_listening(ks_tb_env env, real noise_db);
+    bit [31:0] search;
+    bit [31:0] agc;
+    bit [31:0] status;
+
+    env.apb.read(REG_SYNC_SEARCH, search);
+    env.apb.read(REG_FE_AGC_EST, agc);
+    env.apb.read(REG_STATUS, status);
+    $display("power idle: SYNC_SEARCH 0x%08h, AGC state %0d at gain %0d, STATUS 0x%08h",
+             search, agc[10:8], agc[5:0], status);
+    $display("power idle: noise %0.1f dB over 1 LSB^2, %0.1f dB under the wake level", noise_db,
+             LISTEN_MARGIN_DB);
+    if (!search[SEARCH_ENERGY_GATE]) env.scoreboard.fail("energy gate not set");
+    if (status[2:0] != 3'b001) env.scoreboard.fail("receiver not idle with its back end gated");
+    if (agc[10:8] != ks_tb_pkg::AGC_LISTEN || agc[5:0] != env.programmer.gain_word) begin
+      env.scoreboard.fail($sformatf("AGC state %0d at gain %0d, expected listening at %0d",
+                                    agc[10:8], agc[5:0], env.programmer.gain_word));
+    end
   endtask
 
   // 64-QAM at N = 512, C = 64, Q = 2. The window runs from the start of the
@@ -113,7 +149,7 @@ module tb_power;
     ks_tb_packet  sent    [$];
     ks_tb_channel channel;
 
-    env.configure(env.new_cfg(512, 64, 8, 16, 16));
+    program_receiver(env);
     for (int p = 0; p < ACTIVE_PACKETS; p++) begin
       ks_tb_pkt_cfg pkt = env.new_pkt();
       pkt.modulation = MOD_QAM64;
