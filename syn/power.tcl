@@ -29,7 +29,7 @@ report_activity_annotation > $out/annotation.txt
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-report_power > $out/power.txt
+report_power -digits 4 > $out/power.txt
 
 # Registers and macros keep their source names, so their power is summed by
 # the unit that a name starts with. Cells that synthesis named itself cannot
