@@ -36,6 +36,7 @@ report_power -digits 4 > $out/power.txt
 # be assigned to a unit, and the group table of power.txt holds them.
 set scene [sta::cmd_scene]
 set sums [dict create]
+set blocks [dict create]
 # all_registers also returns the macros, which have clock pins, so each cell
 # is taken once by its name
 set seen [dict create]
@@ -56,6 +57,18 @@ dict for {name cell} $seen {
   }
   set key "$unit $kind"
   lassign [sta::instance_power $cell $scene] internal switching leakage total
+
+  # One level further down, for the largest consumers within a unit
+  if {![regexp {^u_rx\.u_[A-Za-z0-9_]+\.([ug]_[^.]+)\.} $name -> block]} {
+    set block "(own)"
+  }
+  set block_key "$unit $block"
+  if {![dict exists $blocks $block_key]} {
+    dict set blocks $block_key {0 0.0}
+  }
+  lassign [dict get $blocks $block_key] count sum_total
+  dict set blocks $block_key [list [expr {$count + 1}] [expr {$sum_total + $total}]]
+
   if {![dict exists $sums $key]} {
     dict set sums $key {0 0.0 0.0 0.0 0.0}
   }
@@ -73,5 +86,14 @@ foreach key [lsort [dict keys $sums]] {
   lassign [dict get $sums $key] count internal switching leakage total
   puts $handle [format "%-20s %-10s %9d %12.4e %12.4e %12.4e %12.4e" $unit $kind $count \
     $internal $switching $leakage $total]
+}
+close $handle
+
+set handle [open $out/blocks.txt w]
+puts $handle [format "%-20s %-32s %9s %12s" unit block cells total]
+foreach key [lsort [dict keys $blocks]] {
+  lassign $key unit block
+  lassign [dict get $blocks $key] count total
+  puts $handle [format "%-20s %-32s %9d %12.4e" $unit $block $count $total]
 }
 close $handle

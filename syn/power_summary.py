@@ -13,6 +13,7 @@ USAGE = (
 )
 
 SCENARIOS = ("idle", "active")
+BLOCKS_SHOWN = 12
 GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
 NUMBER = r"([-+0-9.eE]+)"
 GROUP_LINE = re.compile(rf"^(\w+)\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}")
@@ -64,16 +65,28 @@ def read_units(folder):
     return rows
 
 
+def read_blocks(folder):
+    rows = []
+    for line in read_text(os.path.join(folder, "blocks.txt")).splitlines()[1:]:
+        words = line.split()
+        if len(words) != 4:
+            raise ValueError(f"unparsed line in {folder}/blocks.txt: {line}")
+        rows.append((f"{words[0]} {words[1]}", int(words[2]), float(words[3])))
+    return rows
+
+
 def power_summary(power_dir, limit):
     problems = []
     totals = {}
     units = {}
+    blocks = {}
     for scenario in SCENARIOS:
         folder = os.path.join(power_dir, scenario)
         try:
             annotation = read_annotation(folder)
             groups = read_power(folder)
             units[scenario] = read_units(folder)
+            blocks[scenario] = read_blocks(folder)
         except (OSError, ValueError) as error:
             problems.append(f"{scenario}: {error}")
             continue
@@ -98,6 +111,10 @@ def power_summary(power_dir, limit):
         active = {name: total for name, _, total in units["active"]}
         for name, cells, total in units["idle"]:
             print(f"    {name:<30} {cells:>7} {total * 1e3:9.3f} {active.get(name, 0.0) * 1e3:9.3f}")
+        print("  largest idle blocks, idle and active power in mW")
+        active = {name: total for name, _, total in blocks["active"]}
+        for name, cells, total in sorted(blocks["idle"], key=lambda row: -row[2])[:BLOCKS_SHOWN]:
+            print(f"    {name:<42} {cells:>7} {total * 1e3:9.3f} {active.get(name, 0.0) * 1e3:9.3f}")
 
     for problem in problems:
         print(f"  {problem}")
