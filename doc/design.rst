@@ -22,16 +22,17 @@ their clock.
      - Clock
    * - Registers and power control
      - ``ks_regs``
-     - ``clk``
+     - ``clk`` for the APB response, gated clocks of its own otherwise
    * - Front end
      - ``ks_front_end``
-     - ``clk``
+     - ``clk``, ``clk_loop`` for the loop updates
    * - Synchronizer
      - ``ks_sync``
-     - ``clk``
+     - ``clk`` for the search control, ``clk_corr`` otherwise
    * - Derotator and framer
      - ``ks_derot_framer``
-     - ``clk`` for the delay line and start capture, ``clk_back`` otherwise
+     - ``clk`` for the start capture and the line addresses, ``clk_line``
+       for the delay-line macros, ``clk_back`` otherwise
    * - FFT
      - ``ks_fft``
      - ``clk_back``
@@ -52,7 +53,8 @@ their clock.
      - ``clk_back``
    * - Sequencer
      - ``ks_sequencer``
-     - ``clk``
+     - ``clk`` for framer control, events and power outputs,
+       ``clk_packet`` otherwise
 
 ``clk_back`` and ``clk_est`` come from clock-gate wrappers enabled by
 ``en_back`` and ``en_est``. The enables are combinational from the
@@ -64,6 +66,67 @@ active, the framer is framing or a gated unit reports busy. It raises
 ``est_needed`` at a context's allocation and holds it until the estimator has
 written that context's last channel entry and is no longer busy. Signals from
 the sequencer to gated units are otherwise levels (``ctx_state``).
+
+The synchronizer gates its own correlators on ``clk_corr``, enabled by its
+``corr_active`` output: in each cycle that takes a sample, for 31 cycles
+after the last one, and while a search, the coarse angle or the peak window
+runs (``sync.rst`` Section 1.1). The framer gates its delay-line macros on
+``clk_line``, enabled by ``corr_active``, a pending start, ``framing`` and
+the first wrap of the write address after reset (``derot_framer.rst``
+Section 3.1). Both gates are transparent to the units' outputs, and
+``test_mode`` holds them open.
+
+The register block gates the clocks of its settings, tables and event state
+itself, because these change only on an accepted APB write or on an event.
+Each gate's enable holds in every cycle in which one of its registers loads,
+so no register takes another value than it would on ``clk``. The gates are
+listed below. Every gate takes ``test_mode`` as its test enable.
+
+.. list-table:: Clock gates of the register block
+   :header-rows: 1
+
+   * - Gate
+     - Registers
+     - Enable
+   * - ``u_gate_settings``
+     - ``CTRL`` and the static, per-packet, synchronizer and front-end
+       settings (258)
+     - Write flag of the register page (``paddr`` below ``0x080``)
+   * - ``u_gate_tables``
+     - Occupied, full-pilot, pilot and sync-reference tables (5,088)
+     - Write flag of the four tables
+   * - ``u_gate_events``
+     - Event counters, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq`` (163)
+     - Any bit of ``events``, or the write flag of the counters,
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+A write flag is loaded in the setup phase of a transfer, on the same
+condition as the registered error, and cleared when the transfer completes.
+It is high in the access phase of an accepted write to its address group, so
+a refused write opens no gate and each enable comes from a flop (or from the
+sequencer's registered ``events``). The settings gate also opens for writes
+to ``STATUS``, ``BUILD`` and the interrupt registers, which load nothing in
+its domain. ``irq`` holds the OR of the enabled status bits, which keeps its
+value while neither ``IRQ_STATUS`` nor ``IRQ_ENABLE`` changes. The flags rely
+on a setup phase before every access phase, as APB requires. The response
+registers (``pready``, the read data, the error and the write flags) load in
+every cycle of a transfer and stay on ``clk``.
+
+Synthesized alone (``make synth-regs``), the block has 5,546 registers, of
+which 5,509 sit behind the three gates. In the synthesized no-buffer build
+with an ideal clock (``make gating-nobuf``), the enables of the three gates
+meet their setup check with at least 9.42 ns and their hold check with at
+least 0.09 ns over the slow and fast corners.
+
+``clk_loop`` and ``clk_packet`` come from clock gates inside the front end
+and the sequencer, held open by ``test_mode``. The front end opens
+``clk_loop`` for a held block sum, a loop update or an AGC measurement
+(``front_end.rst`` Section 1). The sequencer opens ``clk_packet`` for a
+detection, a back-end report, an active context, an owned packet, a queued
+token or record, or a queued status record (``sequencer.rst`` Section 1).
+Both enables cover every load of their domain, so neither gate changes an
+output. While the receiver listens with nothing in flight, ``clk_packet``
+stops and ``clk_loop`` runs for a few cycles per block of 64 beats.
 
 2. Stream conventions
 =====================

@@ -424,3 +424,150 @@ way. Its findings are listed below.
      - Minor
      - Text corrected. The engine latency is given once per ``W``.
      - None, text only
+
+6. Idle-listen clock gating
+===========================
+
+The plans of the idle-listen clock gates were reviewed against the
+requirements before their RTL was written. The findings are listed below.
+
+.. list-table:: Idle-listen clock gating findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - With only the delay-line macros gated, the write address and the fill
+       flag advance after reset while no word is written, so the first wake
+       reads unknown words under ``delayed_valid_q`` and
+       ``a_delayed_known`` fires.
+     - Serious
+     - The line clock stays open until the write address has wrapped once
+       after reset. The address and stamps stay on ``clk``, and
+       ``a_delayed_known`` is unchanged.
+     - ``derot_framer``, ``derot_framer_random_state`` (idle case after a
+       reset), ``sample_side`` (energy gate set, 8,000 samples of noise)
+   * - G2
+     - The planned check that valid stages are empty when the gate closes
+       does not show that a register holds its value.
+     - Minor
+     - ``a_corr_closed_stable`` checks, on ``clk``, that every register of
+       ``ks_sync`` on ``clk_corr`` is stable after a cycle with the enable
+       low, which bites in the ``test_mode`` instance, and ``tb_sync``
+       checks the same on every register of the four correlator modules.
+       The delay-line words are not transparent by design
+       (``derot_framer.rst`` Section 3.1) and are covered by the output
+       comparison.
+     - ``sync``, ``sync_random_state``, ``sync_first_path``
+   * - G2
+     - A check that only the valid bits are low while a gate is closed
+       passes a register that reloads on an ungated condition. The
+       sequencer's back-end report fields and packet extent loaded on every
+       cycle, so no such check could cover them.
+     - Serious
+     - The report fields load only with their valid and the extent only
+       while a packet is owned. Every module with gated registers asserts
+       that none of them changes in a cycle after its enable was low, and
+       the sequencer asserts that the context and mean conditions imply
+       ``packet_en``.
+     - ``sequencer``, ``sequencer_random_init``, ``front_end``,
+       ``front_end_random_state``, ``front_end_loops`` (assertions in the
+       instance with the gate open)
+   * - G3
+     - The synchronizer case did not reach the edges of the gate.
+     - Minor
+     - The gate-edge case adds beats 26 to 36 cycles apart, 40-cycle holes
+       in the warm-up, search and peak, search windows ending in the coarse
+       angle, energy-gate writes while asleep and in the warm-up, and
+       ``rx_enable`` dropped while asleep in a hold-off.
+     - ``sync`` (gate edges)
+   * - G4
+     - The plan named no document or mutant updates.
+     - Minor
+     - ``sync.rst``, ``derot_framer.rst`` and ``design.rst`` describe the
+       gates. Rows M04 to M07 point to their moved lines.
+     - The mutant runs of M04 to M07
+   * - G4
+     - The plan named neither the documents nor the mutant rows that the
+       gates move.
+     - Minor
+     - ``sequencer.rst``, ``front_end.rst`` and the clock table of
+       ``design.rst`` describe both gates. The rows of the framer-control
+       block (M28, M29) and of the front-end files (M01, M32 to M42) follow
+       their lines.
+     - The mutant run of each moved row, with its old verdict
+   * - G5
+     - The plan set six gates in the register block (settings, one per
+       table, events), each with an enable decoded from the APB address. No
+       gate opens while the receiver listens, so the split saves nothing
+       there and costs cells, clock branches and gating checks.
+     - Minor
+     - Three gates: the settings, the four tables together, and the counters
+       with the interrupt state. The settings keep a gate of their own, so
+       a write of ``PACKET`` between packets does not clock the 5,088 table
+       registers.
+     - ``regs`` (edges of each gated clock counted for reads, refused
+       writes and writes to each group)
+   * - G6
+     - The enables were combinational from ``psel``, ``penable``, ``pwrite``
+       and ``paddr``, which arrive at 30 % of the period, and only the
+       whole-build gating check would have timed them.
+     - Minor
+     - Each write flag is a flop loaded in the setup phase on the same
+       condition as the registered error, so the settings and table gates
+       see a flop and the events gate a flop ORed with the registered
+       ``events``. The write still lands at the completing edge.
+     - ``regs`` (transfers back to back, the gated block against one with
+       ``test_mode`` set), ``make gating-nobuf`` (setup slack 9.42 ns or
+       more, hold slack 0.09 ns or more, at both corners)
+   * - G7
+     - The sequencer proofs run on one clock, so they would prove the
+       record properties of the ungated unit only.
+     - Serious
+     - The proof ties the gate cell's output to the clock, as
+       ``test_mode`` does, and proves with the record properties that no
+       register of the packet domain changes in a cycle after
+       ``packet_en`` was low. The unit with the gate closed then equals the
+       proved one. The induction depth of the records job rose from 4 to 8
+       for it.
+     - ``formal-sequencer-records`` (``i_packet_stopped``),
+       ``formal-sequencer-latency``
+   * - G8
+     - The sequencer's enable holds terms (``m_axis_status_tvalid``,
+       ``det_valid``) that the planned stimulus did not drive at the gate's
+       edges.
+     - Minor
+     - Records are held in the status FIFO into idle and taken one at a
+       time, and the clock must stop while listening. The existing timeout,
+       disabled and dropped scenarios run under the comparison.
+     - ``sequencer`` (gate edges scenario and the two-instance comparison)
+   * - G9
+     - The loop enables hold compare terms that only register writes reach.
+     - Minor
+     - Start values written while each loop is disabled and frozen, the IQ
+       freeze and enable dropped at a take and in each update step, the DC
+       loop enabled after a block end, AGC measurements killed by clipping,
+       and a reset in mid-block before every case.
+     - ``front_end_loops`` (gate edges case and the two-instance
+       comparison)
+   * - G10
+     - Nothing compares ``test_mode`` low against high across units.
+     - Minor
+     - A top-level bench runs two receivers on the same stimulus, one with
+       ``test_mode`` low and one with it high, and compares every output in
+       every cycle over idle listening with the energy gate set, packets at
+       ``N`` = 64 and 512, a false alarm, a power step, back-to-back packets,
+       table rewrites, refused writes and a reset under traffic.
+     - ``top-gating-transparent`` (seeds 71 to 73),
+       ``top-gating-transparent-buf``, ``top-gating-random-state``
+   * - G11
+     - The idle figures of the plans are per-register extrapolation on a
+       netlist without a clock tree.
+     - Minor
+     - Not done here. The gates' savings are not measured by this change,
+       and the figure must come from ``make power`` on the merged design.
+     - ``make power`` (not run)

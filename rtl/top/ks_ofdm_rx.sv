@@ -98,6 +98,7 @@ module ks_ofdm_rx
   logic          det_valid;
   sync_det_t     det;
   logic          false_alarm;
+  logic          corr_active;
 
   logic          frame_start;
   logic [CTX_W-1:0] frame_ctx;
@@ -176,6 +177,7 @@ module ks_ofdm_rx
   ) u_regs (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .psel        (psel),
     .penable     (penable),
     .pwrite      (pwrite),
@@ -211,6 +213,7 @@ module ks_ofdm_rx
   ) u_front_end (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .in_valid    (s_axis_tvalid & s_axis_tready),
     .in_data     (s_axis_tdata),
     .fe_set      (fe_set),
@@ -241,6 +244,7 @@ module ks_ofdm_rx
   ) u_sync (
     .clk         (clk),
     .rst_n       (rst_sync_n),
+    .test_mode   (test_mode),
     .rx_enable   (rx_enable),
     .static_set  (static_set),
     .sync_set    (sync_set),
@@ -254,7 +258,8 @@ module ks_ofdm_rx
     .det_valid   (det_valid),
     .det         (det),
     .false_alarm (false_alarm),
-    .search      (searching)
+    .search      (searching),
+    .corr_active (corr_active)
   );
 
   // ---------------------------------------------------------------------------
@@ -266,6 +271,8 @@ module ks_ofdm_rx
     .clk        (clk),
     .clk_core   (clk_back),
     .rst_n      (rst_sync_n),
+    .test_mode  (test_mode),
+    .corr_active(corr_active),
     .static_set (static_set),
     .in_valid   (fe_valid),
     .in_beat    (fe_beat),
@@ -441,6 +448,7 @@ module ks_ofdm_rx
   ) u_sequencer (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .test_mode            (test_mode),
     .rx_enable            (rx_enable),
     .rx_idle              (rx_idle),
     .static_set           (static_set),
