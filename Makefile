@@ -290,10 +290,16 @@ gate_inputs = $(SIM_NETLIST_OPTIONS) $(call gate_define,$(1)) $(KIT_CELL_MODELS)
 # $(call need_file,FILE,STEP): stop unless the file exists
 need_file = if [ ! -f $(1) ]; then echo "  $(1) not found"; echo "FAIL $(2)"; exit 1; fi
 
+# The second smoke run sets SYNC_SEARCH.ENERGY_GATE, so the gates of the
+# correlators and the delay line close while listening and open at the wake
+GATE_ENERGY_GATE := +sync_search=00010800
+
 $(GATE_SIM_STEPS): BUILD := $(BUILD)/gate
 $(GATE_SIM_STEPS): gate-sim-%:
 	@$(call need_file,$(call build_netlist,$*),gate-sim-$*)
 	@$(call run_sim,gate-sim-$*,dv/gate/top.f,tb_top,22,+test=smoke $(call gate_inputs,$*))
+	@$(call run_sim,gate-sim-$*-energy-gate,dv/gate/top.f,tb_top,22,+test=smoke \
+	  $(GATE_ENERGY_GATE) $(call gate_inputs,$*))
 
 $(GATE_RESET_STEPS): BUILD := $(BUILD)/gate
 $(GATE_RESET_STEPS): gate-reset-%:
