@@ -539,6 +539,13 @@ module tb_front_end;
       "front end: loop clock stopped in %0d of %0d cycles, %0d differences from the open gate",
       stopped_cycles, compared_cycles, gate_errors);
     errors += gate_errors;
+    if (gap_beats == 0) begin
+      $error("front end: no window beat followed a gap in the input");
+      errors++;
+    end
+    $display("front end: window sums checked in %0d cycles, %0d beats after a gap, %0d differences",
+             history_cycles, gap_beats, history_errors);
+    errors += history_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -593,6 +600,75 @@ module tb_front_end;
              open_fe_status} || (out_valid && out_beat !== open_out_beat)) begin
       $error("front end: outputs differ from the unit with its clock gate open");
       gate_errors++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sums against shift registers
+  // ---------------------------------------------------------------------------
+  // The energy detector keeps its windows in row files. Shift registers
+  // loaded from the same stages must give the same sums in every cycle.
+  longint history_power[$];
+  longint history_sum_i[$];
+  longint history_sum_q[$];
+  longint shift_window;
+  longint shift_mean_i;
+  longint shift_mean_q;
+  longint history_cycles;
+  longint gap_beats;
+  int     history_errors;
+  logic   beat_gap;
+
+  initial begin
+    history_cycles = 0;
+    gap_beats      = 0;
+    history_errors = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_power.delete();
+      history_sum_i.delete();
+      history_sum_q.delete();
+      shift_window = 0;
+      shift_mean_i = 0;
+      shift_mean_q = 0;
+      beat_gap     = 1'b0;
+    end else begin
+      if (u_dut.u_energy.valid_beat_q) begin
+        if (beat_gap && history_power.size() == WINDOW_BEATS) gap_beats++;
+        beat_gap = 1'b0;
+        history_power.push_back(longint'(u_dut.u_energy.beat_power_q));
+        shift_window += longint'(u_dut.u_energy.beat_power_q);
+        if (history_power.size() > WINDOW_BEATS) shift_window -= history_power.pop_front();
+      end else if (history_power.size() != 0) begin
+        beat_gap = 1'b1;
+      end
+
+      if (u_dut.u_energy.valid_square_q) begin
+        history_sum_i.push_back(longint'(u_dut.u_energy.beat_sum_i_q));
+        history_sum_q.push_back(longint'(u_dut.u_energy.beat_sum_q_q));
+        shift_mean_i += longint'(u_dut.u_energy.beat_sum_i_q);
+        shift_mean_q += longint'(u_dut.u_energy.beat_sum_q_q);
+        if (history_sum_i.size() > WINDOW_BEATS) begin
+          shift_mean_i -= history_sum_i.pop_front();
+          shift_mean_q -= history_sum_q.pop_front();
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      history_cycles <= history_cycles + 1;
+      if (longint'(u_dut.u_energy.window_q) != shift_window
+          || longint'(u_dut.u_energy.mean_i_q) != shift_mean_i
+          || longint'(u_dut.u_energy.mean_q_q) != shift_mean_q) begin
+        $error("energy: window %0d mean %0d %0d, want %0d %0d %0d", u_dut.u_energy.window_q,
+               u_dut.u_energy.mean_i_q, u_dut.u_energy.mean_q_q, shift_window, shift_mean_i,
+               shift_mean_q);
+        history_errors++;
+      end
     end
   end
 
