@@ -3,6 +3,7 @@ rtl/common/ks_ram_pkg.sv
 rtl/common/ks_reset_sync.sv
 rtl/common/ks_clock_gate.sv
 rtl/common/ks_fifo.sv
+rtl/common/ks_ram_rows.sv
 rtl/common/ks_ram_1p_macro.sv
 rtl/common/ks_ram_2p_macro.sv
 rtl/common/ks_ram_1p.sv
