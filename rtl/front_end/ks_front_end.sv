@@ -270,6 +270,7 @@ module ks_front_end
   ) u_energy (
     .clk          (clk),
     .rst_n        (rst_n),
+    .test_mode    (test_mode),
     .in_valid     (out_valid_q),
     .in_lanes     (out_beat_q.lane),
     .in_mask      (out_mask_q),

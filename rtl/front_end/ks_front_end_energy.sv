@@ -10,6 +10,7 @@ module ks_front_end_energy
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
+  input  logic                   test_mode,
   input  logic                   in_valid,
   input  sample_t [   LANES-1:0] in_lanes,
   input  logic                   in_mask,
@@ -131,17 +132,33 @@ module ks_front_end_energy
   // ---------------------------------------------------------------------------
   // Moving window and block history
   // ---------------------------------------------------------------------------
-  beat_power_t [WINDOW_BEATS-1:0] history_q;
-  window_t                        window_q;
-  logic        [     BLOCK_W-1:0] block_beat_q;
-  logic                           block_end_q;
-  logic                           valid_window_q;
-  logic                           mask_window_q;
-  window_t                        block_recent_q;
+  // The history is a file of rows written in turn, so only one row is clocked
+  // per beat. The beat count is the row pointer, and the row it points at
+  // holds the beat written sixteen beats before, or zero after reset.
+  window_t                   window_q;
+  logic        [BLOCK_W-1:0] block_beat_q;
+  logic                      block_end_q;
+  logic                      valid_window_q;
+  logic                      mask_window_q;
+  window_t                   block_recent_q;
+  beat_power_t               oldest_power;
+
+  ks_ram_rows #(
+    .T    (beat_power_t),
+    .DEPTH(WINDOW_BEATS)
+  ) u_history (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .test_mode (test_mode),
+    .write_en  (valid_beat_q),
+    .write_addr(block_beat_q),
+    .write_data(beat_power_q),
+    .read_addr (block_beat_q),
+    .read_data (oldest_power)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q      <= '0;
       window_q       <= '0;
       block_beat_q   <= '0;
       block_end_q    <= 1'b0;
@@ -152,8 +169,7 @@ module ks_front_end_energy
       valid_window_q <= valid_beat_q;
       mask_window_q  <= mask_beat_q;
       if (valid_beat_q) begin
-        history_q    <= {history_q[WINDOW_BEATS-2:0], beat_power_q};
-        window_q     <= window_q + window_t'(beat_power_q) - window_t'(history_q[WINDOW_BEATS-1]);
+        window_q     <= window_q + window_t'(beat_power_q) - window_t'(oldest_power);
         block_beat_q <= block_beat_q + 1'b1;
         block_end_q  <= &block_beat_q;
       end
@@ -168,27 +184,52 @@ module ks_front_end_energy
   // offset that the loop has not yet removed wakes neither the synchronizer
   // nor the AGC. The mean path starts at the input register, one stage ahead
   // of the power path, so that both windows are ready in the same cycle.
-  beat_sum_t                       beat_sum_i_q;
-  beat_sum_t                       beat_sum_q_q;
-  beat_sum_t    [WINDOW_BEATS-1:0] mean_history_i_q;
-  beat_sum_t    [WINDOW_BEATS-1:0] mean_history_q_q;
-  mean_t                           mean_i_q;
-  mean_t                           mean_q_q;
-  mean_square_t                    mean_square_i_q;
-  mean_square_t                    mean_square_q_q;
-  spread_t                         mean_power_q;
+  // The beat sums are written two stages ahead of the beat power, so they
+  // keep a file and a row pointer of their own. Delaying them to the power's
+  // stage would cost more flops than the second pointer.
+  typedef struct packed {
+    beat_sum_t i;
+    beat_sum_t q;
+  } beat_sums_t;
+
+  beat_sum_t                  beat_sum_i_q;
+  beat_sum_t                  beat_sum_q_q;
+  logic         [BLOCK_W-1:0] mean_row_q;
+  beat_sums_t                 newest_sums;
+  beat_sums_t                 oldest_sums;
+  mean_t                      mean_i_q;
+  mean_t                      mean_q_q;
+  mean_square_t               mean_square_i_q;
+  mean_square_t               mean_square_q_q;
+  spread_t                    mean_power_q;
+
+  assign newest_sums.i = beat_sum_i_q;
+  assign newest_sums.q = beat_sum_q_q;
+
+  ks_ram_rows #(
+    .T    (beat_sums_t),
+    .DEPTH(WINDOW_BEATS)
+  ) u_mean_history (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .test_mode (test_mode),
+    .write_en  (valid_square_q),
+    .write_addr(mean_row_q),
+    .write_data(newest_sums),
+    .read_addr (mean_row_q),
+    .read_data (oldest_sums)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_sum_i_q     <= '0;
-      beat_sum_q_q     <= '0;
-      mean_history_i_q <= '0;
-      mean_history_q_q <= '0;
-      mean_i_q         <= '0;
-      mean_q_q         <= '0;
-      mean_square_i_q  <= '0;
-      mean_square_q_q  <= '0;
-      mean_power_q     <= '0;
+      beat_sum_i_q    <= '0;
+      beat_sum_q_q    <= '0;
+      mean_row_q      <= '0;
+      mean_i_q        <= '0;
+      mean_q_q        <= '0;
+      mean_square_i_q <= '0;
+      mean_square_q_q <= '0;
+      mean_power_q    <= '0;
     end else begin
       if (in_valid) begin
         beat_sum_i_q <= beat_sum_t'(in_lanes[0].i) + beat_sum_t'(in_lanes[1].i)
@@ -198,10 +239,9 @@ module ks_front_end_energy
       end
 
       if (valid_square_q) begin
-        mean_history_i_q <= {mean_history_i_q[WINDOW_BEATS-2:0], beat_sum_i_q};
-        mean_history_q_q <= {mean_history_q_q[WINDOW_BEATS-2:0], beat_sum_q_q};
-        mean_i_q <= mean_i_q + mean_t'(beat_sum_i_q) - mean_t'(mean_history_i_q[WINDOW_BEATS-1]);
-        mean_q_q <= mean_q_q + mean_t'(beat_sum_q_q) - mean_t'(mean_history_q_q[WINDOW_BEATS-1]);
+        mean_row_q <= mean_row_q + 1'b1;
+        mean_i_q   <= mean_i_q + mean_t'(beat_sum_i_q) - mean_t'(oldest_sums.i);
+        mean_q_q   <= mean_q_q + mean_t'(beat_sum_q_q) - mean_t'(oldest_sums.q);
       end
 
       if (valid_half_q) begin
