@@ -31,6 +31,8 @@ active-low asynchronous reset.
      - One-port RAM, flops or SRAM macros
    * - ``ks_ram_2p``
      - One write and one read port RAM, flops or SRAM macros
+   * - ``ks_ram_rows``
+     - Register file with a clock gate on every row
    * - ``ks_cordic``
      - Pipelined CORDIC in rotation or vectoring mode
    * - ``ks_recip``
@@ -244,6 +246,60 @@ returns x, as do two writes of one word. An unknown enable or address spoils
 the output and the words it could reach. Under ``SYNTHESIS`` the models are
 empty, so the macros remain instances for synthesis and lint.
 
+5.4 Row-gated register file
+---------------------------
+
+``ks_ram_rows`` holds ``DEPTH`` words of type ``T`` in flops, each row on a
+clock gate (``ks_clock_gate``) of its own, so a write clocks exactly one row
+and a cycle without a write clocks none. It suits a small history that is
+written once per beat and would otherwise be a shift register. It has the
+parameters and ports below, with an address of ``ADDR_W`` bits.
+
+.. list-table:: ks_ram_rows parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Function
+   * - ``T``
+     - type
+     - Word type, default ``logic [31:0]``
+   * - ``DEPTH``
+     - int
+     - Rows, default 16
+   * - ``ADDR_W``
+     - int
+     - Address width, default ``$clog2(DEPTH)`` (1 for one row)
+   * - ``clk``, ``rst_n``
+     - in
+     - Free-running clock and asynchronous reset, active low
+   * - ``test_mode``
+     - in
+     - Test enable of every row gate
+   * - ``write_en``, ``write_addr``, ``write_data``
+     - in
+     - Write port
+   * - ``read_addr``
+     - in
+     - Read address
+   * - ``read_data``
+     - out
+     - Word of row ``read_addr``, combinational
+
+A row's gate is enabled by its write select, and the row loads
+``write_data`` at the rising edge that ends the cycle of the write. The read
+is a multiplexer of the rows, so a row that is read and written in the same
+cycle gives its old word. Every row is cleared by the reset without a clock.
+The gates are also open while ``rst_n`` is low, so the rows are cleared at
+the clock edges in reset as well. A simulation started from two-state
+values sees no falling edge of the reset, and a row that no edge reached
+would keep its start value. Each row also loads only on its select, so
+``test_mode`` high gives the same words.
+
+The assertions check that ``write_en`` is known, that both addresses are
+below ``DEPTH``, and, on ``clk``, that a row whose select was low keeps its
+word in the next cycle, which also holds with ``test_mode`` high.
+
 6. CORDIC
 =========
 
@@ -373,9 +429,10 @@ that can meet a zero must test for it.
 8. Verification
 ===============
 
-Each module has a self-checking testbench in ``dv/common``, run by the
-targets below. Every test prints ``TEST PASSED`` only when it found no
-error, and the assertions of the modules are active throughout.
+Each module other than ``ks_ram_rows`` has a self-checking testbench in
+``dv/common``, run by the targets below. Every test prints ``TEST PASSED``
+only when it found no error, and the assertions of the modules are active
+throughout.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -407,3 +464,8 @@ error, and the assertions of the modules are active throughout.
        collision, and reads of both wrappers at 80 words with a struct word
        type, every address in range returning its word and every address past
        the end returning zero with the range assertions turned off
+
+``ks_ram_rows`` has no testbench in ``dv/common``. Its only user, the
+front end's energy detector, is checked by ``test-front_end`` and
+``test-front_end_random_state`` against shift registers in every cycle,
+with the row gates closed in one instance and held open in the other.

@@ -127,6 +127,9 @@ token or record, or a queued status record (``sequencer.rst`` Section 1).
 Both enables cover every load of their domain, so neither gate changes an
 output. While the receiver listens with nothing in flight, ``clk_packet``
 stops and ``clk_loop`` runs for a few cycles per block of 64 beats.
+The front end's energy detector keeps its 16-beat histories in register
+files with a clock gate on every row, so that one row of each file is
+clocked per beat (``front_end.rst`` Section 4).
 
 2. Stream conventions
 =====================

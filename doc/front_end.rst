@@ -48,7 +48,8 @@ disabled loop applies its register value (``FE_DC``, ``FE_IQ``,
 
 The sample path, the energy detector, the block accumulators of the DC and
 IQ loops and the AGC's gain, settle and fresh-window state act on idle noise
-in every cycle and stay on ``clk``. The registers that load at most a few
+in every cycle and stay on ``clk``, except for the energy detector's
+histories, which have a clock gate on every row (Section 4). The registers that load at most a few
 times per block run on ``clk_loop``, the output of one clock gate enabled by
 ``loop_en``, the OR of the three terms below. ``test_mode`` holds the gate
 open.
@@ -89,10 +90,10 @@ are left on ``clk``, because their saving is under a tenth of a milliwatt
 each. The accumulators of a disabled loop are not gated either, because
 the first commit after the loop is enabled reads a block summed before.
 
-Synthesis alone at the slow corner (``make synth-front_end``) gives 39,683
-cells, of which 3,739 are registers and one is the clock gate
-(``sg13g2_slgcp_1``), in 525,897 um2, and meets 96 MHz with 0.09 ns of
-slack by the layout estimate.
+Synthesis alone at the slow corner (``make synth-front_end``) gives 40,498
+cells, of which 3,743 are registers and 33 are clock gates
+(``sg13g2_slgcp_1``, the loop gate and one per history row), in
+538,258 um2, and meets 96 MHz with 0.09 ns of slack by the layout estimate.
 
 2. Ports
 ========
@@ -267,6 +268,37 @@ synchronizer ignores such a step during the first 256 samples of a search,
 and the sequencer uses a step during a lock to end a packet whose header is
 still pending. A packet's own 64-sample blocks vary by several dB, so a
 running reference would end a packet on the recovery after a low block.
+
+The last 16 beat powers and the last 16 pairs of beat sums are held in two
+register files (``ks_ram_rows``), one clock gate per row, instead of shift
+registers, so that idle listening clocks one row of each file per beat. The
+files and their row pointers are given in the following table.
+
+.. list-table:: Window histories
+   :header-rows: 1
+   :widths: 22 18 16 44
+
+   * - File
+     - Word
+     - Written at
+     - Row pointer
+   * - ``u_history``
+     - Beat power, 30 bits
+     - ``valid_beat_q``
+     - ``block_beat_q``, the beat count within the block
+   * - ``u_mean_history``
+     - Beat sums of ``I`` and ``Q``, 2 x 16 bits
+     - ``valid_square_q``
+     - ``mean_row_q``
+
+Each pointer advances with its file's write, and the row it points at is both
+written and read in that cycle. That row holds the beat written 16 beats
+before, which is the beat that leaves the window, or zero while fewer than
+16 beats have been written since reset. The window sums are therefore the
+same as those of a 16-stage shift register in every cycle, with or without
+gaps in ``out_valid``. The beat sums are written two stages ahead of the
+beat power, and they keep a pointer of their own because delaying them to
+the power's stage would take 64 flops against 4.
 
 5. Loop control
 ===============
@@ -639,6 +671,11 @@ correction settings change only while the pipeline is empty.
 
 ``make test-front_end_random_state`` runs the same testbench with every register
 of ``ks_front_end`` starting from a random value before reset.
+
+Both runs also keep the detector's beat powers and beat sums in shift
+registers loaded at the detector's own stages, and compare ``window_q``,
+``mean_i_q`` and ``mean_q_q`` with their sums at every falling clock edge
+out of reset. The run fails if no window beat follows a gap in the input.
 
 ``tb_front_end`` and ``tb_front_end_loops`` run a second instance with
 ``test_mode`` high beside the unit on the same inputs. Every output of the
