@@ -20,7 +20,18 @@ module ks_ram_rows #(
   // ---------------------------------------------------------------------------
   // Rows
   // ---------------------------------------------------------------------------
-  T rows[DEPTH];
+  // Every gate is held open from reset to the first edge after it, so that
+  // the rows are also cleared at the clock edges in reset. A simulation that
+  // starts from two-state values sees no falling edge of the reset, and a
+  // shut row would keep its start value. The flag is a flop because the
+  // reset net itself is too slow for the gates' enable check.
+  T     rows   [DEPTH];
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b1;
+    else open_q <= 1'b0;
+  end
 
   for (genvar r = 0; r < DEPTH; r++) begin : g_row
     logic select;
@@ -29,11 +40,7 @@ module ks_ram_rows #(
     T     row_q;
 
     assign select   = write_en && write_addr == ADDR_W'(r);
-
-    // Keep the gate open in reset, so that the row is also cleared at the
-    // clock edges in reset. A simulation that starts from two-state values
-    // sees no falling edge of the reset, and a shut row would keep its start.
-    assign open_row = select || !rst_n;
+    assign open_row = select || open_q;
 
     ks_clock_gate u_gate (
       .clk_i (clk),
