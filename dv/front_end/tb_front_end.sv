@@ -27,6 +27,16 @@ module tb_front_end;
   longint                         compared_cycles;
   longint                         stopped_cycles;
   int                             gate_errors;
+  longint                         history_power   [$];
+  longint                         history_sum_i   [$];
+  longint                         history_sum_q   [$];
+  longint                         shift_window;
+  longint                         shift_mean_i;
+  longint                         shift_mean_q;
+  longint                         history_cycles;
+  longint                         gap_beats;
+  int                             history_errors;
+  logic                           beat_gap;
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -608,17 +618,6 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // The energy detector keeps its windows in row files. Shift registers
   // loaded from the same stages must give the same sums in every cycle.
-  longint history_power[$];
-  longint history_sum_i[$];
-  longint history_sum_q[$];
-  longint shift_window;
-  longint shift_mean_i;
-  longint shift_mean_q;
-  longint history_cycles;
-  longint gap_beats;
-  int     history_errors;
-  logic   beat_gap;
-
   initial begin
     history_cycles = 0;
     gap_beats      = 0;
