@@ -290,11 +290,13 @@ A row's gate is enabled by its write select, and the row loads
 ``write_data`` at the rising edge that ends the cycle of the write. The read
 is a multiplexer of the rows, so a row that is read and written in the same
 cycle gives its old word. Every row is cleared by the reset without a clock.
-The gates are also open while ``rst_n`` is low, so the rows are cleared at
-the clock edges in reset as well. A simulation started from two-state
-values sees no falling edge of the reset, and a row that no edge reached
-would keep its start value. Each row also loads only on its select, so
-``test_mode`` high gives the same words.
+A flop set by the reset and cleared at the first edge after it also holds
+every gate open, so the rows are cleared at the clock edges in reset as
+well. A simulation started from two-state values sees no falling edge of
+the reset, and a row that no edge reached would keep its start value. The
+flag is a flop rather than the reset net, whose fanout is too slow for the
+gates' enable check. Each row loads only on its select, so ``test_mode``
+high gives the same words.
 
 The assertions check that ``write_en`` is known, that both addresses are
 below ``DEPTH``, and, on ``clk``, that a row whose select was low keeps its

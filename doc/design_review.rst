@@ -576,16 +576,20 @@ requirements before their RTL was written. The findings are listed below.
        were shift registers (992 flops) loaded every beat, and in row-gated
        files whose gates stay shut in reset, a simulation started from
        two-state random values saw no reset edge at the rows, so the window
-       sums kept the start values (``front_end_random_state`` failed). The
-       existing checks compared the wake and step outputs only.
+       sums kept the start values (``front_end_random_state`` failed).
+       Opening the gates from the reset net failed the gating check of the
+       synthesized receiver at four rows by over 300 ns, because that net
+       is unbuffered there. The existing checks compared the wake and step
+       outputs only.
      - Serious
      - The histories are two ``ks_ram_rows`` files, one clock gate per row,
-       written at a rotating row and read at the same row. The row gates are
-       also open in reset. The bench compares ``window_q``, ``mean_i_q``
-       and ``mean_q_q`` with shift registers in every cycle and needs window
-       beats after input gaps. ``make synth-front_end`` gives 40,498 cells,
-       3,743 registers, 538,258 um2, 0.09 ns slack and 33 gates, against
-       39,683 cells, 3,739 registers and 525,897 um2 before.
+       written at a rotating row and read at the same row. A flop set by
+       the reset holds the row gates open until the first edge after it.
+       The bench compares ``window_q``, ``mean_i_q`` and ``mean_q_q`` with
+       shift registers in every cycle and needs window beats after input
+       gaps. ``make synth-front_end`` gives 40,732 cells, 3,744 registers,
+       538,595 um2, 0.13 ns slack and 33 gates, against 39,683 cells, 3,739
+       registers and 525,897 um2 before.
      - ``front_end``, ``front_end_random_state``, ``front_end_loops``,
        ``front_end_agc``, ``top-smoke``, ``top-loops-idle-wake``,
        ``top-gating-transparent``, ``top-gating-random-state``

@@ -90,10 +90,10 @@ are left on ``clk``, because their saving is under a tenth of a milliwatt
 each. The accumulators of a disabled loop are not gated either, because
 the first commit after the loop is enabled reads a block summed before.
 
-Synthesis alone at the slow corner (``make synth-front_end``) gives 40,498
-cells, of which 3,743 are registers and 33 are clock gates
+Synthesis alone at the slow corner (``make synth-front_end``) gives 40,732
+cells, of which 3,744 are registers and 33 are clock gates
 (``sg13g2_slgcp_1``, the loop gate and one per history row), in
-538,258 um2, and meets 96 MHz with 0.09 ns of slack by the layout estimate.
+538,595 um2, and meets 96 MHz with 0.13 ns of slack by the layout estimate.
 
 2. Ports
 ========
