@@ -592,4 +592,6 @@ requirements before their RTL was written. The findings are listed below.
        registers and 525,897 um2 before.
      - ``front_end``, ``front_end_random_state``, ``front_end_loops``,
        ``front_end_agc``, ``top-smoke``, ``top-loops-idle-wake``,
-       ``top-gating-transparent``, ``top-gating-random-state``
+       ``top-gating-transparent``, ``top-gating-random-state``,
+       ``make gating-nobuf`` (row gates: setup slack 8.08 ns or more, hold
+       slack 0.18 ns or more, at both corners)
