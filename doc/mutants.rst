@@ -193,14 +193,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M02
      - ``front_end``
-     - ``ks_front_end_energy.sv:120``
+     - ``ks_front_end_energy.sv:121``
      - ``+ half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``- half_t'(square_i_q[2*h+1]) + half_t'(square_q_q[2*h+1]);``
      - ``front_end``
      - killed
    * - M03
      - ``front_end``
-     - ``ks_front_end_energy.sv:157``
+     - ``ks_front_end_energy.sv:173``
      - ``block_beat_q <= block_beat_q + 1'b1;``
      - ``block_beat_q <= block_beat_q - 1'b1;``
      - ``front_end``
@@ -466,7 +466,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M43
      - ``front_end``
-     - ``ks_front_end_energy.sv:125``
+     - ``ks_front_end_energy.sv:126``
      - ``+ SPLIT_W'(square_q_q[3]);``
      - ``- SPLIT_W'(square_q_q[3]);``
      - ``front_end_loops``
