@@ -186,7 +186,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - Result
    * - M01
      - ``front_end``
-     - ``ks_front_end.sv:70``
+     - ``ks_front_end.sv:71``
      - ``rounded = rounded_t'((value + HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``rounded = rounded_t'((value - HALF - sum_t'(value[SUM_W-1])) >>> FRAC_W);``
      - ``front_end``
@@ -207,28 +207,28 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M04
      - ``sync``
-     - ``ks_sync.sv:104``
+     - ``ks_sync.sv:140``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
      - ``sync``
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:414``
+     - ``ks_sync.sv:461``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:437``
+     - ``ks_sync.sv:421``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
      - killed
    * - M07
      - ``derot_framer``
-     - ``ks_derot_framer.sv:63``
+     - ``ks_derot_framer.sv:65``
      - ``stop_request_q  <= 1'b0;``
      - ``stop_request_q  <= 1'b1;``
      - ``derot_framer``
@@ -361,14 +361,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M28
      - ``sequencer``
-     - ``ks_sequencer.sv:370``
+     - ``ks_sequencer.sv:395``
      - ``start_pending    <= 1'b0;``
      - ``start_pending    <= 1'b1;``
      - ``sequencer``
      - killed
    * - M29
      - ``sequencer``
-     - ``ks_sequencer.sv:410``
+     - ``ks_sequencer.sv:424``
      - ``if (frame_stop && stop_for_owner) owner_stop_seen <= 1'b1;``
      - ``if (frame_stop || stop_for_owner) owner_stop_seen <= 1'b1;``
      - ``sequencer``
@@ -389,77 +389,77 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - equivalent
    * - M32
      - ``front_end``
-     - ``ks_front_end.sv:87``
+     - ``ks_front_end.sv:109``
      - ``valid_in_q <= 1'b0;``
      - ``valid_in_q <= 1'b1;``
      - ``front_end``
      - killed
    * - M33
      - ``front_end``
-     - ``ks_front_end.sv:172``
+     - ``ks_front_end.sv:194``
      - ``+ residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
      - ``- residual_t'(q_dc_q[2]) + residual_t'(q_dc_q[3]);``
      - ``front_end_loops``
      - killed
    * - M34
      - ``front_end``
-     - ``ks_front_end_agc.sv:116``
+     - ``ks_front_end_agc.sv:118``
      - ``return mantissa_t'({value, {MANTISSA_BITS{1'b0}}} >> position);``
      - ``return mantissa_t'({value, {MANTISSA_BITS{1'b1}}} >> position);``
      - ``front_end_agc``
      - killed
    * - M35
      - ``front_end``
-     - ``ks_front_end_agc.sv:194``
+     - ``ks_front_end_agc.sv:196``
      - ``if (level_valid_q && !kill) last_level_q <= level_q;``
      - ``if (level_valid_q || !kill) last_level_q <= level_q;``
      - ``front_end_agc``
      - killed
    * - M36
      - ``front_end``
-     - ``ks_front_end_agc.sv:262``
+     - ``ks_front_end_agc.sv:264``
      - ``assign framing_end = framing_q && !framing && owned_q;``
      - ``assign framing_end = framing_q || !framing && owned_q;``
      - ``front_end_loops``
      - killed
    * - M37
      - ``front_end``
-     - ``ks_front_end_agc.sv:340``
+     - ``ks_front_end_agc.sv:342``
      - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
      - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
      - ``front_end``
      - killed
    * - M38
      - ``front_end``
-     - ``ks_front_end_agc.sv:370``
+     - ``ks_front_end_agc.sv:372``
      - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``front_end_loops``
      - killed
    * - M39
      - ``front_end``
-     - ``ks_front_end_dc.sv:47``
+     - ``ks_front_end_dc.sv:49``
      - ``if (next < ESTIMATE_MIN) return ESTIMATE_MIN;``
      - ``if (next <= ESTIMATE_MIN) return ESTIMATE_MIN;``
      - ``front_end_loops``
      - equivalent
    * - M40
      - ``front_end``
-     - ``ks_front_end_agc.sv:293``
+     - ``ks_front_end_agc.sv:295``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(clip_amount));``
      - ``front_end_loops``
      - killed
    * - M41
      - ``front_end``
-     - ``ks_front_end_agc.sv:408``
+     - ``ks_front_end_agc.sv:426``
      - ``hold_valid_q <= 1'b1;``
      - ``hold_valid_q <= 1'b0;``
      - ``front_end_loops``
      - killed
    * - M42
      - ``front_end``
-     - ``ks_front_end_dc.sv:70``
+     - ``ks_front_end_dc.sv:72``
      - ``assign sum_q = current_q_q + (in_valid ? block_t'(residual_q) : '0);``
      - ``assign sum_q = current_q_q - (in_valid ? block_t'(residual_q) : '0);``
      - ``front_end_loops``
