@@ -79,11 +79,23 @@ module ks_ram_rows #(
   a_read_addr_range : assert property (@(posedge clk) disable iff (!rst_n)
     int'(read_addr) < DEPTH);
 
-  // Checked on clk, so that it also bites with test_mode high
+`ifndef SYNTHESIS
+  // Checked on clk, so that it also bites with test_mode high. Each row is
+  // compared with its own copy from the edge before, because Verilator took
+  // $past of a signal in a generate loop from the loop's first instance.
   for (genvar r = 0; r < DEPTH; r++) begin : g_row_check
+    T     row_before;
+    logic kept_before;
+
+    always_ff @(posedge clk) begin
+      row_before  <= g_row[r].row_q;
+      kept_before <= !g_row[r].select;
+    end
+
     a_row_closed_stable : assert property (@(posedge clk) disable iff (!rst_n)
-      !g_row[r].select |=> $stable(g_row[r].row_q));
+      kept_before && $past(rst_n) |-> g_row[r].row_q === row_before);
   end
+`endif
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 
