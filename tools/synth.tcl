@@ -13,6 +13,7 @@ set settings [dict create \
   threads     1 \
   port_buffer "" \
   keep        "" \
+  keep_ports  "" \
   tie_high    "" \
   tie_low     "" \
   liberty     {} \
@@ -119,6 +120,12 @@ if {[dict get $settings keep] eq "all"} {
   set_keep_hierarchy -all
 } elseif {[dict get $settings keep] ne ""} {
   set_keep_hierarchy [dict get $settings keep]
+}
+
+# Modules kept with the ports of the source, so that an equivalence check can
+# box them at their pins and prove each alone
+if {[dict get $settings keep_ports] ne ""} {
+  set_keep_hierarchy -ports [dict get $settings keep_ports]
 }
 
 set read_options [list -top $top]

@@ -48,8 +48,10 @@ run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
 # not the log, gives the verdict.
 SYNTH_THREADS ?= $(shell nproc)
 
-# SYNTH_KEEP=all keeps every module for a breakdown by module
-SYNTH_KEEP ?=
+# SYNTH_KEEP=all keeps every module for a breakdown by module. The modules of
+# SYNTH_KEEP_PORTS keep the ports of the source and nothing crosses them.
+SYNTH_KEEP       ?=
+SYNTH_KEEP_PORTS ?=
 
 run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
   $(SYNTH) --run-record $(5)/record.json tools/synth.tcl \
@@ -61,7 +63,8 @@ run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
     $(foreach cell,$(KIT_DONT_USE),-dont_use $(cell)) \
     $(foreach cell,$(KIT_CLOCK_GATE),-use $(cell)) \
     -tie_high "$(KIT_TIE_HIGH)" -tie_low "$(KIT_TIE_LOW)" \
-    -port_buffer $(KIT_PORT_BUFFER) $(if $(SYNTH_KEEP),-keep "$(SYNTH_KEEP)") > $(5)/synth.log 2>&1; \
+    -port_buffer $(KIT_PORT_BUFFER) $(if $(SYNTH_KEEP),-keep "$(SYNTH_KEEP)") \
+    $(if $(SYNTH_KEEP_PORTS),-keep_ports "$(SYNTH_KEEP_PORTS)") > $(5)/synth.log 2>&1; \
   rc=$$?; grep -E '^(ERROR|Warning)' $(5)/synth.log | head -n 20; \
   python3 tools/synth_summary.py $(5) $$rc $(1)
 
@@ -89,9 +92,12 @@ run_pnr = rm -rf $(5) && mkdir -p $(5) && start=$$(date +%s); \
   fi; \
   python3 tools/pnr_summary.py $(5) $(2) $$rc $(1)
 
-# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS): proof that a
-# netlist equals its RTL. The reference is written from the RTL with the
-# macros as boxes, and the inner stages of synthesis guide the search. The
+# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS[,BOXES]): proof
+# that a netlist equals its RTL. The reference is written from the RTL with the
+# macros and BOXES as boxes, the modules of BOXES are taken out of a copy of
+# the netlist, and the inner stages of synthesis guide the search. The stages
+# name the boxes without declaring them, and eqcheck leaves out every stage
+# that it cannot read, so the box declarations are appended to each stage. The
 # checker refuses inputs in its working folder, so they go one folder below.
 # Only exit 0 passes, and an undecided proof (exit 2) fails.
 EQUIV_BUDGET  ?= 3600
@@ -126,13 +132,18 @@ run_equiv = rm -rf $(6) && mkdir -p $(6)/in && \
   for input in $(4) $(5); do \
     if [ ! -e $$input ]; then echo "  $$input not found"; echo "FAIL $(1)"; exit 1; fi; \
   done; \
-  cp $(4) $(6)/in/net.v && cp -r $(5) $(6)/in/stages && \
+  awk -v boxes="$(strip $(8))" 'BEGIN { split(boxes, list, " "); for (i in list) box[list[i]] = 1 } \
+    /^module / { name = $$2; sub(/[ (;].*/, "", name); skip = (name in box) } \
+    !skip { print } /^endmodule/ { skip = 0 }' $(4) > $(6)/in/net.v && \
+  cp -r $(5) $(6)/in/stages && \
   $(call equiv_job,$(1),$(2),$(3),$(4),$(5),$(6),$(7)) > $(6)/job.yaml && \
   if ! $(SYNTH) ref --top $(2) --lib $(KIT_SLOW_CELLS) \
-      $(foreach box,$(KIT_MACROS),--blackbox $(box)) --findings $(6)/in/findings.txt \
+      $(foreach box,$(KIT_MACROS) $(8),--blackbox $(box)) --findings $(6)/in/findings.txt \
       -o $(6)/in/ref.v $(foreach list,$(3),-f $(list)) > $(6)/ref.log 2>&1; then \
     tail -n 5 $(6)/ref.log; echo "FAIL $(1) (no reference)"; exit 1; \
   fi; \
+  for stage in $(6)/in/stages/*.v; do [ ! -f $$stage ] || cat $(6)/in/ref.v.boxes >> $$stage; done; \
+  for stage in $(6)/in/stages/*.v.gz; do [ ! -f $$stage ] || gzip -c $(6)/in/ref.v.boxes >> $$stage; done; \
   start=$$(date +%s); \
   ( cd $(6) && $(EQUIV) --config job.yaml ) > $(6)/equiv.log 2>&1; \
   rc=$$?; \
