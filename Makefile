@@ -216,6 +216,13 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@$(call check_list,rtl/$*/$*.f)
 	@$(call run_synth,synth-$*,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(UNIT_SDC),$(SYN_DIR)/$*)
 
+# KEEP_UNITS=1 keeps the units of a build with the ports of their source, for
+# the proof of the build in parts. Nothing is optimized across the units then,
+# which costs timing.
+KEEP_UNITS   ?=
+UNIT_MODULES := $(addprefix ks_,$(UNITS))
+
+$(addprefix synth-,$(BUILDS)): SYNTH_KEEP_PORTS = $(if $(KEEP_UNITS),$(UNIT_MODULES))
 $(addprefix synth-,$(BUILDS)): synth-%:
 	@rm -f $(SYN_DIR)/$*/summary.txt
 	@$(call require,$(SYNTH))
@@ -244,18 +251,23 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 # -----------------------------------------------------------------------------
 # Gate-level checks and power, release checks, not part of CI
 # -----------------------------------------------------------------------------
-# equiv-<unit> proves the synthesized and the routed netlist of a unit equal to
-# its RTL, and equiv-<build> the synthesized netlist of a build. The netlists
-# come from earlier synth and pnr runs, and a missing one fails the step.
+# equiv-<unit>-synth and equiv-<unit>-routed prove the synthesized and the
+# routed netlist of a unit equal to its RTL, and equiv-<unit> runs both. The
+# netlists come from earlier synth and pnr runs, and a missing one fails the
+# step.
 EQUIV_DIR   := $(BUILD)/equiv
 GATE_DIR    := $(BUILD)/gate
 POWER_DIR   := $(BUILD)/power
+EQUIV_UNIT_SYNTH  := $(addsuffix -synth,$(addprefix equiv-,$(UNITS)))
+EQUIV_UNIT_ROUTED := $(addsuffix -routed,$(addprefix equiv-,$(UNITS)))
 EQUIV_STEPS := $(addprefix equiv-,$(UNITS) $(BUILDS))
+EQUIV_BUILD_PARTS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,top $(UNITS)))
 
 # The framer's core clock is the gated clock at the top
 unit_clocks    = clk $(if $(filter derot_framer,$(1)),clk_core)
 routed_netlist = $(SYN_DIR)/pnr/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v
 build_netlist  = $(SYN_DIR)/$(1)/$(call toplevel,$(1)).v
+unit_lists     = rtl/common/common.f rtl/$(1)/$(1).f
 
 # Cells without logic that layout adds
 KIT_EMPTY_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
@@ -265,16 +277,48 @@ equiv:
 	@$(call run_steps,equiv,$(EQUIV_STEPS))
 
 $(addprefix equiv-,$(UNITS)): equiv-%:
-	@$(call require,$(EQUIV))
 	@status=0; \
-	( $(call run_equiv,equiv-$*-synth,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(SYN_DIR)/$*/ks_$*.v,$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-synth,$(call unit_clocks,$*)) ) || status=1; \
-	( $(call run_equiv,equiv-$*-routed,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(call routed_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-routed,$(call unit_clocks,$*)) ) || status=1; \
+	$(MAKE) --no-print-directory equiv-$*-synth || status=1; \
+	$(MAKE) --no-print-directory equiv-$*-routed || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL equiv-$*"; exit 1; fi; \
 	echo "PASS equiv-$*"
 
-$(addprefix equiv-,$(BUILDS)): equiv-%:
+$(EQUIV_UNIT_SYNTH): equiv-%-synth:
 	@$(call require,$(EQUIV))
-	@$(call run_equiv,equiv-$*,$(call toplevel,$*),$(call filelist,$*),$(call build_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*,clk)
+	@$(call run_equiv,equiv-$*-synth,ks_$*,$(call unit_lists,$*),$(SYN_DIR)/$*/ks_$*.v,$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-synth,$(call unit_clocks,$*))
+
+$(EQUIV_UNIT_ROUTED): equiv-%-routed:
+	@$(call require,$(EQUIV))
+	@$(call run_equiv,equiv-$*-routed,ks_$*,$(call unit_lists,$*),$(call routed_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-routed,$(call unit_clocks,$*))
+
+# A build is proven in parts at the ports of its units, so its netlist must
+# come from synth-<build> KEEP_UNITS=1. equiv-<build>-top proves the top with
+# every unit as a box, and equiv-<build>-<unit> the top with that unit in
+# place and the others as boxes, so that each unit is proven with the
+# parameters of the build.
+$(addprefix equiv-,$(BUILDS)): equiv-%:
+	@status=0; \
+	for part in top $(UNITS); do \
+	  $(MAKE) --no-print-directory equiv-$*-$$part || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL equiv-$*"; exit 1; fi; \
+	echo "PASS equiv-$*"
+
+part_build = $(word 1,$(subst -, ,$(1)))
+part_boxes = $(filter-out ks_$(word 2,$(subst -, ,$(1))),$(UNIT_MODULES))
+
+$(EQUIV_BUILD_PARTS): equiv-%:
+	@$(call require,$(EQUIV))
+	@$(call need_file,$(call build_netlist,$(call part_build,$*)),equiv-$*)
+	@missing=""; \
+	for module in $(UNIT_MODULES); do \
+	  grep -q "^module $$module(" $(call build_netlist,$(call part_build,$*)) || missing="$$missing $$module"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "  no module$$missing in the netlist, synthesize it with KEEP_UNITS=1"; \
+	  echo "FAIL equiv-$*"; exit 1; \
+	fi
+	@$(call run_equiv,equiv-$*,$(call toplevel,$(call part_build,$*)),$(call filelist,$(call part_build,$*)),$(call build_netlist,$(call part_build,$*)),$(SYN_DIR)/$(call part_build,$*)/stages,$(EQUIV_DIR)/$*,clk,$(call part_boxes,$*))
 
 # The netlist of a build runs in the simulator with the kit's cell models and
 # the SRAM models, from unknown register values and without cell delays.
@@ -353,8 +397,8 @@ $(GATING_STEPS): gating-%:
 	  { tail -n 5 $(GATE_DIR)/gating-$*.txt; echo "FAIL gating-$*"; exit 1; }
 	@$(PYTHON) syn/power_summary.py --gating $(GATE_DIR)/gating-$*.txt gating-$*
 
-.PHONY: equiv $(EQUIV_STEPS) $(GATE_SIM_STEPS) $(GATE_RESET_STEPS) power $(POWER_STEPS) \
-        $(GATING_STEPS)
+.PHONY: equiv $(EQUIV_STEPS) $(EQUIV_UNIT_SYNTH) $(EQUIV_UNIT_ROUTED) $(EQUIV_BUILD_PARTS) \
+        $(GATE_SIM_STEPS) $(GATE_RESET_STEPS) power $(POWER_STEPS) $(GATING_STEPS)
 
 # -----------------------------------------------------------------------------
 # Formatting report, not part of CI
