@@ -16,6 +16,12 @@ endif
 ifneq ($(filter nobuf buf,$(UNIT)),)
   TOP_NAME := ks_ofdm_rx_$(UNIT)
   TOP_SDC  := ks_ofdm_rx.sdc
+
+  # Global placement of 1.5 million cells is neither timing- nor
+  # routability-driven, to fit the time limit of the run. The resizer still
+  # repairs timing after placement.
+  export GPL_TIMING_DRIVEN      = 0
+  export GPL_ROUTABILITY_DRIVEN = 0
 else
   TOP_NAME := ks_$(UNIT)
   TOP_SDC  := ks_unit.sdc
