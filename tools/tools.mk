@@ -97,7 +97,9 @@ run_pnr = rm -rf $(5) && mkdir -p $(5) && start=$$(date +%s); \
 # macros and BOXES as boxes, the modules of BOXES are taken out of a copy of
 # the netlist, and the inner stages of synthesis guide the search. The stages
 # name the boxes without declaring them, and eqcheck leaves out every stage
-# that it cannot read, so the box declarations are appended to each stage. The
+# that it cannot read, so the box declarations are appended to each stage.
+# Large stages are gzip files under the same name, and eqcheck reads only one
+# gzip member, so these are unpacked, appended to and packed again. The
 # checker refuses inputs in its working folder, so they go one folder below.
 # Only exit 0 passes, and an undecided proof (exit 2) fails.
 EQUIV_BUDGET  ?= 3600
@@ -142,8 +144,13 @@ run_equiv = rm -rf $(6) && mkdir -p $(6)/in && \
       -o $(6)/in/ref.v $(foreach list,$(3),-f $(list)) > $(6)/ref.log 2>&1; then \
     tail -n 5 $(6)/ref.log; echo "FAIL $(1) (no reference)"; exit 1; \
   fi; \
-  for stage in $(6)/in/stages/*.v; do [ ! -f $$stage ] || cat $(6)/in/ref.v.boxes >> $$stage; done; \
-  for stage in $(6)/in/stages/*.v.gz; do [ ! -f $$stage ] || gzip -c $(6)/in/ref.v.boxes >> $$stage; done; \
+  for stage in $(6)/in/stages/*.v; do \
+    if [ "$$(od -An -tx1 -N2 $$stage | tr -d ' ')" = 1f8b ]; then \
+      { gzip -dc $$stage; cat $(6)/in/ref.v.boxes; } | gzip -1 > $$stage.boxed && mv $$stage.boxed $$stage; \
+    else \
+      cat $(6)/in/ref.v.boxes >> $$stage; \
+    fi; \
+  done; \
   start=$$(date +%s); \
   ( cd $(6) && $(EQUIV) --config job.yaml ) > $(6)/equiv.log 2>&1; \
   rc=$$?; \
