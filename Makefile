@@ -261,7 +261,12 @@ POWER_DIR   := $(BUILD)/power
 EQUIV_UNIT_SYNTH  := $(addsuffix -synth,$(addprefix equiv-,$(UNITS)))
 EQUIV_UNIT_ROUTED := $(addsuffix -routed,$(addprefix equiv-,$(UNITS)))
 EQUIV_STEPS := $(addprefix equiv-,$(UNITS) $(BUILDS))
-EQUIV_BUILD_PARTS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,top $(UNITS)))
+# The top passes types as parameters to these units, and a box cannot take a
+# type, so they stay in place in every part of a build
+UNBOXED_UNITS := cpe_interp pn_eq
+BOXED_UNITS   := $(filter-out $(UNBOXED_UNITS),$(UNITS))
+BOXED_MODULES := $(addprefix ks_,$(BOXED_UNITS))
+EQUIV_BUILD_PARTS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,top $(BOXED_UNITS)))
 
 # The framer's core clock is the gated clock at the top
 unit_clocks    = clk $(if $(filter derot_framer,$(1)),clk_core)
@@ -293,19 +298,19 @@ $(EQUIV_UNIT_ROUTED): equiv-%-routed:
 
 # A build is proven in parts at the ports of its units, so its netlist must
 # come from synth-<build> KEEP_UNITS=1. equiv-<build>-top proves the top with
-# every unit as a box, and equiv-<build>-<unit> the top with that unit in
+# every boxed unit as a box, and equiv-<build>-<unit> the top with that unit in
 # place and the others as boxes, so that each unit is proven with the
 # parameters of the build.
 $(addprefix equiv-,$(BUILDS)): equiv-%:
 	@status=0; \
-	for part in top $(UNITS); do \
+	for part in top $(BOXED_UNITS); do \
 	  $(MAKE) --no-print-directory equiv-$*-$$part || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "FAIL equiv-$*"; exit 1; fi; \
 	echo "PASS equiv-$*"
 
 part_build = $(word 1,$(subst -, ,$(1)))
-part_boxes = $(filter-out ks_$(word 2,$(subst -, ,$(1))),$(UNIT_MODULES))
+part_boxes = $(filter-out ks_$(word 2,$(subst -, ,$(1))),$(BOXED_MODULES))
 
 $(EQUIV_BUILD_PARTS): equiv-%:
 	@$(call require,$(EQUIV))
