@@ -568,9 +568,11 @@ requirements before their RTL was written. The findings are listed below.
      - The idle figures of the plans are per-register extrapolation on a
        netlist without a clock tree.
      - Minor
-     - Not done here. The gates' savings are not measured by this change,
-       and the figure must come from ``make power`` on the merged design.
-     - ``make power`` (not run)
+     - Measured on the merged design. The nine idle-listen gates gave
+       28.21 mW against 169.93 mW (16.6 %), and with the row-gated histories
+       of G12 idle listening takes 22.16 mW against 163.18 mW (13.6 %). The
+       figures leave out the clock tree (``syn/README.rst`` Section 6.4).
+     - ``make power``, ``make gating-nobuf``, ``make gating-buf``
    * - G12
      - The energy detector's histories of 16 beat powers and 16 beat sums
        were shift registers (992 flops) loaded every beat, and in row-gated
