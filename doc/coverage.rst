@@ -198,7 +198,7 @@ matches a point fails the report.
 ==========
 
 The figures per unit are given below. They were measured by ``make
-coverage`` on the committed design with 79 simulations, of which 71
+coverage`` on the committed design with 85 simulations, of which 77
 passed, five fail as in the simulator and three fail in Verilator only. All
 eight are listed known issues (Section 7).
 
@@ -212,10 +212,10 @@ eight are listed known issues (Section 7).
      - Branches hit
      - %
    * - ``common``
-     - 150 of 153
-     - 98.0
-     - 76 of 79
-     - 96.2
+     - 159 of 162
+     - 98.1
+     - 81 of 84
+     - 96.4
    * - ``cpe_interp``
      - 272 of 275
      - 98.9
@@ -227,20 +227,20 @@ eight are listed known issues (Section 7).
      - 186 of 187
      - 99.5
    * - ``derot_framer``
-     - 212 of 218
-     - 97.2
-     - 84 of 87
-     - 96.6
+     - 217 of 223
+     - 97.3
+     - 88 of 91
+     - 96.7
    * - ``fft``
      - 345 of 356
      - 96.9
      - 209 of 216
      - 96.8
    * - ``front_end``
-     - 512 of 564
-     - 90.8
-     - 223 of 277
-     - 80.5
+     - 518 of 570
+     - 90.9
+     - 228 of 282
+     - 80.9
    * - ``header_dec``
      - 125 of 128
      - 97.7
@@ -257,32 +257,32 @@ eight are listed known issues (Section 7).
      - 210 of 224
      - 93.8
    * - ``regs``
-     - 193 of 193
+     - 202 of 202
      - 100.0
      - 85 of 85
      - 100.0
    * - ``sequencer``
-     - 388 of 388
-     - 100.0
-     - 186 of 187
-     - 99.5
+     - 398 of 399
+     - 99.7
+     - 197 of 199
+     - 99.0
    * - ``sync``
-     - 797 of 807
+     - 804 of 814
      - 98.8
-     - 268 of 279
-     - 96.1
+     - 281 of 292
+     - 96.2
    * - ``top``
      - 3 of 3
      - 100.0
      - 2 of 2
      - 100.0
    * - Total
-     - 5563 of 5770
+     - 5609 of 5817
      - 96.4
-     - 2295 of 2495
-     - 92.0
+     - 2333 of 2534
+     - 92.1
 
-Both totals meet the 90 % requirement. Of the 200 arms not hit, 158 are
+Both totals meet the 90 % requirement. Of the 201 arms not hit, 158 are
 function arms that hold only a ``return`` (Section 3).
 
 6. Holes
@@ -365,10 +365,15 @@ in its testbench or in Verilator, and each was fixed as listed below.
    * - ``sequencer``, ``sequencer_random_init``
      - Null packet handle in the estimator model (Section 3, localization)
 
-``sync_random_state``, ``top-random``, ``top-latency-buf`` and
-``top-backoff``, which failed in an earlier measurement, passed in this one
-with no change to their testbenches. The runs that still fail are listed
-below.
+Two more causes were found with the idle-listen clock gates. The slot
+checks of the sequencer and the row checks of the gated register file used
+``$past`` and ``$stable`` of signals in a generate loop, which Verilator took
+from the loop's first instance, so every top-level run failed on them. Both
+now compare each instance with an explicit copy from the edge before. The
+settle test's front-end draw had inline equalities that Verilator's solver
+refused, and its settle time and delay are now set after the draw.
+
+The runs that still fail are listed below. Each is a listed known issue.
 
 .. list-table:: Failed runs
    :header-rows: 1
@@ -376,12 +381,19 @@ below.
 
    * - Run
      - Failure
-   * - ``top-random-wide``
-     - As listed in ``dv/known_issues.txt``, and as in the simulator
-   * - ``top-latency-nobuf``
-     - The first data symbol of both packets leaves after 641 cycles against
-       the 640-cycle target. The simulator's run passes at 639. Listed as
-       ``coverage-top-latency-nobuf``.
+   * - ``sync_first_path``, ``top-random-wide``,
+       ``top-false-trigger-low-snr``, ``top-first-path``, ``top-evm``
+     - As in the simulator
+   * - ``pn_eq_evm``
+     - The mean pilot EVM reads 0 dB in Verilator, cause not found
+       (``coverage-pn_eq_evm``)
+   * - ``top-loops-iq-balanced``
+     - Verilator's own random draw takes the balanced IQ estimate past the
+       test's limit (``coverage-top-loops-iq-balanced``)
+   * - ``top-gating-random-state``
+     - The reset synchronizer can start at zero in Verilator's random state,
+       so the registers behind a gate that stays shut through reset keep
+       their start values (``coverage-top-gating-random-state``)
 
 8. Cover points
 ===============

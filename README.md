@@ -66,7 +66,7 @@ The figures below were measured by the make targets named in each row.
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
 | Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 286 / 400 / 156 cycles | `make test-joint_est` |
 | Estimator area, synthesized alone | at most 400,000 cells | 731,854 cells (known issue) | `make synth-joint_est` |
-| Line and branch coverage | 90 % | 96.4 % lines, 92.0 % branches, every cover point hit; three runs fail in Verilator only and are listed (known issues) | `make coverage` |
+| Line and branch coverage | 90 % | 96.4 % lines, 92.1 % branches, every cover point hit; three runs fail in Verilator only and are listed (known issues) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 42 rows (three draws and replacements): 35 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 9 jobs pass, two bounded; the whole span from detection to record is undecided and checked in simulation only (known issue) | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit and both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
@@ -95,7 +95,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 
 The estimator's cells by module are in `syn/README.rst`.
 
-The test suite (`make test`) runs 82 tests: 75 pass and 7 fail as listed known issues.
+The test suite (`make test`) runs 88 tests: 81 pass and 7 fail as listed known issues.
 
 ## Known issues
 
