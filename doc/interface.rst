@@ -603,7 +603,7 @@ The record layout is given below.
    * - 10:8
      - ``outcome``
      - 0 ok, 1 header error, 2 overflow, 3 timeout, 4 truncated, 5 dropped,
-       6 disabled
+       6 disabled, 7 estimate failed
    * - 12:11
      - ``flags``
      - Header flags (0 when the header did not pass)
@@ -630,7 +630,10 @@ The record layout is given below.
      - Power of the error against the sent pilot values over pilot power,
        Q0.16, saturating, the mean of the per-symbol values over the
        packet's header and data symbols up to ``nsym``
-   * - 159:131
+   * - 131
+     - ``est_fallback``
+     - The estimate fell back to the unit centre component
+   * - 159:132
      - reserved
      - zero
 
@@ -654,6 +657,16 @@ Each error case and its action is listed below.
        record.
    * - Header CRC failure, ``nsym`` zero or above ``max_nsym``
      - Packet aborted before any LLR leaves. Record with header error.
+   * - Ill-conditioned estimate: a pivot of the solve not positive or
+       under a fixed fraction of the largest diagonal entry, or a
+       component at its bound
+     - The estimate falls back to the unit centre component and the packet
+       is received as by a CPE-only receiver. Record with ``est_fallback``
+       set.
+   * - Failed estimate: the full-pilot symbol's energy, or the estimated
+       channel's energy over the occupied subcarriers, under its floor
+     - Packet aborted before any LLR leaves. Record with estimate failed,
+       ``flags`` and ``nsym`` zero.
    * - No free store slot or pilot entry for the next symbol
      - Packet aborted, queued symbols discarded, abort beat if the header
        passed, record with overflow.

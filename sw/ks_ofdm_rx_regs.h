@@ -56,6 +56,10 @@
 #define KS_OFDM_RX_IRQ_STATUS_DISABLED_MASK              0x00000080u
 #define KS_OFDM_RX_IRQ_STATUS_MISSED_SHIFT               8u
 #define KS_OFDM_RX_IRQ_STATUS_MISSED_MASK                0x00000100u
+#define KS_OFDM_RX_IRQ_STATUS_EST_FALLBACK_SHIFT         9u
+#define KS_OFDM_RX_IRQ_STATUS_EST_FALLBACK_MASK          0x00000200u
+#define KS_OFDM_RX_IRQ_STATUS_EST_FAILED_SHIFT           10u
+#define KS_OFDM_RX_IRQ_STATUS_EST_FAILED_MASK            0x00000400u
 
 /* IRQ_ENABLE: Interrupt enables, one per IRQ_STATUS bit. */
 #define KS_OFDM_RX_IRQ_ENABLE_OFFSET                     0x0014u
@@ -78,6 +82,10 @@
 #define KS_OFDM_RX_IRQ_ENABLE_DISABLED_MASK              0x00000080u
 #define KS_OFDM_RX_IRQ_ENABLE_MISSED_SHIFT               8u
 #define KS_OFDM_RX_IRQ_ENABLE_MISSED_MASK                0x00000100u
+#define KS_OFDM_RX_IRQ_ENABLE_EST_FALLBACK_SHIFT         9u
+#define KS_OFDM_RX_IRQ_ENABLE_EST_FALLBACK_MASK          0x00000200u
+#define KS_OFDM_RX_IRQ_ENABLE_EST_FAILED_SHIFT           10u
+#define KS_OFDM_RX_IRQ_ENABLE_EST_FAILED_MASK            0x00000400u
 
 /* FRAME: Static framing settings. */
 #define KS_OFDM_RX_FRAME_OFFSET                          0x0020u
@@ -247,6 +255,8 @@
 #define KS_OFDM_RX_CNT_DROPS_OFFSET                      0x0098u
 #define KS_OFDM_RX_CNT_DISABLES_OFFSET                   0x009Cu
 #define KS_OFDM_RX_CNT_MISSES_OFFSET                     0x00A0u
+#define KS_OFDM_RX_CNT_EST_FALLBACKS_OFFSET              0x00A4u
+#define KS_OFDM_RX_CNT_EST_FAILURES_OFFSET               0x00A8u
 
 /* OCC_TABLE: 4 entries per word */
 #define KS_OFDM_RX_OCC_TABLE_OFFSET                      0x1000u

@@ -25,7 +25,7 @@ package ks_regs_map_pkg;
 
   localparam int REGISTERS = 23;
   localparam int TABLES = 4;
-  localparam int COUNTERS = 9;
+  localparam int COUNTERS = 11;
   localparam int unsigned COUNTER_OFFSET = 'h80;
   localparam logic [31:0] COUNTER_MASK = 32'h0000FFFF;
 
@@ -47,6 +47,8 @@ package ks_regs_map_pkg;
   localparam int unsigned IRQ_STATUS_DROPPED_SHIFT = 6;
   localparam int unsigned IRQ_STATUS_DISABLED_SHIFT = 7;
   localparam int unsigned IRQ_STATUS_MISSED_SHIFT = 8;
+  localparam int unsigned IRQ_STATUS_EST_FALLBACK_SHIFT = 9;
+  localparam int unsigned IRQ_STATUS_EST_FAILED_SHIFT = 10;
   localparam int unsigned IRQ_ENABLE_RECORD_SHIFT = 0;
   localparam int unsigned IRQ_ENABLE_HEADER_ERROR_SHIFT = 1;
   localparam int unsigned IRQ_ENABLE_OVERFLOW_SHIFT = 2;
@@ -56,6 +58,8 @@ package ks_regs_map_pkg;
   localparam int unsigned IRQ_ENABLE_DROPPED_SHIFT = 6;
   localparam int unsigned IRQ_ENABLE_DISABLED_SHIFT = 7;
   localparam int unsigned IRQ_ENABLE_MISSED_SHIFT = 8;
+  localparam int unsigned IRQ_ENABLE_EST_FALLBACK_SHIFT = 9;
+  localparam int unsigned IRQ_ENABLE_EST_FAILED_SHIFT = 10;
   localparam int unsigned FRAME_LOG2N_SHIFT = 0;
   localparam int unsigned FRAME_CP_QUARTER_SHIFT = 4;
   localparam int unsigned FRAME_BACKOFF_SHIFT = 8;
@@ -106,8 +110,8 @@ package ks_regs_map_pkg;
     '{"CTRL", 'h0, 32'h00000000, 32'hFFFFFFFF, 32'h00000007, 32'h00000000, 32'h00000000, 1'b0},
     '{"STATUS", 'h4, 32'h00000000, 32'hFFFFFFF8, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},
     '{"BUILD", 'h8, 32'h4B530200, 32'hFFFFEFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},
-    '{"IRQ_STATUS", 'h10, 32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h000001FF, 32'h00000000, 1'b0},
-    '{"IRQ_ENABLE", 'h14, 32'h00000000, 32'hFFFFFFFF, 32'h000001FF, 32'h00000000, 32'h00000000, 1'b0},
+    '{"IRQ_STATUS", 'h10, 32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h000007FF, 32'h00000000, 1'b0},
+    '{"IRQ_ENABLE", 'h14, 32'h00000000, 32'hFFFFFFFF, 32'h000007FF, 32'h00000000, 32'h00000000, 1'b0},
     '{"FRAME", 'h20, 32'hFF040006, 32'hFFFFFFFF, 32'hFF3F7F1F, 32'h00000000, 32'h00000000, 1'b1},
     '{"TIMEOUT", 'h24, 32'h00004000, 32'hFFFFFFFF, 32'h0000FFFF, 32'h00000000, 32'h00000000, 1'b1},
     '{"PACKET", 'h30, 32'h40080000, 32'hFFFFFFFF, 32'hFFFF0137, 32'h00000000, 32'h00000000, 1'b0},

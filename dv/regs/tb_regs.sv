@@ -185,6 +185,8 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // Bus functions
   // ---------------------------------------------------------------------------
+  localparam logic [31:0] IRQ_ALL = (32'(1) << EVENT_COUNT) - 1;
+
   int                 errors;
   logic        [31:0] read_data;
   logic               read_error;
@@ -569,7 +571,7 @@ module tb_regs;
       'h034,
       'h03C,
       'h02C,
-      'h0A4,
+      'h0AC,
       'h0FC,
       'h1280,
       'h1480,
@@ -637,7 +639,7 @@ module tb_regs;
       bits    = '0;
       bits[b] = 1'b1;
       pulse(bits);
-      read_expect(REGISTER_MAP[reg_irq_status].offset, 32'(1) << b, 32'h1FF);
+      read_expect(REGISTER_MAP[reg_irq_status].offset, 32'(1) << b, IRQ_ALL);
       check(!irq, "irq without an enable");
       apb(1'b1, REGISTER_MAP[reg_irq_status].offset, 32'(1) << b);
       read_expect(REGISTER_MAP[reg_irq_status].offset, '0);
@@ -652,13 +654,13 @@ module tb_regs;
     @(negedge clk);
     events = '0;
     check(irq, "irq with its status bit");
-    check(u_regs.irq_status_q == 9'h20, "status with irq");
+    check(u_regs.irq_status_q == EVENT_COUNT'(32'h20), "status with irq");
     write_ok(REGISTER_MAP[reg_irq_status].offset, 32'h20);
     check(!irq, "irq after the clear");
 
     // W1C in the cycle of a new event of the same bit
     access_pulse = bits;
-    apb(1'b1, REGISTER_MAP[reg_irq_status].offset, 32'h1FF);
+    apb(1'b1, REGISTER_MAP[reg_irq_status].offset, IRQ_ALL);
     access_pulse = '0;
     read_expect(REGISTER_MAP[reg_irq_status].offset, 32'h20);
     check(irq, "irq after the race");
@@ -671,7 +673,7 @@ module tb_regs;
     write_ok(REGISTER_MAP[reg_irq_enable].offset, 32'h0);
     check(!irq, "irq after disable");
     read_expect(REGISTER_MAP[reg_irq_status].offset, 32'h20);
-    write_ok(REGISTER_MAP[reg_irq_status].offset, 32'h1FF);
+    write_ok(REGISTER_MAP[reg_irq_status].offset, IRQ_ALL);
     model_register[reg_irq_status] = '0;
     model_register[reg_irq_enable] = '0;
   endtask
@@ -709,7 +711,7 @@ module tb_regs;
     read_expect(COUNTER_OFFSET + 4 * 3, 32'h0);
 
     // Events that came with the saturation test are cleared again
-    write_ok(REGISTER_MAP[reg_irq_status].offset, 32'h1FF);
+    write_ok(REGISTER_MAP[reg_irq_status].offset, IRQ_ALL);
   endtask
 
   task automatic check_tables();
@@ -890,7 +892,7 @@ module tb_regs;
     earlier = gated_edges;
     pulse(seq_events_t'(1));
     expect_edges(earlier, '{0, 0, 1}, "one event");
-    write_ok(REGISTER_MAP[reg_irq_status].offset, 32'h1FF);
+    write_ok(REGISTER_MAP[reg_irq_status].offset, IRQ_ALL);
     model_register[reg_irq_status] = '0;
 
     earlier = gated_edges;

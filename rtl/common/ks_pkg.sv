@@ -126,7 +126,8 @@ package ks_pkg;
     OUT_TIMEOUT      = 3'd3,
     OUT_TRUNCATED    = 3'd4,
     OUT_DROPPED      = 3'd5,
-    OUT_DISABLED     = 3'd6
+    OUT_DISABLED     = 3'd6,
+    OUT_EST_FAILED   = 3'd7
   } outcome_e;
 
   // ---------------------------------------------------------------------------
@@ -295,11 +296,18 @@ package ks_pkg;
     logic                 last;
   } coef_wr_t;
 
+  // Outcome of an estimate, valid with the last reciprocal beat
+  typedef struct packed {
+    logic                      fallback;
+    logic                      failed;
+  } est_flags_t;
+
   typedef struct packed {
     logic [CTX_W-1:0]          ctx;
     logic [BEAT_W-1:0]         beat;
     chan_entry_t [LANES-1:0]   entry;
     logic                      last;
+    est_flags_t                est;
   } inv_wr_t;
 
   // ---------------------------------------------------------------------------
@@ -391,7 +399,8 @@ package ks_pkg;
   typedef ctx_state_t [CONTEXTS-1:0] ctx_array_t;
 
   typedef struct packed {
-    logic [STATUS_W-132:0]     reserved;
+    logic [STATUS_W-133:0]     reserved;
+    logic                      est_fallback;
     logic [15:0]               evm;
     logic [15:0]               snr;
     logic [GAIN_W-1:0]         gain;
@@ -410,6 +419,8 @@ package ks_pkg;
   } quality_t;
 
   typedef struct packed {
+    logic                 est_failed;
+    logic                 est_fallback;
     logic                 missed;
     logic                 disabled;
     logic                 dropped;

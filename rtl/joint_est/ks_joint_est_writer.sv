@@ -417,6 +417,7 @@ module ks_joint_est_writer
     inv_wr.ctx  <= ctx;
     inv_wr.beat <= stage_beat[STAGES-1];
     inv_wr.last <= stage_last[STAGES-1];
+    inv_wr.est  <= '0;
     for (int l = 0; l < LANES; l++) begin
       if (stage_null[STAGES-1][l]) begin
         inv_wr.entry[l] <= '0;

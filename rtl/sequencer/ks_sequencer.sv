@@ -677,6 +677,8 @@ module ks_sequencer
       events.disabled     <= record_push && record.outcome == OUT_DISABLED;
       events.false_alarm  <= false_alarm || inside_extent;
       events.missed       <= missed;
+      events.est_fallback <= 1'b0;
+      events.est_failed   <= 1'b0;
 
       locked              <= owner_valid && !owner_stopped && header_pending[owner];
       back_needed         <= allocate_now || active != '0 || framing || units_busy;
