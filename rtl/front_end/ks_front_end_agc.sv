@@ -224,6 +224,7 @@ module ks_front_end_agc
   logic    [      GAIN_W-1:0] clip_amount;
   logic                       step_act;
   logic                       framing_end;
+  logic                       packet_held;
   logic                       signal_low;
   logic                       signal_lost;
   window_t                    hold_power_q;
@@ -262,7 +263,12 @@ module ks_front_end_agc
   // an echo weakened steps too, and the synchronizer ignores that step.
   assign step_act = power_step && (state_q == AGC_FINE || (state_q == AGC_FROZEN && locked));
   assign framing_end = framing_q && !framing && owned_q;
-  assign signal_low = !above_wake
+
+  // A confirmed packet near the wake level can dip under it at a word of 63,
+  // so only the fall under the hold level counts while it is locked or framed.
+  // Its framing ends the freeze instead.
+  assign packet_held = det_valid || (owned_q && (locked || framing));
+  assign signal_low = (!above_wake && !packet_held)
                     || (hold_valid_q && {window_power, LOSS_SHIFT'(0)} < {LOSS_SHIFT'(0), hold_power_q});
   assign signal_lost = window_valid && signal_low && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
   assign no_trigger = !trigger_seen_q && trigger_wait_q == TRIGGER_W'(TRIGGER_BEATS);
@@ -370,6 +376,7 @@ module ks_front_end_agc
       end
 
       if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;
+      else if (det_valid) loss_count_q <= '0;
       else if (window_valid) begin
         if (!signal_low) loss_count_q <= '0;
         else if (loss_count_q != LOSS_W'(LOSS_BEATS)) loss_count_q <= loss_count_q + 1'b1;
@@ -468,6 +475,10 @@ module ks_front_end_agc
 
   a_fresh_bound : assert property (@(posedge clk) disable iff (!rst_n)
     fresh_count_q <= FRESH_W'(WINDOW_BEATS) && loss_count_q <= LOSS_W'(LOSS_BEATS));
+
+  a_packet_loss_by_level : assert property (@(posedge clk) disable iff (!rst_n)
+    signal_lost && owned_q && (locked || framing)
+    |-> hold_valid_q && {window_power, LOSS_SHIFT'(0)} < {LOSS_SHIFT'(0), hold_power_q});
 
   // The measurement clock stops only where none of its registers would load
   a_measure_stopped : assert property (@(posedge clk) disable iff (!rst_n)
