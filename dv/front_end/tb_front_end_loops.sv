@@ -952,6 +952,78 @@ module tb_front_end_loops;
     searching_tb = 1'b0;
   endtask
 
+  // A packet near the wake level at FE_GAIN 62. The training wakes the AGC
+  // 0.3 dB over the wake level, the word stops at 63, and the body lies 1 dB
+  // under the wake level there and 2 dB over the noise.
+  localparam real NEAR_NOISE = 0.0094;
+  localparam real NEAR_TRAINING = 0.0151;
+  localparam real NEAR_BODY = 0.0079;
+
+  task automatic near_wake_freeze(string what);
+    int beats;
+    source       = SOURCE_CHIRP;
+    amplitude    = NEAR_TRAINING;
+    chirp_index  = 0;
+    searching_tb = 1'b1;
+    beats_to_freeze(400, beats);
+    check(beats >= 0 && rf_gain == 6'd63, $sformatf(
+          "%s: frozen at %0d after %0d beats", what, rf_gain, beats));
+    run(100);
+    source       = SOURCE_GAUSS;
+    amplitude    = NEAR_BODY;
+    searching_tb = 1'b0;
+  endtask
+
+  task automatic test_agc_wake_hold();
+    int beats;
+    int changes;
+    int low_beats;
+
+    // No release while the confirmed packet is locked or framed, then one at
+    // the fall of framing
+    agc_setup(8, 62);
+    noise_sigma = NEAR_NOISE;
+    run(400);
+    check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd62, "noise woke the AGC");
+    near_wake_freeze("confirmed packet");
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    framing   = 1'b1;
+    beat();
+    locked    = 1'b1;
+    changes   = gain_changes;
+    low_beats = 0;
+    for (int n = 0; n < 800; n++) begin
+      if (n == 300) locked = 1'b0;
+      if (n == 700) source = SOURCE_NONE;
+      beat();
+      if (!energy_wake) low_beats++;
+    end
+    $display("agc near the wake level: %0d of 800 beats under it, %0d changes, word %0d",
+             low_beats, gain_changes - changes, rf_gain);
+    check(low_beats > 400, "the body did not fall under the wake level");
+    check(gain_changes == changes && fe_status.agc_state == AGC_FROZEN && rf_gain == 6'd63,
+          "released inside a confirmed packet near the wake level");
+    framing = 1'b0;
+    run(2);
+    check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd62,
+          "not released at the fall of framing");
+
+    // A missed detection opens no framing, so the wake loss still ends the
+    // freeze
+    run(200);
+    near_wake_freeze("missed detection");
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    for (beats = 0; beats < 100 && fe_status.agc_state == AGC_FROZEN; beats++) beat();
+    $display("agc near the wake level: missed detection released after %0d beats", beats);
+    check(beats >= 16 && beats <= 40 && rf_gain == 6'd62, $sformatf(
+          "missed detection released after %0d beats", beats));
+    source = SOURCE_NONE;
+  endtask
+
   // The DC loop runs while software holds the AGC
   task automatic test_dc_agc_held();
     int beats;
@@ -1216,6 +1288,7 @@ module tb_front_end_loops;
     test_agc_worst(11);
     test_agc_release();
     test_agc_lone();
+    test_agc_wake_hold();
     test_dc_agc_held();
     coarse_window(8, WEAK_RELEASE);
     coarse_window(8, CLIP_RELEASE);
