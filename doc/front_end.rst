@@ -90,10 +90,10 @@ are left on ``clk``, because their saving is under a tenth of a milliwatt
 each. The accumulators of a disabled loop are not gated either, because
 the first commit after the loop is enabled reads a block summed before.
 
-Synthesis alone at the slow corner (``make synth-front_end``) gives 40,732
+Synthesis alone at the slow corner (``make synth-front_end``) gives 40,536
 cells, of which 3,744 are registers and 33 are clock gates
 (``sg13g2_slgcp_1``, the loop gate and one per history row), in
-538,595 um2, and meets 96 MHz with 0.13 ns of slack by the layout estimate.
+537,178 um2, and meets 96 MHz with 0.19 ns of slack by the layout estimate.
 
 2. Ports
 ========
@@ -557,7 +557,10 @@ ignores the events while set.
      - Listen, word set to ``FE_GAIN.GAIN``
    * - Signal loss: 16 consecutive windows with ``V <= 4096 * energy_thresh``
        or with ``16 W`` under ``W_hold``, the first fresh window of this
-       freeze (12 dB down)
+       freeze (12 dB down). In the cycle of a ``det_valid`` and while
+       ``locked`` or ``framing`` is high after a ``det_valid`` during this
+       freeze, only the second condition counts. The count restarts at every
+       ``det_valid``.
      - Listen, word set to ``FE_GAIN.GAIN``
    * - ``searching`` not seen high since the AGC left listen, 288 beats
        (1,152 samples) after it left listen
@@ -578,11 +581,23 @@ the highest word at which the mean noise power is at least 3 dB under
 ``energy_thresh``. The power of a 64-sample window of Gaussian noise then
 exceeds the wake level with a probability of ``1.7e-10``, against 0.06 at a
 margin of 0.8 dB, where the AGC would wake every few windows and the DC and
-IQ loops would never see two clean blocks. The signal-loss release comes
-within 168 samples of a packet's last sample, long before a header that is
-decoded late ends the framing, and it also ends a freeze whose detection was
-dropped or missed. The release without a trigger ends a freeze on noise or
-on a burst that no training follows.
+IQ loops would never see two clean blocks. For a packet 12 dB or more over
+the noise at its frozen word, the signal-loss release comes within 168
+samples of the packet's last sample, long before a header that is decoded
+late ends the framing. It also ends a freeze whose detection was dropped or
+missed, because no framing follows such a detection. The release without a
+trigger ends a freeze on noise or on a burst that no training follows.
+
+The wake level is not used inside a confirmed packet, because a packet near
+it can fall under it there. A packet that wakes the AGC within a few dB of
+the wake level takes the word to 63. When ``FE_GAIN.GAIN`` lies within the
+noise margin of 63, the noise stays under the wake level at that word, and
+the body's windows lie close to the wake level and can stay under it for 16
+windows while they stay far above ``W_hold / 16``. Such a packet keeps its
+word until the fall of its framing, which trails its last sample by the
+framer's delay, or until its header is decoded when that comes later.
+Before the confirmation the rule is unchanged, so a training that falls
+under the wake level during the search is still released.
 
 8.4 Timing
 ----------
@@ -750,6 +765,13 @@ IQ apply outside an idle beat) run throughout.
        packet's late fall of ``framing``, an unlocked step ignored, a clip
        release by 24 dB, none while ``AGC_FREEZE`` is set, a false alarm,
        the signal loss within 168 samples, readback and override
+   * - AGC near the wake level
+     - ``FE_GAIN`` 62, noise 3.3 dB under the wake level, a training 0.3 dB
+       over it that takes the word to 63, and a body 1 dB under the wake
+       level at 63: no change of the word through 800 beats of ``locked``
+       and ``framing`` after ``det_valid``, release to 62 at the fall of
+       ``framing``, and release by the wake loss 16 to 40 beats after a
+       ``det_valid`` that no framing follows
    * - AGC without a packet
      - No clip step from one clipped beat, a burst with no trigger
        released 288 to 310 beats after it, a packet over a noise floor

@@ -523,6 +523,9 @@ of acquisition.
      - After the fine step, released at the packet's end or abort, a false
        alarm, a power step that ends a pending header, clipping, a loss of
        the signal or the lack of a trigger (``front_end.rst`` Section 8.3).
+       Inside a confirmed packet only a fall of 12 dB counts as a loss of
+       the signal, so a packet near the wake level keeps its word to its
+       end.
        The AGC ignores the step of a packet's own body that the
        synchronizer ignores.
    * - DC loop and IQ estimate
