@@ -298,6 +298,57 @@ the two still started 7 samples early on one echo channel.
 
 ``det.metric`` is ``|X|^2 / 32`` of the peak, saturated to 16 bits.
 
+6.1 Limits of the first-path rules
+----------------------------------
+
+Because the reference holds only signs, a clean body at 30 dB gives a peak
+near ``75 P_q`` at ``N`` = 512. A first path ``d`` dB under a later peak has
+``|X|^2`` near ``75 P_q * 10^(-d/10)``, to which a sidelobe of the later path
+with a mean power of ``2 P_q`` adds in a random phase. The rules reach
+the depths below against such a peak, in the mean.
+
+.. list-table:: Depth of a first path found at N = 512
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Rule
+     - Needs
+     - First path found up to
+   * - Path within 6 dB
+     - ``|X|^2 >= 8 P_q``, a quarter of the peak
+     - 6 dB under
+   * - Far path within 12 dB
+     - ``|X|^2 >= 16 P_q``
+     - About 6.7 dB under
+   * - Energy start
+     - Excess over 1/16 of the window, ``|X|^2`` near ``12 P_q``
+     - About 8 dB under
+
+A first path 10 dB under the peak has ``|X|^2`` near ``7.5 P_q``, under the
+floor of ``8 P_q`` from which the excess is counted, so it adds to the
+window energy only when the sidelobe raises it, and by far less than 1/16.
+In the case of ``make test-sync_first_path`` with the first path 13 samples
+ahead, that path read 9.7 dB under the peak and just over ``8 P_q``. The
+candidates whose window held it summed 2,545 units of ``E / 64`` against
+2,586 for those on the later path, because they lost more of the tail seen
+after the peak than the first path added, and the start was taken 13
+samples late. A first path
+6 dB under is found when the sidelobe does not lower it under the far-path
+or energy limit.
+
+The thresholds are kept because a lower one cannot tell such a path from a
+sidelobe. The largest of the 15 sidelobes before the peak passes ``8 P_q``
+in about 17 % of the packets at ``N`` = 512 (Section 5). With the far-path
+flag at ``8 P_q`` for every ``N``, as at ``N`` = 64, both first paths that
+``make test-sync_first_path`` misses with its committed seed were found, but
+``make test-sync`` started seven packets at ``N`` = 256 and 512 between 3 and
+13 samples early on a sidelobe. One of them had an echo 3 dB under at 100
+samples with ``L`` = 101, which the early window loses. An early start costs
+nothing only when the channel is shorter than ``L`` by the shift. The unit
+cannot tell, because its energy history ends at most 44 lags after the
+peak while ``L`` reaches 128, and extending the history by up to 25 beats
+would move ``det_valid`` past the deadline of Section 9.
+
 7. Fine CFO
 ===========
 
@@ -524,10 +575,10 @@ The weak first paths were run with the committed seed and with seeds 5, 7,
 
 The timing rule has limits that follow from the sidelobes of a 64-sample
 correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
-under from ``N`` = 128 on, is often not a path of its own, because the
-sidelobes of the later path can take half its energy. Its excess is then
-also too small for the energy start, and the start stays on the later path. When the peak is weak, as in a long channel with no
-dominant path, a sidelobe that is a path can still pass the 6 dB test and
+or more under from ``N`` = 128 on, can fall under the limits of Section 6.1
+when the sidelobe of the later path lowers it, and the start then stays on
+the later path. When the peak is weak, as in a long
+channel with no dominant path, a sidelobe that is a path can still pass the 6 dB test and
 set the start a few samples early. In such a channel a first path that has
 faded under the sidelobes is not found either, and the start then comes a few
 samples late. Two equal paths a multiple of 16 samples apart can cancel most
