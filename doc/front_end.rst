@@ -362,7 +362,8 @@ the current block of the IQ estimate.
 -----------------
 
 The DC loop freezes at ``det_valid``. The freeze ends at the fall of
-``framing`` (the packet's end or an abort), at ``false_alarm``, at an
+``framing`` (the packet's end or an abort), at a ``false_alarm`` while
+``framing`` is low, at an
 unmasked ``power_step`` and at ``det_dropped``, and while frozen the loop
 commits no block. The IQ estimate goes on summing the packet's header and
 data blocks, but it applies a new correction only at an idle beat, so never
@@ -553,7 +554,9 @@ ignores the events while set.
    * - Fall of ``framing`` after a ``det_valid`` during this freeze (end or
        abort of the packet)
      - Listen, word set to ``FE_GAIN.GAIN``
-   * - ``false_alarm``
+   * - ``false_alarm``, except in the cycle of a ``det_valid`` and while
+       ``locked`` or ``framing`` is high after a ``det_valid`` during this
+       freeze
      - Listen, word set to ``FE_GAIN.GAIN``
    * - Signal loss: 16 consecutive windows with ``V <= 4096 * energy_thresh``
        or with ``16 W`` under ``W_hold``, the first fresh window of this
@@ -587,6 +590,12 @@ samples of the packet's last sample, long before a header that is decoded
 late ends the framing. It also ends a freeze whose detection was dropped or
 missed, because no framing follows such a detection. The release without a
 trigger ends a freeze on noise or on a burst that no training follows.
+
+The synchronizer searches for the next packet during the data symbols of
+the current one, so a false alarm can come inside a framed packet. Such a
+false alarm belongs to the later search, and it ends neither the AGC's nor
+the DC loop's freeze of the framed packet, because a new word or offset
+would spoil the packet's remaining symbols.
 
 The wake level is not used inside a confirmed packet, because a packet near
 it can fall under it there. A packet that wakes the AGC within a few dB of
@@ -772,6 +781,10 @@ IQ apply outside an idle beat) run throughout.
        and ``framing`` after ``det_valid``, release to 62 at the fall of
        ``framing``, and release by the wake loss 16 to 40 beats after a
        ``det_valid`` that no framing follows
+   * - False alarm inside a packet
+     - The same packet with a ``false_alarm`` while ``locked`` and another
+       while only ``framing`` is high: word and DC freeze kept, release to
+       62 at the fall of ``framing``
    * - AGC without a packet
      - No clip step from one clipped beat, a burst with no trigger
        released 288 to 310 beats after it, a packet over a noise floor

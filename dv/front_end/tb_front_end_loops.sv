@@ -1024,6 +1024,41 @@ module tb_front_end_loops;
     source = SOURCE_NONE;
   endtask
 
+  // A false alarm of a later search inside a confirmed packet keeps the
+  // packet's gain word and DC freeze
+  task automatic test_agc_false_alarm_hold();
+    int changes;
+
+    agc_setup(8, 62);
+    noise_sigma = NEAR_NOISE;
+    run(400);
+    near_wake_freeze("false alarm in a packet");
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    framing   = 1'b1;
+    beat();
+    locked  = 1'b1;
+    changes = gain_changes;
+    run(100);
+    pulse_false_alarm();
+    run(100);
+    check(gain_changes == changes && fe_status.agc_state == AGC_FROZEN && rf_gain == 6'd63,
+          "a false alarm released the gain inside a confirmed packet");
+    check(u_dut.packet_frozen, "a false alarm ended the DC freeze inside a framed packet");
+    locked = 1'b0;
+    run(50);
+    pulse_false_alarm();
+    run(50);
+    check(gain_changes == changes && fe_status.agc_state == AGC_FROZEN,
+          "a false alarm released the gain while the packet was framed");
+    framing = 1'b0;
+    run(2);
+    check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd62,
+          "not released at the fall of framing");
+    source = SOURCE_NONE;
+  endtask
+
   // The DC loop runs while software holds the AGC
   task automatic test_dc_agc_held();
     int beats;
@@ -1289,6 +1324,7 @@ module tb_front_end_loops;
     test_agc_release();
     test_agc_lone();
     test_agc_wake_hold();
+    test_agc_false_alarm_hold();
     test_dc_agc_held();
     coarse_window(8, WEAK_RELEASE);
     coarse_window(8, CLIP_RELEASE);

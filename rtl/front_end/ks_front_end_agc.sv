@@ -272,8 +272,11 @@ module ks_front_end_agc
                     || (hold_valid_q && {window_power, LOSS_SHIFT'(0)} < {LOSS_SHIFT'(0), hold_power_q});
   assign signal_lost = window_valid && signal_low && loss_count_q == LOSS_W'(LOSS_BEATS - 1);
   assign no_trigger = !trigger_seen_q && trigger_wait_q == TRIGGER_W'(TRIGGER_BEATS);
+  // A false alarm of a later search must not move the gain inside a
+  // confirmed packet, so it releases only a freeze that no packet holds
   assign release_to_start = state_q == AGC_FROZEN
-                          && (framing_end || false_alarm || signal_lost || no_trigger);
+                          && (framing_end || (false_alarm && !packet_held) || signal_lost
+                              || no_trigger);
   assign kill = !fe_set.agc_en || fe_set.agc_freeze || step_act || clip_act || clip_release
               || release_to_start;
 

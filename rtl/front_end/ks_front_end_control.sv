@@ -86,8 +86,11 @@ module ks_front_end_control
       framing_q   <= framing;
       searching_q <= searching;
 
+      // A false alarm of a later search leaves a framed packet frozen
       if (det_valid) frozen_q <= 1'b1;
-      else if (framing_end || false_alarm || power_step || det_dropped) frozen_q <= 1'b0;
+      else if (framing_end || (false_alarm && !framing) || power_step || det_dropped) begin
+        frozen_q <= 1'b0;
+      end
 
       if (det_valid) begin
         region_q     <= 1'b1;
