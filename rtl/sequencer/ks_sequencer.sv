@@ -184,6 +184,14 @@ module ks_sequencer
     end
   end
 
+  // The units see each context through its view, and only the progress fields
+  // of the full state are read here.
+  // verilog_format: off
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_array_t context_state;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------
   // Contexts
   // ---------------------------------------------------------------------------
@@ -200,6 +208,7 @@ module ks_sequencer
   logic     [CONTEXTS-1:0]              active;
   outcome_e [CONTEXTS-1:0]              outcome;
   logic     [CONTEXTS-1:0][        1:0] flags;
+  logic     [CONTEXTS-1:0]              est_fallback;
   logic     [CONTEXTS-1:0][ NSYM_W-1:0] delivered;
   logic     [CONTEXTS-1:0][  SUM_W-1:0] evm_sum;
   logic     [CONTEXTS-1:0][COUNT_W-1:0] quality_count;
@@ -236,7 +245,8 @@ module ks_sequencer
       .sym_done_sent (back_done_sent),
       .abort_timeout (abort_timeout[c]),
       .abort_disabled(abort_disabled[c]),
-      .state         (ctx_state[c]),
+      .state         (context_state[c]),
+      .view          (ctx_state[c]),
       .header_pending(header_pending[c]),
       .header_passed (header_passed[c]),
       .abort_now     (abort_now[c]),
@@ -244,12 +254,13 @@ module ks_sequencer
       .complete      (complete[c]),
       .outcome       (outcome[c]),
       .flags         (flags[c]),
+      .est_fallback  (est_fallback[c]),
       .delivered     (delivered[c]),
       .evm_sum       (evm_sum[c]),
       .quality_count (quality_count[c])
     );
 
-    assign active[c] = ctx_state[c].active;
+    assign active[c] = context_state[c].active;
   end
 
   // ---------------------------------------------------------------------------
@@ -288,8 +299,8 @@ module ks_sequencer
   // The estimator takes one packet at a time, and a packet whose header has
   // passed is framed to its end.
   assign est_idle = !est_busy && chan_wait == '0;
-  assign passed_framing = owner_valid && !owner_done_now && ctx_state[owner].hdr_ok
-                       && !ctx_state[owner].aborted;
+  assign passed_framing = owner_valid && !owner_done_now && context_state[owner].hdr_ok
+                       && !context_state[owner].aborted;
 
   assign confirm = det_valid && !inside_extent && can_reserve;
   assign missed = det_valid && !inside_extent && !can_reserve;
@@ -490,8 +501,8 @@ module ks_sequencer
   // computed only while a packet is owned.
   always_ff @(posedge clk_packet) begin
     if (owner_valid) begin
-      extent_symbols <= SYMBOLS_W'(ctx_state[owner].nsym)
-                      + (ctx_state[owner].set.two_fp ? SYMBOLS_W'(2) : SYMBOLS_W'(1));
+      extent_symbols <= SYMBOLS_W'(context_state[owner].nsym)
+                      + (context_state[owner].set.two_fp ? SYMBOLS_W'(2) : SYMBOLS_W'(1));
       extent_span    <= (SPAN_W'(extent_symbols) << static_set.log2n)
                       + (SPAN_W'(extent_symbols) << prefix_shift)
                       + (SPAN_W'(1) << static_set.log2n);
@@ -515,7 +526,7 @@ module ks_sequencer
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      eligible[c] = active[c] && !complete[c] && !ctx_state[c].aborted;
+      eligible[c] = active[c] && !complete[c] && !context_state[c].aborted;
     end
   end
 
@@ -583,17 +594,18 @@ module ks_sequencer
   );
 
   always_comb begin
-    context_record           = '0;
-    context_record.tag       = head.tag;
-    context_record.outcome   = outcome[head.ctx];
-    context_record.flags     = flags[head.ctx];
-    context_record.nsym      = ctx_state[head.ctx].hdr_ok ? ctx_state[head.ctx].nsym : '0;
-    context_record.delivered = delivered[head.ctx];
-    context_record.cfo       = head.cfo;
-    context_record.timing    = head.timing;
-    context_record.gain      = head.gain;
-    context_record.snr       = snr_mean;
-    context_record.evm       = evm_mean;
+    context_record              = '0;
+    context_record.tag          = head.tag;
+    context_record.outcome      = outcome[head.ctx];
+    context_record.flags        = flags[head.ctx];
+    context_record.est_fallback = est_fallback[head.ctx];
+    context_record.nsym         = ctx_state[head.ctx].hdr_ok ? ctx_state[head.ctx].nsym : '0;
+    context_record.delivered    = delivered[head.ctx];
+    context_record.cfo          = head.cfo;
+    context_record.timing       = head.timing;
+    context_record.gain         = head.gain;
+    context_record.snr          = snr_mean;
+    context_record.evm          = evm_mean;
   end
 
   always_ff @(posedge clk_packet or negedge rst_n) begin
@@ -677,8 +689,8 @@ module ks_sequencer
       events.disabled     <= record_push && record.outcome == OUT_DISABLED;
       events.false_alarm  <= false_alarm || inside_extent;
       events.missed       <= missed;
-      events.est_fallback <= 1'b0;
-      events.est_failed   <= 1'b0;
+      events.est_fallback <= record_push && record.est_fallback;
+      events.est_failed   <= record_push && record.outcome == OUT_EST_FAILED;
 
       locked              <= owner_valid && !owner_stopped && header_pending[owner];
       back_needed         <= allocate_now || active != '0 || framing || units_busy;

@@ -65,6 +65,7 @@ module ks_sequencer_context
   input logic abort_disabled,
 
   output ctx_state_t               state,
+  output ctx_state_t               view,
   output logic                     header_pending,
   output logic                     header_passed,
   output logic                     abort_now,
@@ -72,6 +73,7 @@ module ks_sequencer_context
   output logic                     complete,
   output outcome_e                 outcome,
   output logic       [        1:0] flags,
+  output logic                     est_fallback,
   output logic       [ NSYM_W-1:0] delivered,
   output logic       [  SUM_W-1:0] evm_sum,
   output logic       [COUNT_W-1:0] quality_count
@@ -97,6 +99,7 @@ module ks_sequencer_context
   ctx_state_t                   ctx;
   outcome_e                     outcome_q;
   logic         [          1:0] flags_q;
+  logic                         fallback_q;
   logic                         hdr_framed;
   logic                         hdr_sent;
   logic                         capture_framed;
@@ -123,6 +126,7 @@ module ks_sequencer_context
   logic                         quality_hit;
   logic                         coef_last;
   logic                         inv_last;
+  logic                         est_failed;
 
   assign live = ctx.active && !complete_q;
 
@@ -146,6 +150,7 @@ module ks_sequencer_context
 
   assign coef_last = coef_valid && coef_wr.last && coef_wr.ctx == INDEX && ctx.active;
   assign inv_last = inv_valid && inv_wr.last && inv_wr.ctx == INDEX && ctx.active;
+  assign est_failed = inv_last && inv_wr.est.failed;
 
   // ---------------------------------------------------------------------------
   // Aborts
@@ -169,6 +174,7 @@ module ks_sequencer_context
     if (can_abort) begin
       abort_now = 1'b1;
       if (lost_hit) abort_outcome = OUT_OVERFLOW;
+      else if (est_failed) abort_outcome = OUT_EST_FAILED;
       else if (header_hit && !header_ok) abort_outcome = OUT_HEADER_ERROR;
       else if (truncated) abort_outcome = OUT_TRUNCATED;
       else if (abort_timeout) abort_outcome = OUT_TIMEOUT;
@@ -200,6 +206,7 @@ module ks_sequencer_context
       ctx            <= '0;
       outcome_q      <= OUT_OK;
       flags_q        <= '0;
+      fallback_q     <= 1'b0;
       hdr_framed     <= 1'b0;
       hdr_sent       <= 1'b0;
       capture_framed <= 1'b0;
@@ -213,6 +220,7 @@ module ks_sequencer_context
       ctx.set        <= allocate_set;
       outcome_q      <= OUT_OK;
       flags_q        <= '0;
+      fallback_q     <= 1'b0;
       hdr_framed     <= 1'b0;
       hdr_sent       <= 1'b0;
       capture_framed <= 1'b0;
@@ -241,7 +249,10 @@ module ks_sequencer_context
 
       // Channel
       if (coef_last) ctx.coef_ready <= 1'b1;
-      if (inv_last) ctx.chan_ready <= 1'b1;
+      if (inv_last) begin
+        ctx.chan_ready <= 1'b1;
+        fallback_q     <= inv_wr.est.fallback;
+      end
 
       // Header; an aborted packet keeps the fields for its record only
       if (header_hit) begin
@@ -360,15 +371,35 @@ module ks_sequencer_context
   end
 
   // ---------------------------------------------------------------------------
+  // View of the units
+  // ---------------------------------------------------------------------------
+  // The units see the header result only once the estimate result is in, so
+  // that no LLR of a packet whose estimate fails can leave. A packet aborted
+  // for its estimate never shows a passed header, so it gets no abort beat.
+  logic view_result;
+  logic failed_abort;
+
+  assign view_result  = ctx.hdr_done && (ctx.chan_ready || !capture_framed);
+  assign failed_abort = ctx.aborted && outcome_q == OUT_EST_FAILED;
+
+  always_comb begin
+    view          = ctx;
+    view.hdr_done = view_result;
+    view.hdr_ok   = view_result && ctx.hdr_ok && !failed_abort;
+    view.nsym     = view.hdr_ok ? ctx.nsym : '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign state          = ctx;
+  assign est_fallback   = fallback_q;
   assign header_pending = ctx.active && !ctx.hdr_done && !ctx.aborted;
   assign header_passed  = header_hit && header_ok && !ctx.aborted && !abort_now;
   assign chan_wait      = ctx.active && !ctx.chan_ready && !(ctx.framing_done && !capture_framed);
   assign complete       = complete_q;
   assign outcome        = ctx.aborted ? outcome_q : OUT_OK;
-  assign flags          = ctx.hdr_ok ? flags_q : '0;
+  assign flags          = view.hdr_ok ? flags_q : '0;
   assign delivered      = delivered_q;
   assign evm_sum        = tally.evm;
   assign quality_count  = tally.count;
@@ -381,13 +412,14 @@ module ks_sequencer_context
   logic hold_ok;
   logic hold_history_q;
   logic free_q;
-  logic [$bits({ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed, outstanding,
-                delivered_q, complete_q, tally, snapshot, snapshot_valid, tentative_last,
-                held_valid, held_kind, held_index, held_evm})-1:0] state_now, state_q;
+  logic [$bits({ctx, outcome_q, flags_q, fallback_q, hdr_framed, hdr_sent, capture_framed,
+                outstanding, delivered_q, complete_q, tally, snapshot, snapshot_valid,
+                tentative_last, held_valid, held_kind, held_index, held_evm})-1:0] state_now,
+                                                                                  state_q;
 
-  assign state_now = {ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed, outstanding,
-                      delivered_q, complete_q, tally, snapshot, snapshot_valid, tentative_last,
-                      held_valid, held_kind, held_index, held_evm};
+  assign state_now = {ctx, outcome_q, flags_q, fallback_q, hdr_framed, hdr_sent, capture_framed,
+                      outstanding, delivered_q, complete_q, tally, snapshot, snapshot_valid,
+                      tentative_last, held_valid, held_kind, held_index, held_evm};
   // verilog_format: on
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -439,14 +471,15 @@ module ks_sequencer_context
   // The sequencer stops this clock only while the context is free and not
   // being allocated, so nothing may load then
   a_free_holds : assert property (@(posedge clk) disable iff (!rst_n)
-    !allocate && !ctx.active |=> {ctx, outcome_q, flags_q, hdr_framed, hdr_sent, capture_framed,
-                                  outstanding, delivered_q, complete_q, tally, snapshot,
-                                  snapshot_valid, tentative_last, held_valid, held_kind,
-                                  held_index, held_evm}
-                             === $past({ctx, outcome_q, flags_q, hdr_framed, hdr_sent,
-                                        capture_framed, outstanding, delivered_q, complete_q,
-                                        tally, snapshot, snapshot_valid, tentative_last,
-                                        held_valid, held_kind, held_index, held_evm}));
+    !allocate && !ctx.active |=> {ctx, outcome_q, flags_q, fallback_q, hdr_framed, hdr_sent,
+                                  capture_framed, outstanding, delivered_q, complete_q, tally,
+                                  snapshot, snapshot_valid, tentative_last, held_valid,
+                                  held_kind, held_index, held_evm}
+                             === $past({ctx, outcome_q, flags_q, fallback_q, hdr_framed,
+                                        hdr_sent, capture_framed, outstanding, delivered_q,
+                                        complete_q, tally, snapshot, snapshot_valid,
+                                        tentative_last, held_valid, held_kind, held_index,
+                                        held_evm}));
   // verilog_format: on
 
 endmodule
