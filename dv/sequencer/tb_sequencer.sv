@@ -24,6 +24,11 @@ module tb_sequencer;
   localparam int GUARD = 20000;
   localparam int TENTATIVE = 4;
 
+  // What a held estimate waits for before its last beat
+  localparam int EST_FREE = 0;
+  localparam int EST_AFTER_HEADER = 1;
+  localparam int EST_AFTER_OVERFLOW = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -218,6 +223,11 @@ module tb_sequencer;
     int          evm_high;
     outcome_e    outcome;
     int          tag;
+    bit          est_fallback;
+    bit          est_failed;
+    bit          early_header;
+    int          est_wait;
+    int          est_gap;
     // Filled in by the models
     int          delivered;
     bit          result_seen;
@@ -232,6 +242,7 @@ module tb_sequencer;
     bit          capture_framed;
     bit          header_sent;
     bit          channel_done;
+    int          ctx;
     int          data_evm[int];
     longint      data_cycle[int];
 
@@ -250,6 +261,8 @@ module tb_sequencer;
       evm_low        = 0;
       evm_high       = 16'hFFFF;
       outcome        = OUT_OK;
+      ctx            = -1;
+      est_wait       = EST_FREE;
     endfunction
   endclass
 
@@ -275,12 +288,15 @@ module tb_sequencer;
   int     missed_expected;
   int     missed_seen;
   int     record_events;
-  int     outcome_events    [7];
+  int     outcome_events    [8];
   int     false_alarms_sent;
   int     false_alarms_seen;
   int     expected_tag;
   packet  expected_records  [$];
-  int     outcome_counts    [7];
+  int     outcome_counts    [8];
+  int     fallback_events;
+  int     fallback_records;
+  int     estimate_records  [2]            [2];
 
   task automatic fail(input string message);
     $error("%s (cycle %0d)", message, cycle);
@@ -348,8 +364,10 @@ module tb_sequencer;
     int snr_expected;
     int evm_expected;
     int snr_record;
-    nsym_expected  = p.header_sent && header_valid(p) ? p.hdr_nsym : 0;
-    flags_expected = p.header_sent && header_valid(p) ? p.hdr_flags : 0;
+    nsym_expected = p.header_sent && header_valid(p) && p.outcome != OUT_EST_FAILED ? p.hdr_nsym :
+      0;
+    flags_expected = p.header_sent && header_valid(p) && p.outcome != OUT_EST_FAILED ? p.hdr_flags :
+      0;
     if (p.header_sent && !p.result_seen)
       fail($sformatf("packet %0d: record before its header result", p.id));
     if (p.capture_framed && !p.channel_done)
@@ -389,6 +407,13 @@ module tb_sequencer;
            evm_expected
            ));
     end
+    if (r.est_fallback != (p.channel_done && p.est_fallback)) begin
+      fail($sformatf("packet %0d: est_fallback %0d", p.id, r.est_fallback));
+    end
+    if (p.outcome == OUT_EST_FAILED && p.delivered != 0) begin
+      fail($sformatf("packet %0d: %0d symbols delivered after a failed estimate", p.id, p.delivered
+           ));
+    end
     if (r.reserved != '0) fail($sformatf("packet %0d: reserved bits set", p.id));
   endtask
 
@@ -418,6 +443,10 @@ module tb_sequencer;
         p.record_seen = 1'b1;
         check_record(status_data, p);
         outcome_counts[status_data.outcome]++;
+        if (status_data.est_fallback) fallback_records++;
+        if (p.ctx >= 0 && (status_data.est_fallback || status_data.outcome == OUT_EST_FAILED)) begin
+          estimate_records[p.ctx][status_data.outcome==OUT_EST_FAILED]++;
+        end
       end
     end
   end
@@ -433,6 +462,8 @@ module tb_sequencer;
       if (events.truncated) outcome_events[OUT_TRUNCATED]++;
       if (events.dropped) outcome_events[OUT_DROPPED]++;
       if (events.disabled) outcome_events[OUT_DISABLED]++;
+      if (events.est_failed) outcome_events[OUT_EST_FAILED]++;
+      if (events.est_fallback) fallback_events++;
     end
   end
 
@@ -461,6 +492,7 @@ module tb_sequencer;
 
   function automatic void framer_begin(input packet p, input int ctx);
     p.frame_begun = 1'b1;
+    p.ctx = ctx;
     fr_pkt = p;
     fr_ctx = ctx;
     fr_state = FR_DELAY;
@@ -594,6 +626,8 @@ module tb_sequencer;
   int    est_ctx;
   bit    est_running;
   int    est_cycles;
+  int    est_release;
+  bit    est_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -620,6 +654,7 @@ module tb_sequencer;
             est_pkt     = s.pkt;
             est_ctx     = s.ctx;
             est_count   = 0;
+            est_release = -1;
           end
         end else if (s.kind == s.pkt.lose_kind && s.index == s.pkt.lose_index) begin
           overflow_valid <= 1'b1;
@@ -629,7 +664,25 @@ module tb_sequencer;
         end
       end
 
-      if (est_running) begin
+      // A held estimate writes its last beat a set number of cycles after the
+      // header result or the lost symbol of its context
+      est_hold = 1'b0;
+      if (est_running && est_pkt.est_wait != EST_FREE
+          && est_count == est_cycles + PILOTS + CHAN_BEATS - 1) begin
+        if (est_release < 0
+            && ((est_pkt.est_wait == EST_AFTER_HEADER && hdr_valid
+                 && int'(hdr_result.ctx) == est_ctx)
+                || (est_pkt.est_wait == EST_AFTER_OVERFLOW && overflow_valid
+                    && int'(overflow_ctx) == est_ctx))) begin
+          est_release = est_pkt.est_gap;
+        end
+        if (est_release != 0) begin
+          est_hold = 1'b1;
+          if (est_release > 0) est_release--;
+        end
+      end
+
+      if (est_running && !est_hold) begin
         est_count++;
         if (est_count > est_cycles && est_count <= est_cycles + PILOTS) begin
           coef_valid   <= 1'b1;
@@ -642,6 +695,13 @@ module tb_sequencer;
           inv_wr      <= '0;
           inv_wr.ctx  <= CTX_W'(est_ctx);
           inv_wr.last <= est_count == est_cycles + PILOTS + CHAN_BEATS;
+          // The flags carry meaning only on the last beat
+          if (est_count == est_cycles + PILOTS + CHAN_BEATS) begin
+            inv_wr.est.fallback <= est_pkt.est_fallback;
+            inv_wr.est.failed   <= est_pkt.est_failed;
+          end else begin
+            inv_wr.est <= 2'(est_count);
+          end
         end
       end
       est_busy <= est_running;
@@ -667,8 +727,10 @@ module tb_sequencer;
       quality       <= '0;
     end else begin
       quality_valid <= 1'b0;
-      if (!eq_freeze && eq_queue.size() != 0
-          && ctx_state[eq_queue[0].ctx].coef_ready && ctx_state[eq_queue[0].ctx].chan_ready) begin
+      // A header may go ahead of the last 1/H beat, as at N of 256 and more
+      if (!eq_freeze && eq_queue.size() != 0 && ctx_state[eq_queue[0].ctx].coef_ready
+          && (ctx_state[eq_queue[0].ctx].chan_ready
+              || (eq_queue[0].kind == SYM_HEADER && eq_queue[0].pkt.early_header))) begin
         eq_count++;
         if (eq_count == PASS_CYCLES) begin
           symbol s;
@@ -788,6 +850,9 @@ module tb_sequencer;
             sent   = 1'b1;
           end else if (!offer) begin
             offer = 1'b1;
+            if (s.pkt.est_failed && s.pkt.outcome == OUT_EST_FAILED) begin
+              fail($sformatf("packet %0d: LLRs after a failed estimate", s.pkt.id));
+            end
           end
         end
       end
@@ -837,6 +902,11 @@ module tb_sequencer;
       if ((ctx_state[0].active || ctx_state[1].active) && rx_idle)
         fail("rx_idle with a context active");
       if (frame_start && frame_stop) fail("start and stop in one cycle");
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ctx_state[c].hdr_done && !ctx_state[c].chan_ready) begin
+          fail($sformatf("context %0d shows its header before its estimate", c));
+        end
+      end
     end
   end
 
@@ -1338,6 +1408,126 @@ module tb_sequencer;
     end
   endtask
 
+  // Estimate results alone, in either context, against a header result, an
+  // overflow and a disable
+  task automatic scenario_estimate();
+    packet first;
+    packet second;
+    int    coincidences;
+    int    guard;
+
+    // Alone, in context 0
+    first              = new_packet();
+    first.hdr_nsym     = 5;
+    first.est_fallback = 1'b1;
+    detect(first);
+    settle();
+    first            = new_packet();
+    first.hdr_nsym   = 5;
+    first.est_failed = 1'b1;
+    first.outcome    = OUT_EST_FAILED;
+    detect(first);
+    settle();
+
+    // In context 1 behind a stalled packet of context 0
+    for (int failed = 0; failed < 2; failed++) begin
+      sink_mode      = 2;
+      first          = new_packet();
+      first.hdr_nsym = 6;
+      detect(first);
+      wait_framing_done(first);
+      wait_estimate_done(first);
+      second              = new_packet();
+      second.hdr_nsym     = 3;
+      second.est_fallback = !failed;
+      second.est_failed   = failed;
+      if (failed) second.outcome = OUT_EST_FAILED;
+      detect(second);
+      wait_estimate_done(second);
+      step(20);
+      sink_mode = 0;
+      settle();
+      if (first.ctx != 0 || second.ctx != 1) fail("estimate in context 1 not as intended");
+    end
+
+    // Header result ahead of the estimate result, or with it at the context
+    coincidences = 0;
+    for (int n = 0; n < 5; n++) begin
+      first              = new_packet();
+      first.hdr_nsym     = 4;
+      first.early_header = 1'b1;
+      first.est_wait     = EST_AFTER_HEADER;
+      first.est_gap      = n == 1 || n == 2 ? 0 : 5;
+      first.hdr_crc      = n != 2 && n != 3;
+      first.est_failed   = n != 4;
+      first.est_fallback = n == 4;
+      first.outcome      = n == 3 ? OUT_HEADER_ERROR : n == 4 ? OUT_OK : OUT_EST_FAILED;
+      detect(first);
+      guard = 0;
+      while (!first.channel_done && guard < GUARD) begin
+        step();
+        guard++;
+        if (dut.g_ctx[0].u_context.header_hit && dut.g_ctx[0].u_context.est_failed) begin
+          coincidences++;
+        end
+      end
+      settle();
+      if (!first.result_seen) fail("early header without a result");
+    end
+    if (coincidences != 2) fail($sformatf("header and estimate met %0d times", coincidences));
+
+    // Header lost before the failure, a data symbol lost in the cycle of the
+    // failure, and a fallback packet that overflows later
+    first            = new_packet();
+    first.hdr_nsym   = 4;
+    first.est_failed = 1'b1;
+    first.lose_kind  = SYM_HEADER;
+    first.outcome    = OUT_OVERFLOW;
+    detect(first);
+    settle();
+    first            = new_packet();
+    first.hdr_nsym   = 10;
+    first.two_fp     = 1'b0;
+    first.est_failed = 1'b1;
+    first.lose_kind  = SYM_DATA;
+    first.lose_index = 6;
+    first.est_wait   = EST_AFTER_OVERFLOW;
+    first.est_gap    = 0;
+    first.outcome    = OUT_OVERFLOW;
+    detect(first);
+    settle();
+    first              = new_packet();
+    first.hdr_nsym     = 8;
+    first.est_fallback = 1'b1;
+    first.lose_kind    = SYM_DATA;
+    first.lose_index   = 5;
+    first.outcome      = OUT_OVERFLOW;
+    detect(first);
+    settle();
+
+    // Disabled before the failure, and in its cycle
+    first            = new_packet();
+    first.hdr_nsym   = 4;
+    first.est_failed = 1'b1;
+    first.outcome    = OUT_DISABLED;
+    detect(first);
+    while (!first.capture_framed) step();
+    rx_enable = 1'b0;
+    step(5);
+    rx_enable = 1'b1;
+    settle();
+    first            = new_packet();
+    first.hdr_nsym   = 4;
+    first.est_failed = 1'b1;
+    first.outcome    = OUT_EST_FAILED;
+    detect(first);
+    while (!(inv_valid && inv_wr.last)) step();
+    rx_enable = 1'b0;
+    step(5);
+    rx_enable = 1'b1;
+    settle();
+  endtask
+
   task automatic scenario_missed();
     packet p;
     int    missed_before;
@@ -1516,6 +1706,9 @@ module tb_sequencer;
     est_cycles        = EST_CYCLES;
     foreach (outcome_events[k]) outcome_events[k] = 0;
     foreach (outcome_counts[k]) outcome_counts[k] = 0;
+    foreach (estimate_records[c, failed]) estimate_records[c][failed] = 0;
+    fallback_events     = 0;
+    fallback_records    = 0;
 
     rst_n               = 1'b0;
     rx_enable           = 1'b0;
@@ -1548,6 +1741,7 @@ module tb_sequencer;
     scenario_truncated();
     scenario_dropped();
     scenario_disabled();
+    scenario_estimate();
     scenario_missed();
     scenario_false_alarms();
     scenario_random(60);
@@ -1564,19 +1758,28 @@ module tb_sequencer;
       fail($sformatf("record events %0d, records %0d", record_events, received));
     end
     if (false_alarms_seen != false_alarms_sent) fail("false alarm events");
-    for (int k = 1; k < 7; k++) begin
+    for (int k = 1; k < 8; k++) begin
       if (outcome_events[k] != outcome_counts[k]) begin
         fail($sformatf(
              "outcome %0d: %0d events, %0d records", k, outcome_events[k], outcome_counts[k]));
       end
     end
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < 8; k++) begin
       if (outcome_counts[k] == 0) fail($sformatf("no record with outcome %0d", k));
+    end
+    if (fallback_events != fallback_records) begin
+      fail($sformatf("fallback events %0d, records %0d", fallback_events, fallback_records));
+    end
+    foreach (estimate_records[c, failed]) begin
+      if (estimate_records[c][failed] == 0) begin
+        fail($sformatf("context %0d: no record with failed %0d", c, failed));
+      end
     end
     $display(
       "records %0d, missed %0d, outcomes ok %0d hdr %0d ovf %0d tmo %0d trunc %0d drop %0d dis %0d",
       received, missed_seen, outcome_counts[0], outcome_counts[1], outcome_counts[2],
       outcome_counts[3], outcome_counts[4], outcome_counts[5], outcome_counts[6]);
+    $display("estimates failed %0d, fell back %0d", outcome_counts[7], fallback_records);
 
     scenario_reset();
     scenario_ok();
