@@ -196,8 +196,8 @@ The header symbol is never sent on this port. The sideband is given below.
 ``m_axis_tlast`` is set on the last beat of the packet's last data symbol, or
 on the abort beat. An aborted packet whose header passed ends its LLR stream
 with one abort beat (``count`` 0, ``abort`` 1, ``tlast`` 1, LLRs zero). A
-packet whose header did not pass sends no beat at all. The abort beat may
-follow a partial symbol.
+packet whose header did not pass, or whose estimate failed, sends no beat at
+all. The abort beat may follow a partial symbol.
 
 4. Packet format
 ================
@@ -632,14 +632,15 @@ The record layout is given below.
        packet's header and data symbols up to ``nsym``
    * - 131
      - ``est_fallback``
-     - The estimate fell back to the unit centre component
+     - The estimate fell back to the unit centre component, whatever the
+       outcome (0 when no estimate was made)
    * - 159:132
      - reserved
      - zero
 
-The fields ``tag``, ``outcome``, ``flags``, ``nsym``, ``delivered`` and
-``gain`` are exact. The others are measurements with the tolerances of the
-test plan.
+The fields ``tag``, ``outcome``, ``flags``, ``nsym``, ``delivered``,
+``gain`` and ``est_fallback`` are exact. The others are measurements with the
+tolerances of the test plan.
 
 8. Errors, contention and reset
 ===============================
@@ -665,8 +666,9 @@ Each error case and its action is listed below.
        set.
    * - Failed estimate: the full-pilot symbol's energy, or the estimated
        channel's energy over the occupied subcarriers, under its floor
-     - Packet aborted before any LLR leaves. Record with estimate failed,
-       ``flags`` and ``nsym`` zero.
+     - Packet aborted before any LLR leaves, with no abort beat, even when
+       its header has passed. Record with estimate failed, ``flags`` and
+       ``nsym`` zero.
    * - No free store slot or pilot entry for the next symbol
      - Packet aborted, queued symbols discarded, abort beat if the header
        passed, record with overflow.
@@ -708,6 +710,21 @@ follows.
        AGC's next release.
    * - ``AGC_EN`` cleared in the cycle of an AGC step
      - ``rf_gain`` takes ``FE_GAIN.GAIN`` in the next cycle
+   * - Header result before the estimate result of the same packet
+     - The header ends framing as usual, but no data LLR leaves until the
+       estimate result is in
+   * - Failed estimate after another abort of the same packet (overflow,
+       header error, truncation, timeout, disable)
+     - The first abort keeps its outcome, and the record carries the header
+       fields as for that outcome
+   * - Failed estimate in the cycle of another abort of the same packet
+     - Overflow wins. The failed estimate wins over a header error, a
+       truncation, a timeout and a disable.
+   * - Estimate results while both contexts are active
+     - Each result applies to the packet of the context that its write
+       names, and the other packet is not affected
+   * - Reset with an estimate under way
+     - No record, as for every packet in flight
 
 A reset returns every register, counter, context and buffer pointer to its
 reset value and discards every packet in flight without a record. While

@@ -117,7 +117,8 @@ The ports are given below. The types are those of ``ks_pkg``.
      - Framed beats, counted at ``eop``
    * - ``est_busy``, ``coef_*``, ``inv_*``
      - in
-     - Estimator activity and its last writes
+     - Estimator activity, its last writes and the estimate flags
+       (``inv_wr.est``) of its last ``1/H`` beat
    * - ``hdr_valid``, ``hdr_result``
      - in
      - Header results
@@ -129,7 +130,7 @@ The ports are given below. The types are those of ``ks_pkg``.
      - LLR port stalled, and any gated unit busy
    * - ``ctx_state``
      - out
-     - Context state of Section 4
+     - Context state of Section 4.1 as the units see it
    * - ``back_needed``, ``est_needed``
      - out
      - Clock requests of Section 8
@@ -210,6 +211,15 @@ fields are cleared at allocation and at release.
    * - ``aborted``
      - The packet is aborted
 
+The units see each context through ``ctx_state``, which shows the header
+result later than the sequencer takes it. There ``hdr_done``, ``hdr_ok`` and
+``nsym`` stay low until ``chan_ready`` is set (or until the result, when the
+capture was never framed), and ``hdr_ok`` and ``nsym`` stay zero in a packet
+aborted for a failed estimate. The demapper releases data symbols only on
+``hdr_done``, so no LLR of a packet leaves before its estimate result is
+known. The sequencer's own decisions (lock, ``frame_nsym``, the packet
+extent, truncation) use the result from the cycle in which it is taken.
+
 4.2 Symbols
 -----------
 
@@ -239,7 +249,23 @@ newly allocated context finds its header not yet framed. This holds because
 the decoder answers 28 cycles after the header's last LLR, and a new
 packet frames its header at least two symbol periods after allocation.
 
-4.4 Completion
+4.4 Estimate result
+-------------------
+
+The last ``1/H`` write of a context (``inv_wr.last``, with ``inv_wr.ctx``)
+carries ``est_flags_t``. It sets ``chan_ready`` and stores ``fallback`` for
+the record. A set ``failed`` aborts the packet with outcome estimate failed
+(Section 6), which stops the framer if the packet is being framed and leaves
+the header fields of the record zero. A packet that is already aborted
+keeps its outcome, and its header fields are those of that outcome. The
+flags of other writes are ignored.
+
+When the header result is taken first, which can happen from ``N`` = 256
+because the header pass reads only the lower half of ``1/H``, the data
+symbols wait in the demapper for the estimate result. Their trajectories
+wait as well, because the interpolator reads ``hdr_done``.
+
+4.5 Completion
 --------------
 
 A context completes when all of the following hold:
@@ -294,6 +320,8 @@ abort of the packet being framed also stops the framer.
      - Cause
    * - Overflow
      - The first ``overflow_valid`` of the context
+   * - Estimate failed
+     - ``failed`` on the context's last ``1/H`` write
    * - Header error
      - An invalid header result
    * - Truncated
@@ -338,7 +366,8 @@ zero.
    * - ``outcome``
      - The first abort, ok otherwise
    * - ``flags``, ``nsym``
-     - The header result when it was valid, zero otherwise
+     - The header result when it was valid and the outcome is not estimate
+       failed, zero otherwise
    * - ``delivered``
      - Data symbols consumed with ``sym_done_sent``
    * - ``cfo``, ``timing``
@@ -351,6 +380,9 @@ zero.
    * - ``snr``
      - ``-10 log10`` of the mean EVM (7.2), ``0x7fff`` when the EVM sum is
        zero, zero when no symbol was measured
+   * - ``est_fallback``
+     - ``fallback`` of the context's last ``1/H`` write, zero in a dropped
+       or disabled record and when no estimate ran
 
 7.2 Quality means
 -----------------
@@ -387,7 +419,8 @@ never waits for FIFO space.
 
 The events are registered one-cycle pulses. ``record`` and the outcome bit
 of every outcome but ok pulse together, one cycle after the record enters
-the FIFO. ``missed`` pulses one cycle after its detection, and
+the FIFO (``est_failed`` for estimate failed). ``est_fallback`` pulses with
+``record`` when the record's ``est_fallback`` is set, whatever its outcome. ``missed`` pulses one cycle after its detection, and
 ``false_alarm`` pulses one cycle after its input or after a detection inside
 the packet being framed.
 
@@ -437,9 +470,9 @@ The latencies are listed below in ``clk`` cycles.
    * - Detection to a dropped or disabled record at the FIFO output
      - 3
 
-Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,321
-cells, of which 2,011 are registers and one is the clock gate
-(``sg13g2_slgcp_1``), in 170,738 um2, and meets 96 MHz with 0.005 ns of
+Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,391
+cells, of which 2,020 are registers and one is the clock gate
+(``sg13g2_slgcp_1``), in 171,768 um2, and meets 96 MHz with 0.02 ns of
 slack by the layout estimate. The critical paths run from the input ports
 under the unit constraints' 30 % input budget.
 
@@ -504,6 +537,14 @@ Both run the same scenarios, listed below.
    * - Disabled
      - Disable in mid-packet, a detection while disabled, and disable after
        and before the start reaches the framer
+   * - Estimate
+     - Fallback and failure alone in context 0 and in context 1 behind a
+       stalled packet of context 0. A header pass ahead of the last ``1/H``
+       beat, with a valid or failed header taken five cycles before a failed
+       estimate or in its cycle, and a valid header before a fallback. A
+       lost header before a failure, a lost data symbol in the cycle of a
+       failure, a fallback packet that overflows later, and a disable before
+       a failure and in its cycle
    * - Missed
      - Status port stalled until the FIFO and the owed records fill
    * - Tags
@@ -520,8 +561,10 @@ Both run the same scenarios, listed below.
        is otherwise idle, then taken one at a time with idle cycles between
 
 The testbench also checks the event counts against the records, the power
-outputs against the context state, and that no record leaves before its
-header result or channel estimate. A second instance with ``test_mode``
+outputs against the context state, that no record leaves before its header
+result or channel estimate, that ``ctx_state`` never shows a header result
+before ``chan_ready``, and that no LLR beat is offered for a packet whose
+estimate failed. A second instance with ``test_mode``
 high runs beside the unit on the same inputs, and every output of the two
 must be equal in every cycle of every scenario (the status data while
 valid). The packet clock must be stopped while the unit listens after reset
