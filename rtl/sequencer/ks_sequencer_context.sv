@@ -157,9 +157,15 @@ module ks_sequencer_context
   // ---------------------------------------------------------------------------
   logic     can_abort;
   logic     truncated;
+  logic     capture_lost;
   outcome_e abort_outcome;
 
   assign can_abort = live && !ctx.aborted;
+
+  // The framer drops the first window of a start that it cannot replay, so a
+  // packet with one full-pilot symbol then frames its header without a
+  // capture and can never be estimated.
+  assign capture_lost = beat_header && !capture_framed;
 
   // Framing that ends before the header, or short of the header's count. A
   // result that shows it aborts as it is taken, so that no unit sees the
@@ -176,6 +182,7 @@ module ks_sequencer_context
       if (lost_hit) abort_outcome = OUT_OVERFLOW;
       else if (est_failed) abort_outcome = OUT_EST_FAILED;
       else if (header_hit && !header_ok) abort_outcome = OUT_HEADER_ERROR;
+      else if (capture_lost) abort_outcome = OUT_DROPPED;
       else if (truncated) abort_outcome = OUT_TRUNCATED;
       else if (abort_timeout) abort_outcome = OUT_TIMEOUT;
       else if (abort_disabled) abort_outcome = OUT_DISABLED;
