@@ -228,6 +228,7 @@ module tb_sequencer;
     bit          early_header;
     int          est_wait;
     int          est_gap;
+    bit          lose_first;
     // Filled in by the models
     int          delivered;
     bit          result_seen;
@@ -501,6 +502,11 @@ module tb_sequencer;
     fr_index = 0;
     fr_end = 1'b0;
     fr_nsym = -1;
+    // A start that the framer cannot replay loses its first window
+    if (p.lose_first) begin
+      void'(framer_advance());
+      fr_count = START_DELAY + SYM_BEATS + SYM_GAP;
+    end
   endfunction
 
   // Next window of the packet, or the end
@@ -727,10 +733,13 @@ module tb_sequencer;
       quality       <= '0;
     end else begin
       quality_valid <= 1'b0;
-      // A header may go ahead of the last 1/H beat, as at N of 256 and more
-      if (!eq_freeze && eq_queue.size() != 0 && ctx_state[eq_queue[0].ctx].coef_ready
-          && (ctx_state[eq_queue[0].ctx].chan_ready
-              || (eq_queue[0].kind == SYM_HEADER && eq_queue[0].pkt.early_header))) begin
+      // A header may go ahead of the last 1/H beat, as at N of 256 and more,
+      // and an aborted context does not wait for its channel
+      if (!eq_freeze && eq_queue.size() != 0
+          && ((ctx_state[eq_queue[0].ctx].coef_ready
+               && (ctx_state[eq_queue[0].ctx].chan_ready
+                   || (eq_queue[0].kind == SYM_HEADER && eq_queue[0].pkt.early_header)))
+              || ctx_state[eq_queue[0].ctx].aborted)) begin
         eq_count++;
         if (eq_count == PASS_CYCLES) begin
           symbol s;
@@ -1528,6 +1537,23 @@ module tb_sequencer;
     settle();
   endtask
 
+  // A start that the framer could not replay: with one full-pilot symbol the
+  // capture is lost and the packet is dropped, with two it is received
+  task automatic scenario_lost_first();
+    packet p;
+    for (int two_fp = 0; two_fp < 2; two_fp++) begin
+      p            = new_packet();
+      p.hdr_nsym   = 4;
+      p.two_fp     = two_fp;
+      p.lose_first = 1'b1;
+      p.outcome    = two_fp ? OUT_OK : OUT_DROPPED;
+      detect(p);
+      settle();
+      if (p.capture_framed != two_fp) fail("lost first window not as intended");
+      if (two_fp && p.delivered != 4) fail("packet without its first window not received");
+    end
+  endtask
+
   task automatic scenario_missed();
     packet p;
     int    missed_before;
@@ -1742,6 +1768,7 @@ module tb_sequencer;
     scenario_dropped();
     scenario_disabled();
     scenario_estimate();
+    scenario_lost_first();
     scenario_missed();
     scenario_false_alarms();
     scenario_random(60);
