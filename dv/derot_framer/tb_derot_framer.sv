@@ -228,7 +228,7 @@ module tb_derot_framer;
   end
 
   // Replays of the delay line, one per start inside a window
-  localparam int REPLAYS = 5;
+  localparam int REPLAYS = 7;
 
   int     replays;
   longint last_replay;
@@ -236,6 +236,18 @@ module tb_derot_framer;
   always @(posedge clk) begin
     if (rst_n && longint'(u_dut.replay) > last_replay) replays++;
     last_replay = rst_n ? longint'(u_dut.replay) : 0;
+  end
+
+  // First windows that met a window being sent and could not be replayed
+  localparam int DROPPED_FIRSTS = 2;
+
+  int dropped_firsts;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_ctrl.first_window && u_dut.u_ctrl.emitting_q
+        && !u_dut.u_ctrl.replay_start) begin
+      dropped_firsts++;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -569,6 +581,40 @@ module tb_derot_framer;
     expect_packet(1, body_b, 2, cfo_word(1.6e6), 1'b0, 3);
     wait_idle();
 
+    // A second start inside a window at N = 512 before the framer is idle. The
+    // first replay of 126 beats stays in force, so the second start needs 252
+    // and cannot be replayed. Its first window is dropped with its descriptor,
+    // and the packet opens with its second full pilot or its header.
+    for (int two_fp = 0; two_fp < 2; two_fp++) begin
+      longint body_c;
+      int     header_k;
+      set_symbol(512, 64, 2);
+      load_packet(stamp + 600, 512, 64, 1'b0, 0.8e6, body);
+      while ((body - 2) % 4 != 0) body++;
+      cfo = cfo_word(0.8e6);
+      commands.push_back(start_command(body - 2 - 100, 0, body, cfo, 1'b0));
+      first  = window_start(body, 2, 2);
+      body_b = first + 16 + 2;
+      commands.push_back(start_command(taken_at(first + 4), 1, body_b, cfo_word(-1.2e6), 1'b0));
+      first    = window_start(body_b, 2, 1);
+      body_c   = first + 16 + 2;
+      header_k = two_fp ? 2 : 1;
+      commands.push_back(start_command(
+                         taken_at(first + 4) + 4 * 126, 0, body_c, cfo_word(2.1e6), two_fp));
+      commands.push_back(simple_command(
+                         taken_at(window_start(body_c, 2, header_k) + 40) + 4 * 126, CMD_NSYM, 1));
+      expect_packet(0, body, 2, cfo, 1'b0, 2);
+      expected[$].content = 1'b0;
+      expect_packet(1, body_b, 2, cfo_word(-1.2e6), 1'b0, 1);
+      expected[$].content = 1'b0;
+      expect_packet(0, body_c, 2, cfo_word(2.1e6), two_fp, header_k + 1, 0);
+      wait_idle();
+      if (u_dut.replay != '0) begin
+        $error("framer: replay of %0d beats left after framing ended", u_dut.replay);
+        errors++;
+      end
+    end
+
     // Two starts in a row at N = 64, each inside a window of the packet before.
     // The first replays 13 beats, so the second is taken 52 samples later in
     // input stamps, and the count follows both replays of 22 beats.
@@ -685,33 +731,34 @@ module tb_derot_framer;
   endtask
 
   initial begin
-    errors        = 0;
-    mismatches    = 0;
-    wake_left     = 0;
-    wake_cycle    = 0;
-    closed_cycles = 0;
-    since_start   = WAKE_AFTER_START;
-    corr_active   = 1'b0;
-    stamp         = 0;
-    windows_seen  = 0;
-    beats_seen    = 0;
-    worst_error   = 0.0;
-    saturated     = 0;
-    in_window     = 1'b0;
-    gate_starts   = 1'b0;
-    core_enable   = 1'b1;
-    in_valid      = 1'b0;
-    in_beat       = '0;
-    start         = 1'b0;
-    start_ctx     = '0;
-    start_det     = '0;
-    start_two_fp  = 1'b0;
-    stop          = 1'b0;
-    nsym_valid    = 1'b0;
-    nsym          = '0;
-    static_set    = '0;
-    replays       = 0;
-    last_replay   = 0;
+    errors         = 0;
+    mismatches     = 0;
+    wake_left      = 0;
+    wake_cycle     = 0;
+    closed_cycles  = 0;
+    since_start    = WAKE_AFTER_START;
+    corr_active    = 1'b0;
+    stamp          = 0;
+    windows_seen   = 0;
+    beats_seen     = 0;
+    worst_error    = 0.0;
+    saturated      = 0;
+    in_window      = 1'b0;
+    gate_starts    = 1'b0;
+    core_enable    = 1'b1;
+    in_valid       = 1'b0;
+    in_beat        = '0;
+    start          = 1'b0;
+    start_ctx      = '0;
+    start_det      = '0;
+    start_two_fp   = 1'b0;
+    stop           = 1'b0;
+    nsym_valid     = 1'b0;
+    nsym           = '0;
+    static_set     = '0;
+    replays        = 0;
+    last_replay    = 0;
+    dropped_firsts = 0;
     set_symbol(64, 16, 0);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -722,6 +769,10 @@ module tb_derot_framer;
 
     if (replays != REPLAYS) begin
       $error("framer: %0d replays of the delay line, want %0d", replays, REPLAYS);
+      errors++;
+    end
+    if (dropped_firsts != DROPPED_FIRSTS) begin
+      $error("framer: %0d first windows dropped, want %0d", dropped_firsts, DROPPED_FIRSTS);
       errors++;
     end
 
