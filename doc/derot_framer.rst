@@ -238,13 +238,25 @@ The samples of the old window after the new first window start are not
 meaningful. The sequencer only sends a start while framing when the header
 of the old packet is still pending, and then discards the old window.
 
-``R`` adds up over several such starts and returns to zero only when the
-framer is idle (no timeline, no window being sent and no start pending), at
-which point the stream skips forward to the normal delay. ``R`` is at most
-192 beats. At ``N`` = 512 a replay takes up to 130 beats, so a second start
-inside a window before the framer is idle cannot be replayed. Its first
-window is then not sent, though its descriptor is used up, and the packet
-opens with its second full-pilot symbol or its header.
+A replay takes ``N/4 - j + 2`` beats, where ``j = floor(W0 / 4) - floor(Ws /
+4)`` is the number of beats of the old window already sent, ``W0`` is the
+new first window start and ``Ws`` the first sample of the old window, both
+in the time stamps of the stream. ``R`` adds up over several such starts and
+returns to zero only when the framer is idle (no timeline, no window being
+sent and no start pending), at which point the stream skips forward to the
+normal delay.
+
+``R`` is at most 192 beats, the room that the line has beyond its start
+delay. A start whose replay would take ``R`` past 192 is not replayed. Its
+first window is not sent, though its descriptor is used up, and the packet
+opens with its second full-pilot symbol (``start_two_fp`` set) or its
+header, at the times that it would have without the conflict. At ``N`` =
+512 a replay takes up to 130 beats, so this can happen to the second such
+start before the framer is idle. At ``N`` = 256 it can happen to the third.
+The sequencer drops a packet with one full-pilot symbol that has lost its
+first window, because its capture is gone (``sequencer.rst`` Section 6). A
+packet with two is received from its second full-pilot symbol, which is its
+capture.
 
 5. NCO and derotation
 =====================
@@ -259,8 +271,8 @@ phase advances by four times the word every beat. Each lane is rotated by
 minus its phase rounded to a 16-bit binary angle. The CORDIC works on the
 14-bit samples with two more fraction bits, and the result is rounded to the
 nearest integer and saturated to the 14-bit range. The error against the
-exact rotation is at most 2 LSB, and 1.05 LSB was the worst seen in the unit
-test.
+exact rotation is at most 2 LSB, and 1.09 LSB was the worst seen in the unit
+test (``make test-derot_framer``).
 
 6. Latency
 ==========
@@ -324,6 +336,13 @@ before each, taking ``corr_active`` from the synchronizer.
        and twice in a row at ``N`` 64, each opened with its first full
        pilot after a replay (four replays counted), and a new first window
        in a prefix
+   * - Second start at ``N`` 512
+     - A start 16 samples into a window (a replay of 126 beats), then a
+       second start 16 samples into the header window of the new packet,
+       once with one and once with two full-pilot symbols. The second
+       packet's first window is not sent and it opens with its header or
+       its second full pilot (two dropped first windows counted), and the
+       replay returns to zero afterwards
    * - No count
      - Framing ends after data symbol 255
    * - Saturation

@@ -676,8 +676,17 @@ Each error case and its action is listed below.
      - As for overflow, record with timeout.
    * - New confirmation or power step while the header is pending
      - Framing ends and acquisition restarts, and the new packet's framing
-       opens with its first full-pilot symbol. If the header then shows a
-       longer packet, abort with truncated.
+       opens with its first full-pilot symbol (see the next row for an
+       exception). If the header then shows a longer packet, abort with
+       truncated.
+   * - New confirmation while the header is pending, whose first window
+       the framer cannot replay (``derot_framer.rst`` Section 4.1, possible
+       from the second such confirmation before framing goes idle at ``N``
+       = 512 and from the third at ``N`` = 256)
+     - The first full-pilot window is not framed. With one full-pilot
+       symbol the packet is aborted before any LLR leaves, with no abort
+       beat, record with dropped, ``flags`` and ``nsym`` zero. With two it
+       is received from its second full-pilot symbol.
    * - Both contexts busy, or the estimator busy, at a confirmation
      - Record with dropped, packet not processed.
    * - Reception disabled
@@ -711,8 +720,8 @@ follows.
    * - ``AGC_EN`` cleared in the cycle of an AGC step
      - ``rf_gain`` takes ``FE_GAIN.GAIN`` in the next cycle
    * - Header result before the estimate result of the same packet
-     - The header ends framing as usual, but no data LLR leaves until the
-       estimate result is in
+     - The header's ``nsym`` ends framing at once, but no data LLR leaves
+       until the estimate result is in
    * - Failed estimate after another abort of the same packet (overflow,
        header error, truncation, timeout, disable)
      - The first abort keeps its outcome, and the record carries the header

@@ -324,6 +324,11 @@ abort of the packet being framed also stops the framer.
      - ``failed`` on the context's last ``1/H`` write
    * - Header error
      - An invalid header result
+   * - Dropped
+     - The ``eop`` of the header before that of the capture. The framer
+       leaves out the first window of a start that it cannot replay
+       (``derot_framer.rst`` Section 4.1), and with one full-pilot symbol
+       that window is the capture, so the packet cannot be estimated.
    * - Truncated
      - Framing ended before the header, or a valid header with ``nsym``
        above ``last_framed`` after framing ended. A result that shows the
@@ -537,6 +542,9 @@ Both run the same scenarios, listed below.
    * - Disabled
      - Disable in mid-packet, a detection while disabled, and disable after
        and before the start reaches the framer
+   * - Lost first window
+     - The framer leaves out the first window, with one full-pilot symbol
+       (dropped) and with two (ok, all data symbols delivered)
    * - Estimate
      - Fallback and failure alone in context 0 and in context 1 behind a
        stalled packet of context 0. A header pass ahead of the last ``1/H``
