@@ -475,9 +475,9 @@ The latencies are listed below in ``clk`` cycles.
    * - Detection to a dropped or disabled record at the FIFO output
      - 3
 
-Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,391
+Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,449
 cells, of which 2,020 are registers and one is the clock gate
-(``sg13g2_slgcp_1``), in 171,768 um2, and meets 96 MHz with 0.02 ns of
+(``sg13g2_slgcp_1``), in 172,162 um2, and meets 96 MHz with 0.05 ns of
 slack by the layout estimate. The critical paths run from the input ports
 under the unit constraints' 30 % input budget.
 
