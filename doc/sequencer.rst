@@ -551,8 +551,9 @@ Both run the same scenarios, listed below.
        beat, with a valid or failed header taken five cycles before a failed
        estimate or in its cycle, and a valid header before a fallback. A
        lost header before a failure, a lost data symbol in the cycle of a
-       failure, a fallback packet that overflows later, and a disable before
-       a failure and in its cycle
+       failure, a fallback packet that overflows later, a timeout while a
+       failing estimate is late after the header has passed, and a disable
+       before a failure and in its cycle
    * - Missed
      - Status port stalled until the FIFO and the owed records fill
    * - Tags

@@ -1514,6 +1514,19 @@ module tb_sequencer;
     detect(first);
     settle();
 
+    // Timed out while the estimate is late, after the header has passed
+    set_timeout(60);
+    first              = new_packet();
+    first.hdr_nsym     = 2;
+    first.early_header = 1'b1;
+    first.est_wait     = EST_AFTER_HEADER;
+    first.est_gap      = 200;
+    first.est_failed   = 1'b1;
+    first.outcome      = OUT_TIMEOUT;
+    detect(first);
+    settle();
+    set_timeout(0);
+
     // Disabled before the failure, and in its cycle
     first            = new_packet();
     first.hdr_nsym   = 4;
