@@ -425,9 +425,10 @@ never waits for FIFO space.
 The events are registered one-cycle pulses. ``record`` and the outcome bit
 of every outcome but ok pulse together, one cycle after the record enters
 the FIFO (``est_failed`` for estimate failed). ``est_fallback`` pulses with
-``record`` when the record's ``est_fallback`` is set, whatever its outcome. ``missed`` pulses one cycle after its detection, and
-``false_alarm`` pulses one cycle after its input or after a detection inside
-the packet being framed.
+``record`` when the record's ``est_fallback`` is set, whatever its outcome.
+``missed`` pulses one cycle after its detection, and ``false_alarm`` pulses
+one cycle after its input or after a detection inside the packet being
+framed.
 
 8. Power outputs
 ================
@@ -548,8 +549,8 @@ Both run the same scenarios, listed below.
    * - Estimate
      - Fallback and failure alone in context 0 and in context 1 behind a
        stalled packet of context 0. A header pass ahead of the last ``1/H``
-       beat, with a valid or failed header taken five cycles before a failed
-       estimate or in its cycle, and a valid header before a fallback. A
+       beat, with a valid or invalid header taken five cycles before a
+       failed estimate or in its cycle, and a valid header before a fallback. A
        lost header before a failure, a lost data symbol in the cycle of a
        failure, a fallback packet that overflows later, a timeout while a
        failing estimate is late after the header has passed, and a disable
@@ -573,10 +574,9 @@ The testbench also checks the event counts against the records, the power
 outputs against the context state, that no record leaves before its header
 result or channel estimate, that ``ctx_state`` never shows a header result
 before ``chan_ready``, and that no LLR beat is offered for a packet whose
-estimate failed. A second instance with ``test_mode``
-high runs beside the unit on the same inputs, and every output of the two
-must be equal in every cycle of every scenario (the status data while
-valid). The packet clock must be stopped while the unit listens after reset
+estimate failed. A second instance with ``test_mode`` high runs beside the
+unit on the same inputs, and every output of the two must be equal in every
+cycle of every scenario (the status data while valid). The packet clock must be stopped while the unit listens after reset
 and after the scenarios. The unit's assertions check that no register of the
 packet domain changes in a cycle after ``packet_en`` was low, in both
 instances, and the proof of ``formal.rst`` checks the same in the ungated
