@@ -717,6 +717,77 @@ reset value and discards every packet in flight without a record. While
 accepted (``pready`` low). The first APB access and the first sample beat in
 the cycle after that are handled normally.
 
+8.1 Estimate checks
+-------------------
+
+The joint estimator checks every estimate before it writes the last
+reciprocal. ``M_rr`` is the reduced system of *Kinsale-OFDM receiver:
+algorithm*, Section 3.5, and its pivots are those of its ``LDL^H``
+factorization with the unknowns in ascending order of ``q``. The checks are
+given in the following table.
+
+.. list-table:: Estimate checks
+   :header-rows: 1
+   :widths: 16 54 10 20
+
+   * - Check
+     - Rule
+     - ``Q``
+     - Flag
+   * - Pivot
+     - A pivot of ``M_rr`` is zero or negative, or under 1/16 of the
+       largest diagonal entry of ``M_rr``
+     - 2, 4
+     - ``fallback``
+   * - Component bound
+     - The real or imaginary part of an off-centre component, rounded to
+       its 19-bit Q2.16 format, is at a limit of that format (-4 or
+       4 - 2^-16)
+     - 2, 4
+     - ``fallback``
+   * - Symbol energy
+     - The mean of ``I^2 + Q^2`` over the ``N`` window samples of the
+       full-pilot symbol (front-end output, Section 6) is under 16 LSB^2
+     - 0, 2, 4
+     - ``failed``
+   * - Channel energy
+     - The mean of ``|H_k|^2`` over the occupied subcarriers (every
+       subcarrier that the occupied table does not mark null) is under 16,
+       in FFT units of the full-pilot symbol
+     - 0, 2, 4
+     - ``failed``
+
+After a fallback the estimator uses the unit centre component
+(``p_0 = 1``, every other component 0), so the channel is
+``h(t) = V_0(t)``, the least-squares channel of the unshifted products. The
+coefficients, reciprocals and CSI of the packet come from that channel, and
+the channel-energy check applies to it.
+
+Both flags are carried in ``inv_wr.est`` with the reciprocal beat that has
+``last`` set, and are zero on every other beat. Either flag or both can be
+set. A failed estimate still writes every coefficient and reciprocal, and
+the packet is then aborted before any LLR leaves (Section 8).
+
+The limits were chosen as follows.
+
+* In a healthy system the diagonal entries of ``M_rr`` are close to
+  ``(1 - L'/N)`` times the symbol energy and the others are near
+  ``1/sqrt(N)`` of it, because the full-pilot codes decorrelate the shifted
+  products, so every pivot stays close to its diagonal entry. A component whose products hold the channel, as when the symbol
+  is received one subcarrier off, leaves a pivot near ``1/(1 + SNR)`` of
+  its diagonal entry. The check is relative, so the level of the packet
+  does not move it.
+* The off-centre components of phase noise are far below 1 in magnitude,
+  so a component at the limit of its format carries no estimate.
+* 16 LSB^2 is a sample rms of 4 LSB, 45 dB under the AGC's default
+  target.
+* 16 FFT units^2 is a channel rms of 4 FFT units, 12 dB above the level of
+  about one FFT unit under which the reciprocal's mantissa saturates.
+
+The comparisons are made on the estimator's fixed-point values, so a value
+within 1 % of its limit can give either outcome. The model of a
+verification case must keep its values outside that band.
+
 9. Timing targets
 =================
 
