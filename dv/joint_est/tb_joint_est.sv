@@ -27,6 +27,15 @@ module tb_joint_est;
   // floor near 1e-4 on the off-centre components and near -60 dB on the channel
   localparam real INVARIANT_PBAR = 1.0e-3;
   localparam real INVARIANT_NMSE_DB = -50.0;
+  // Estimate checks of the interface specification, Section 8.1, and the
+  // band around each limit in which either outcome is allowed
+  localparam real PIVOT_FRACTION = 1.0 / 16.0;
+  localparam real COMPONENT_BOUND = 4.0;
+  localparam real SYMBOL_FLOOR = 16.0;
+  localparam real CHANNEL_FLOOR = 16.0;
+  localparam real LIMIT_BAND = 0.01;
+  // Window sample amplitude of the usual case
+  localparam real AMPLITUDE = 340.0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -101,6 +110,11 @@ module tb_joint_est;
     int       budget;
     bit       invariant;
     bit       intruder;
+    real      amplitude;
+    bit       zero_symbol;
+    int       bin_offset;
+    real      tone;
+    bit       flags_only;
   } case_t;
 
   // ---------------------------------------------------------------------------
@@ -179,19 +193,23 @@ module tb_joint_est;
   // Symbol and model state
   // ---------------------------------------------------------------------------
   int    size;
-  cplx_t twiddle         [];
-  cplx_t channel         [];
-  cplx_t true_response   [];
-  int    window_sample_re[];
-  int    window_sample_im[];
-  int    bin_re          [];
-  int    bin_im          [];
+  cplx_t twiddle           [];
+  cplx_t channel           [];
+  cplx_t true_response     [];
+  int    window_sample_re  [];
+  int    window_sample_im  [];
+  int    bin_re            [];
+  int    bin_im            [];
   int    exponent;
 
-  cplx_t model_pbar      [5 ];
-  cplx_t model_taps      [];
-  cplx_t model_h         [];
+  cplx_t model_pbar        [5 ];
+  cplx_t model_taps        [];
+  cplx_t model_h           [];
   real   model_energy;
+  bit    model_fallback;
+  bit    model_failed;
+  bit    model_near_limit;
+  real   model_pivot_ratio;
 
   // exp(-j 2 pi i / N)
   function automatic cplx_t w_n(int i);
@@ -256,7 +274,7 @@ module tb_joint_est;
     end
 
     // Circular convolution over the window, receiver phase noise, noise
-    amplitude = 340.0;
+    amplitude = c.zero_symbol ? 0.0 : c.amplitude;
     received  = new[size];
     phase     = c.pn_bandwidth > 0.0 ? 2.0 * PI * real'($urandom_range(999)) / 1000.0 : 0.0;
     for (int n = 0; n < size; n++) begin
@@ -269,6 +287,11 @@ module tb_joint_est;
       received[n] = cscale(cmul(acc, cx($cos(phase), $sin(phase))), amplitude);
     end
     noise = c.noiseless ? 0.0 : amplitude / $sqrt(2.0) * $pow(10.0, -c.snr_db / 20.0);
+
+    // A tone at N/2, in the middle of the null subcarriers, instead of the symbol
+    if (c.tone > 0.0) begin
+      for (int n = 0; n < size; n++) received[n] = cx(n % 2 == 0 ? c.tone : -c.tone, 0.0);
+    end
 
     // Window samples as the framer delivers them
     window_sample_re = new[size];
@@ -305,6 +328,20 @@ module tb_joint_est;
       if (bin_im[k] < -32768) bin_im[k] = -32768;
       power += real'(bin_re[k]) ** 2 + real'(bin_im[k]) ** 2;
     end
+    // A symbol received a whole subcarrier off
+    if (c.bin_offset != 0) begin
+      int moved_re[];
+      int moved_im[];
+      moved_re = new[size];
+      moved_im = new[size];
+      for (int k = 0; k < size; k++) begin
+        moved_re[k] = bin_re[((k-c.bin_offset)%size+size)%size];
+        moved_im[k] = bin_im[((k-c.bin_offset)%size+size)%size];
+      end
+      bin_re = moved_re;
+      bin_im = moved_im;
+    end
+
     // The true response in FFT units, for the cases without phase noise
     for (int k = 0; k < size; k++) begin
       true_response[k] = cscale(
@@ -361,31 +398,65 @@ module tb_joint_est;
       end
     end
 
-    // Reduced system M_rr pbar_r = -m_r0 by Gaussian elimination
+    // Reduced system M_rr pbar_r = -m_r0 by Gaussian elimination, whose
+    // pivots are those of LDL^H in the order of the unknowns
     for (int i = 0; i < 5; i++) model_pbar[i] = cx(0.0, 0.0);
-    model_pbar[2] = cx(1.0, 0.0);
+    model_pbar[2]     = cx(1.0, 0.0);
+    model_fallback    = 1'b0;
+    model_failed      = 1'b0;
+    model_near_limit  = 1'b0;
+    model_pivot_ratio = 1.0;
     if (c.qhalf > 0) begin
-      int r;
+      int  r;
+      real diagonal_max;
+      real limit;
       r = 0;
       for (int qi = 0; qi < count; qi++) if (qi != c.qhalf) rows[r++] = qi;
       for (int i = 0; i < r; i++) begin
         for (int j = 0; j < r; j++) a[i][j] = m[rows[i]][rows[j]];
         a[i][r] = cscale(m[rows[i]][c.qhalf], -1.0);
       end
-      for (int col = 0; col < r; col++) begin
+      diagonal_max = a[0][0].re;
+      for (int i = 1; i < r; i++) if (a[i][i].re > diagonal_max) diagonal_max = a[i][i].re;
+      limit = PIVOT_FRACTION * diagonal_max;
+      for (int col = 0; col < r && !model_fallback; col++) begin
+        if (diagonal_max > 0.0 && a[col][col].re / diagonal_max < model_pivot_ratio) begin
+          model_pivot_ratio = a[col][col].re / diagonal_max;
+        end
+        if (a[col][col].re <= 0.0 || a[col][col].re < limit) begin
+          model_fallback = 1'b1;
+          if (a[col][col].re > limit * (1.0 - LIMIT_BAND)) model_near_limit = 1'b1;
+          break;
+        end
+        if (a[col][col].re < limit * (1.0 + LIMIT_BAND)) model_near_limit = 1'b1;
         for (int row = col + 1; row < r; row++) begin
           cplx_t f;
           f = cdiv(a[row][col], a[col][col]);
           for (int j = col; j <= r; j++) a[row][j] = csub(a[row][j], cmul(f, a[col][j]));
         end
       end
-      for (int i = r - 1; i >= 0; i--) begin
+      for (int i = r - 1; i >= 0 && !model_fallback; i--) begin
         cplx_t acc;
         acc = a[i][r];
         for (int j = i + 1; j < r; j++) begin
           acc = csub(acc, cmul(a[i][j], model_pbar[rows[j]-c.qhalf+2]));
         end
         model_pbar[rows[i]-c.qhalf+2] = cdiv(acc, a[i][i]);
+      end
+      for (int qi = 0; qi < 5 && !model_fallback; qi++) begin
+        real largest;
+        if (qi == 2) continue;
+        largest = $sqrt(model_pbar[qi].re ** 2);
+        if ($sqrt(model_pbar[qi].im ** 2) > largest) largest = $sqrt(model_pbar[qi].im ** 2);
+        if (largest >= COMPONENT_BOUND) model_fallback = 1'b1;
+        if (largest > COMPONENT_BOUND * (1.0 - LIMIT_BAND)
+            && largest < COMPONENT_BOUND * (1.0 + LIMIT_BAND)) begin
+          model_near_limit = 1'b1;
+        end
+      end
+      if (model_fallback) begin
+        for (int i = 0; i < 5; i++) model_pbar[i] = cx(0.0, 0.0);
+        model_pbar[2] = cx(1.0, 0.0);
       end
     end
 
@@ -405,6 +476,41 @@ module tb_joint_est;
       for (int t = 0; t < window; t++) begin
         model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * t)));
       end
+    end
+
+    // Energy floors of the symbol and of the channel over the occupied
+    // subcarriers
+    begin
+      real symbol_mean;
+      real channel_mean;
+      int  occupied;
+      symbol_mean = 0.0;
+      for (int n = 0; n < size; n++) begin
+        symbol_mean += real'(window_sample_re[n]) ** 2 + real'(window_sample_im[n]) ** 2;
+      end
+      symbol_mean /= size;
+      channel_mean = 0.0;
+      occupied = 0;
+      for (int k = 0; k < size; k++) begin
+        if (occ_table[k].kind == SC_NULL) continue;
+        channel_mean += cabs2(model_h[k]);
+        occupied++;
+      end
+      channel_mean /= occupied;
+      model_failed = symbol_mean < SYMBOL_FLOOR || channel_mean < CHANNEL_FLOOR;
+      if (symbol_mean > SYMBOL_FLOOR * (1.0 - LIMIT_BAND)
+          && symbol_mean < SYMBOL_FLOOR * (1.0 + LIMIT_BAND)) begin
+        model_near_limit = 1'b1;
+      end
+      if (channel_mean > CHANNEL_FLOOR * (1.0 - LIMIT_BAND)
+          && channel_mean < CHANNEL_FLOOR * (1.0 + LIMIT_BAND)) begin
+        model_near_limit = 1'b1;
+      end
+      $display("  model: smallest pivot %0.3f of the largest diagonal entry, fallback %0b",
+               model_pivot_ratio, model_fallback);
+      $display(
+        "  model: mean sample power %0.1f LSB^2, mean channel power %0.1f FFT units^2, failed %0b",
+        symbol_mean, channel_mean, model_failed);
     end
   endtask
 
@@ -577,8 +683,10 @@ module tb_joint_est;
     real   rms;
     cplx_t dut_h [];
     int    case_errors;
+    bit    values;
 
     case_errors = 0;
+    values      = !model_failed && !c.flags_only;
 
     // Components
     worst_pbar  = 0.0;
@@ -637,8 +745,9 @@ module tb_joint_est;
       end
       expected = cconj(cmul(model_h[k], qpsk(pilot_table[p].value)));
       difference = $sqrt(cabs2(csub(cx(real'(coefs[i].coef.i), real'(coefs[i].coef.q)), expected)));
+      if (model_failed) continue;
       if (difference > worst_coef) worst_coef = difference;
-      if (difference > COEF_FLOOR + COEF_RELATIVE * rms) begin
+      if (values && difference > COEF_FLOOR + COEF_RELATIVE * rms) begin
         $error("%s: pilot %0d at %0d: (%0d, %0d), model (%0.2f, %0.2f)", c.name, p, k,
                coefs[i].coef.i, coefs[i].coef.q, expected.re, expected.im);
         case_errors++;
@@ -663,6 +772,24 @@ module tb_joint_est;
                inverses[j].last);
         case_errors++;
       end
+
+      // Estimate flags on the last beat only
+      if (!inverses[j].last && inverses[j].est != '0) begin
+        $error("%s: reciprocal beat %0d carries flags %b before the last", c.name, j,
+               inverses[j].est);
+        case_errors++;
+      end
+      if (inverses[j].last) begin
+        $display("  flags: fallback %0b, failed %0b (model %0b, %0b%s)", inverses[j].est.fallback,
+                 inverses[j].est.failed, model_fallback, model_failed,
+                 model_near_limit ? ", near a limit" : "");
+        if (!model_near_limit && (inverses[j].est.fallback != model_fallback
+            || inverses[j].est.failed != model_failed)) begin
+          $error("%s: flags fallback %0b, failed %0b, the model gives %0b, %0b", c.name,
+                 inverses[j].est.fallback, inverses[j].est.failed, model_fallback, model_failed);
+          case_errors++;
+        end
+      end
       for (int l = 0; l < LANES; l++) begin
         int          k;
         chan_entry_t entry;
@@ -680,6 +807,7 @@ module tb_joint_est;
           end
           continue;
         end
+        if (model_failed) continue;
         inverse = cscale(
           cx(
             real'(entry.inv.mant.i), real'(entry.inv.mant.q)
@@ -692,19 +820,20 @@ module tb_joint_est;
         reference_energy += cabs2(model_h[k]);
         relative = $sqrt(cabs2(csub(dut_h[k], model_h[k]))) / rms;
         if (relative > worst_inverse) worst_inverse = relative;
-        if (relative > CHANNEL_POINT) begin
+        if (values && relative > CHANNEL_POINT) begin
           $error("%s: H(%0d) from 1/H off by %g of the rms", c.name, k, relative);
           case_errors++;
         end
         magnitude = $sqrt(real'(entry.inv.mant.i) ** 2 + real'(entry.inv.mant.q) ** 2);
-        if (entry.inv.shift != '0 && entry.inv.shift != '1 && (magnitude < 8192.0 || magnitude > 32768.0 * 1.0001)) begin
+        if (values && entry.inv.shift != '0 && entry.inv.shift != '1
+            && (magnitude < 8192.0 || magnitude > 32768.0 * 1.0001)) begin
           $error("%s: 1/H(%0d) mantissa magnitude %0.1f outside [2^13, 2^15)", c.name, k,
                  magnitude);
           case_errors++;
         end
         weight = cabs2(model_h[k]) / model_energy;
         if (weight * 4096.0 >= 65535.0) begin
-          if (entry.csi != 16'hffff) begin
+          if (values && entry.csi != 16'hffff) begin
             $error("%s: CSI(%0d) %0d, expected saturation", c.name, k, entry.csi);
             case_errors++;
           end
@@ -713,7 +842,7 @@ module tb_joint_est;
           difference = real'(entry.csi) - weight * 4096.0;
           if (difference < 0.0) difference = -difference;
           if (difference / 4096.0 > worst_csi) worst_csi = difference / 4096.0;
-          if (difference > CSI_FLOOR + CSI_RELATIVE * weight * 4096.0) begin
+          if (values && difference > CSI_FLOOR + CSI_RELATIVE * weight * 4096.0) begin
             $error("%s: CSI(%0d) %0d, model %0.1f", c.name, k, entry.csi, weight * 4096.0);
             case_errors++;
           end
@@ -731,12 +860,12 @@ module tb_joint_est;
     if (c.pn_bandwidth == 0.0) begin
       $display("  channel vs the true channel %0.1f dB", db(true_error / reference_energy));
     end
-    if (db(error_energy / reference_energy) > CHANNEL_NMSE_DB) begin
+    if (values && db(error_energy / reference_energy) > CHANNEL_NMSE_DB) begin
       $error("%s: channel error %0.1f dB against the model", c.name, db(
              error_energy / reference_energy));
       case_errors++;
     end
-    if (c.invariant && db(true_error / reference_energy) > INVARIANT_NMSE_DB) begin
+    if (values && c.invariant && db(true_error / reference_energy) > INVARIANT_NMSE_DB) begin
       $error("%s: channel error %0.1f dB against the true channel", c.name, db(
              true_error / reference_energy));
       case_errors++;
@@ -891,12 +1020,18 @@ module tb_joint_est;
     c.budget       = 0;
     c.invariant    = 1'b0;
     c.intruder     = 1'b0;
+    c.amplitude    = AMPLITUDE;
+    c.zero_symbol  = 1'b0;
+    c.bin_offset   = 0;
+    c.tone         = 0.0;
+    c.flags_only   = 1'b0;
     return c;
   endfunction
 
   initial begin
     case_t c;
     int    seed;
+    string test;
 
     errors       = 0;
     budget_rows  = 0;
@@ -920,108 +1055,162 @@ module tb_joint_est;
     rst_n = 1'b1;
     idle(4);
 
-    // Flat channel without phase noise or noise, guard bands
-    c = base_case("invariant N=64", 6, 16, 16, 0, 2);
-    c.channel = CHANNEL_FLAT;
-    c.pn_bandwidth = 0.0;
-    c.noiseless = 1'b1;
-    c.invariant = 1'b1;
-    run_case(c, 1'b0);
+    if (!$value$plusargs("test=%s", test)) test = "estimate";
 
-    c = base_case("invariant N=512", 9, 64, 48, 16, 1);
-    c.channel = CHANNEL_FLAT;
-    c.pn_bandwidth = 0.0;
-    c.noiseless = 1'b1;
-    c.invariant = 1'b1;
-    run_case(c, 1'b0);
+    // Estimate checks
+    if (test == "checks") begin
+      // A full-pilot symbol of zeros fails at every Q
+      for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+        c = base_case($sformatf("zero symbol Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
+        c.zero_symbol = 1'b1;
+        run_case(c, 1'b0);
+      end
 
-    // Back-off with a channel of exactly L taps, no noise
-    c = base_case("backoff Q=0", 6, 16, 8, 2, 0);
-    c.channel = CHANNEL_EXACT;
-    c.pn_bandwidth = 0.0;
-    c.noiseless = 1'b1;
-    c.invariant = 1'b1;
-    run_case(c, 1'b0);
+      // A symbol of about 9 and about 25 LSB^2, either side of its floor, with
+      // a channel well over its own. At this level the value limits, which
+      // are set for the usual level, do not apply, so only the flags and the
+      // writes are checked.
+      c = base_case("symbol under its floor", 9, 64, 48, 16, 0);
+      c.amplitude = 3.0;
+      c.flags_only = 1'b1;
+      run_case(c, 1'b0);
+      c = base_case("symbol over its floor", 9, 64, 48, 16, 0);
+      c.amplitude = 5.0;
+      c.flags_only = 1'b1;
+      run_case(c, 1'b0);
 
-    c = base_case("backoff Q=2", 8, 64, 20, 12, 1);
-    c.channel = CHANNEL_EXACT;
-    c.pn_bandwidth = 0.0;
-    c.noiseless = 1'b1;
-    c.invariant = 1'b1;
-    run_case(c, 1'b0);
+      // A tone among the null subcarriers passes the symbol floor, but leaves
+      // the channel over the occupied subcarriers under its floor
+      for (int qhalf = 0; qhalf <= 1; qhalf++) begin
+        c = base_case($sformatf("null-band tone Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
+        c.tone = 8.0;
+        c.noiseless = 1'b1;
+        run_case(c, 1'b0);
+      end
 
-    // Budget rows
-    c = base_case("budget N=512 Q=2", 9, 64, 48, 16, 1);
-    c.budget = 320;
-    run_case(c, 1'b0);
+      // A healthy packet 12 dB weaker trips neither check
+      for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+        c = base_case($sformatf("12 dB weaker Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
+        c.amplitude = AMPLITUDE / 4.0;
+        run_case(c, 1'b0);
+      end
+    end
 
-    c = base_case("budget N=512 Q=4", 9, 128, 100, 28, 2);
-    c.budget = 750;
-    c.pilots = 32;
-    run_case(c, 1'b0);
+    if (test == "offset") begin
+      // A symbol received one subcarrier off makes an ill-conditioned system
+      c = base_case("one subcarrier off Q=2", 9, 64, 48, 16, 1);
+      c.bin_offset = 1;
+      run_case(c, 1'b0);
 
-    c = base_case("budget N=64 Q=4", 6, 16, 12, 4, 2);
-    c.budget = 200;
-    run_case(c, 1'b0);
-
-    // The setting that sizes the unit: what the first data symbol can afford
-    c = base_case("budget N=512 Q=4 L'=64", 9, 64, 48, 16, 2);
-    c.budget = 360;
-    c.pilots = 32;
-    run_case(c, 1'b0);
-
-    // Every pilot in the last class, which leaves 352 cycles with the longer
-    // CPE of 32 pilots
-    c = base_case("budget N=512 Q=4 L'=64 pilots in one class", 9, 64, 8, 56, 2);
-    c.budget = 352;
-    c.pilots = 32;
-    c.guard = 1'b0;
-    c.pilot_first = 7;
-    c.pilot_stride = 16;
-    run_case(c, 1'b0);
-
-    c = base_case("budget N=64 Q=4 pilots in one class", 6, 16, 12, 4, 2);
-    c.budget = 200;
-    c.pilots = 16;
-    c.guard = 1'b0;
-    c.pilot_first = 1;
-    c.pilot_stride = 2;
-    run_case(c, 1'b0);
-
-    // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols
-    c = base_case("Q=0 N=256", 8, 32, 24, 4, 0);
-    run_case(c, 1'b1);
-
-    c = base_case("Q=2 N=128 two symbols", 7, 32, 10, 6, 1);
-    c.two_fp = 1'b1;
-    c.ctx = 1;
-    c.pn_bandwidth = 100.0e3;
-    c.guard = 1'b0;
-    c.intruder = 1'b1;
-    run_case(c, 1'b1);
-
-    // Reset during the projections and during the reciprocal stream
-    c = base_case("reset", 9, 64, 48, 16, 1);
-    run_reset(c, 40);
-    c = base_case("reset late", 6, 16, 12, 4, 2);
-    run_reset(c, 270);
-
-    // Random settings on the fixed seed
-    for (int r = 0; r < 3; r++) begin
-      int log2n;
-      int prefix;
-      int taps;
-      int backoff;
-      log2n = $urandom_range(9, 6);
-      prefix = (1 << log2n) / ($urandom_range(1) != 0 ? 4 : 8);
-      taps = $urandom_range(prefix, 1);
-      backoff = $urandom_range(prefix - taps, 0);
-      c = base_case($sformatf("random %0d", r), log2n, prefix, taps, backoff, $urandom_range(2));
-      c.pilots = $urandom_range(log2n == 6 ? 12 : 32, 4);
-      c.pn_bandwidth = real'($urandom_range(100)) * 1.0e3;
-      c.snr_db = real'($urandom_range(40, 20));
-      c.guard = $urandom_range(1) != 0;
+      c = base_case("one subcarrier off Q=4", 8, 32, 20, 8, 2);
+      c.bin_offset = -1;
       run_case(c, 1'b1);
+    end
+
+    if (test == "estimate") begin
+      // Flat channel without phase noise or noise, guard bands
+      c = base_case("invariant N=64", 6, 16, 16, 0, 2);
+      c.channel = CHANNEL_FLAT;
+      c.pn_bandwidth = 0.0;
+      c.noiseless = 1'b1;
+      c.invariant = 1'b1;
+      run_case(c, 1'b0);
+
+      c = base_case("invariant N=512", 9, 64, 48, 16, 1);
+      c.channel = CHANNEL_FLAT;
+      c.pn_bandwidth = 0.0;
+      c.noiseless = 1'b1;
+      c.invariant = 1'b1;
+      run_case(c, 1'b0);
+
+      // Back-off with a channel of exactly L taps, no noise
+      c = base_case("backoff Q=0", 6, 16, 8, 2, 0);
+      c.channel = CHANNEL_EXACT;
+      c.pn_bandwidth = 0.0;
+      c.noiseless = 1'b1;
+      c.invariant = 1'b1;
+      run_case(c, 1'b0);
+
+      c = base_case("backoff Q=2", 8, 64, 20, 12, 1);
+      c.channel = CHANNEL_EXACT;
+      c.pn_bandwidth = 0.0;
+      c.noiseless = 1'b1;
+      c.invariant = 1'b1;
+      run_case(c, 1'b0);
+
+      // Budget rows
+      c = base_case("budget N=512 Q=2", 9, 64, 48, 16, 1);
+      c.budget = 320;
+      run_case(c, 1'b0);
+
+      c = base_case("budget N=512 Q=4", 9, 128, 100, 28, 2);
+      c.budget = 750;
+      c.pilots = 32;
+      run_case(c, 1'b0);
+
+      c = base_case("budget N=64 Q=4", 6, 16, 12, 4, 2);
+      c.budget = 200;
+      run_case(c, 1'b0);
+
+      // The setting that sizes the unit: what the first data symbol can afford
+      c = base_case("budget N=512 Q=4 L'=64", 9, 64, 48, 16, 2);
+      c.budget = 360;
+      c.pilots = 32;
+      run_case(c, 1'b0);
+
+      // Every pilot in the last class, which leaves 352 cycles with the longer
+      // CPE of 32 pilots
+      c = base_case("budget N=512 Q=4 L'=64 pilots in one class", 9, 64, 8, 56, 2);
+      c.budget = 352;
+      c.pilots = 32;
+      c.guard = 1'b0;
+      c.pilot_first = 7;
+      c.pilot_stride = 16;
+      run_case(c, 1'b0);
+
+      c = base_case("budget N=64 Q=4 pilots in one class", 6, 16, 12, 4, 2);
+      c.budget = 200;
+      c.pilots = 16;
+      c.guard = 1'b0;
+      c.pilot_first = 1;
+      c.pilot_stride = 2;
+      run_case(c, 1'b0);
+
+      // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols
+      c = base_case("Q=0 N=256", 8, 32, 24, 4, 0);
+      run_case(c, 1'b1);
+
+      c = base_case("Q=2 N=128 two symbols", 7, 32, 10, 6, 1);
+      c.two_fp = 1'b1;
+      c.ctx = 1;
+      c.pn_bandwidth = 100.0e3;
+      c.guard = 1'b0;
+      c.intruder = 1'b1;
+      run_case(c, 1'b1);
+
+      // Reset during the projections and during the reciprocal stream
+      c = base_case("reset", 9, 64, 48, 16, 1);
+      run_reset(c, 40);
+      c = base_case("reset late", 6, 16, 12, 4, 2);
+      run_reset(c, 270);
+
+      // Random settings on the fixed seed
+      for (int r = 0; r < 3; r++) begin
+        int log2n;
+        int prefix;
+        int taps;
+        int backoff;
+        log2n = $urandom_range(9, 6);
+        prefix = (1 << log2n) / ($urandom_range(1) != 0 ? 4 : 8);
+        taps = $urandom_range(prefix, 1);
+        backoff = $urandom_range(prefix - taps, 0);
+        c = base_case($sformatf("random %0d", r), log2n, prefix, taps, backoff, $urandom_range(2));
+        c.pilots = $urandom_range(log2n == 6 ? 12 : 32, 4);
+        c.pn_bandwidth = real'($urandom_range(100)) * 1.0e3;
+        c.snr_db = real'($urandom_range(40, 20));
+        c.guard = $urandom_range(1) != 0;
+        run_case(c, 1'b1);
+      end
     end
 
     // Nothing further may be written

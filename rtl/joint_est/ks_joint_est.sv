@@ -225,6 +225,20 @@ module ks_joint_est
   end
 
   // ---------------------------------------------------------------------------
+  // Symbol energy floor
+  // ---------------------------------------------------------------------------
+  // G(0) is complete once the capture starts. The floor is SYMBOL_FLOOR per
+  // sample, so the sum is compared with SYMBOL_FLOOR N.
+  logic symbol_weak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) symbol_weak <= 1'b0;
+    else if (scale_step) begin
+      symbol_weak <= lag[0].re < (G_W'(SYMBOL_FLOOR) <<< (G_FRAC + 32'(log2n_q)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Workspaces
   // ---------------------------------------------------------------------------
   logic     [ENGINE_LANES-1:0]                h_wr_en;
@@ -486,7 +500,9 @@ module ks_joint_est
   // ---------------------------------------------------------------------------
   logic start_solve;
   logic solve_done;
+  logic solve_fallback;
   logic solve_busy;
+  logic fallback_q;
 
   ks_joint_est_solve u_solve (
     .clk      (clk),
@@ -498,8 +514,15 @@ module ks_joint_est
     .lag_shift(lag_shift_q),
     .pbar     (pbar),
     .done     (solve_done),
+    .fallback (solve_fallback),
     .busy     (solve_busy)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fallback_q <= 1'b0;
+    else if (start) fallback_q <= 1'b0;
+    else if (solve_done) fallback_q <= solve_fallback;
+  end
 
   // ---------------------------------------------------------------------------
   // Writer
@@ -527,6 +550,8 @@ module ks_joint_est
     .channel_done (channel_done),
     .energy_valid (energy_done),
     .energy       (energy),
+    .symbol_weak  (symbol_weak),
+    .fallback     (fallback_q),
     .start_inverse(start_inverse),
     .rd_en        (writer_rd_en),
     .rd_bank      (writer_rd_bank),

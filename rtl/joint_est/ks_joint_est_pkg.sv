@@ -490,4 +490,16 @@ package ks_joint_est_pkg;
     return result;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Estimate checks
+  // ---------------------------------------------------------------------------
+  // Pivots under 2^-PIVOT_FRACTION_LOG of the largest diagonal entry fall back
+  localparam int unsigned PIVOT_FRACTION_LOG = 4;
+
+  // Mean sample power, LSB^2
+  localparam int unsigned SYMBOL_FLOOR = 16;
+
+  // Mean channel power over the occupied subcarriers, FFT units^2
+  localparam int unsigned CHANNEL_FLOOR = 16;
+
 endpackage

@@ -14,11 +14,12 @@ module ks_joint_est_solve
   input  logic signed [ LAG_SHIFT_W-1:0] lag_shift,
   output pbar_t       [      SLOT_W+1:0] pbar,
   output logic                           done,
+  output logic                           fallback,
   output logic                           busy
 );
 
   localparam int REG_W = 24;
-  localparam int REGS = 20;
+  localparam int REGS = 24;
   localparam int REG_ID_W = 5;
   localparam int M_W = 48;
   localparam int PROD_W = 2 * REG_W + 1;
@@ -28,6 +29,7 @@ module ks_joint_est_solve
   localparam int RECIP_MIN = 256;
   localparam int RECIP_LATENCY = 6;
   localparam int SOLVE_LANES = UNKNOWNS / 2;
+  localparam int CENTRE = 2;
 
   // Results are Q.20, so a quotient n / det is n mant >> (exp - 5)
   localparam int TO_RESULT = 5;
@@ -77,8 +79,10 @@ module ks_joint_est_solve
   localparam reg_id_t A00 = 5'd1, A10 = 5'd2, A11 = 5'd3, A20 = 5'd4, A21 = 5'd5;
   localparam reg_id_t A22 = 5'd6, A30 = 5'd7, A31 = 5'd8, A32 = 5'd9, A33 = 5'd10;
   localparam reg_id_t B0 = 5'd11, B1 = 5'd12, B2 = 5'd13, B3 = 5'd14;
-  localparam reg_id_t DET = 5'd15, N_LOW = 5'd16, N_HIGH = 5'd17, U_LOW = 5'd18, U_HIGH = 5'd19;
-  localparam reg_id_t INPUTS = 5'd15;
+  localparam reg_id_t LIMIT0 = 5'd15;
+  localparam reg_id_t DET = 5'd16, N_LOW = 5'd17, N_HIGH = 5'd18, U_LOW = 5'd19, U_HIGH = 5'd20;
+  localparam reg_id_t LIMIT1 = 5'd21, LIMIT2 = 5'd22, LIMIT3 = 5'd23;
+  localparam reg_id_t INPUTS = 5'd16;
 
   function automatic op_t reduce_op(input reg_id_t dst, input reg_id_t d, input reg_id_t y,
                                     input logic conj_y, input reg_id_t z, input logic conj_z,
@@ -110,6 +114,13 @@ module ks_joint_est_solve
     closed_op.x = x;
   endfunction
 
+  // The pivot limit follows the pivots through the same scaling, so that each
+  // scaled pivot is compared with the limit at its own scale
+  function automatic op_t limit_op(input reg_id_t dst, input reg_id_t pivot, input reg_id_t limit,
+                                   input reg_id_t a, input reg_id_t b);
+    return closed_op(dst, pivot, limit, R_ZERO, 1'b0, R_ZERO, 1'b0, a, b);
+  endfunction
+
   function automatic op_t scale_op(input reg_id_t dst, input reg_id_t source);
     scale_op      = '0;
     scale_op.kind = OP_SCALE;
@@ -138,9 +149,10 @@ module ks_joint_est_solve
         5'd0:    result = closed_op(DET, A00, A11, A10, 1'b0, A10, 1'b1, A00, A11);
         5'd1:    result = closed_op(N_LOW, A11, B0, A10, 1'b1, B1, 1'b0, A00, A11);
         5'd2:    result = closed_op(N_HIGH, A00, B1, A10, 1'b0, B0, 1'b0, A00, A11);
-        5'd3:    result = recip_op(DET);
-        5'd4:    result = scale_op(U_LOW, N_LOW);
-        5'd5:    result = scale_op(U_HIGH, N_HIGH);
+        5'd3:    result = limit_op(LIMIT1, A00, LIMIT0, A00, A11);
+        5'd4:    result = recip_op(DET);
+        5'd5:    result = scale_op(U_LOW, N_LOW);
+        5'd6:    result = scale_op(U_HIGH, N_HIGH);
         default: result.kind = OP_END;
       endcase
     end else if (system == 2'd2) begin
@@ -155,19 +167,22 @@ module ks_joint_est_solve
         5'd6:    result = step_op(B1, A00, A10, B0, 1'b0);
         5'd7:    result = step_op(B2, A00, A20, B0, 1'b0);
         5'd8:    result = step_op(B3, A00, A30, B0, 1'b0);
+        5'd9:    result = limit_op(LIMIT1, A00, LIMIT0, A00, A00);
         // Pivot a11
-        5'd9:    result = step_op(A33, A11, A31, A31, 1'b1);
-        5'd10:   result = step_op(A32, A11, A31, A21, 1'b1);
-        5'd11:   result = step_op(A22, A11, A21, A21, 1'b1);
-        5'd12:   result = step_op(B2, A11, A21, B1, 1'b0);
-        5'd13:   result = step_op(B3, A11, A31, B1, 1'b0);
+        5'd10:   result = step_op(A33, A11, A31, A31, 1'b1);
+        5'd11:   result = step_op(A32, A11, A31, A21, 1'b1);
+        5'd12:   result = step_op(A22, A11, A21, A21, 1'b1);
+        5'd13:   result = step_op(B2, A11, A21, B1, 1'b0);
+        5'd14:   result = step_op(B3, A11, A31, B1, 1'b0);
+        5'd15:   result = limit_op(LIMIT2, A11, LIMIT1, A11, A11);
         // Closed form on the block of a22, a32 and a33
-        5'd14:   result = closed_op(DET, A22, A33, A32, 1'b0, A32, 1'b1, A22, A33);
-        5'd15:   result = closed_op(N_LOW, A33, B2, A32, 1'b1, B3, 1'b0, A22, A33);
-        5'd16:   result = closed_op(N_HIGH, A22, B3, A32, 1'b0, B2, 1'b0, A22, A33);
-        5'd17:   result = recip_op(DET);
-        5'd18:   result = scale_op(U_LOW, N_LOW);
-        5'd19:   result = scale_op(U_HIGH, N_HIGH);
+        5'd16:   result = closed_op(DET, A22, A33, A32, 1'b0, A32, 1'b1, A22, A33);
+        5'd17:   result = closed_op(N_LOW, A33, B2, A32, 1'b1, B3, 1'b0, A22, A33);
+        5'd18:   result = closed_op(N_HIGH, A22, B3, A32, 1'b0, B2, 1'b0, A22, A33);
+        5'd19:   result = limit_op(LIMIT3, A22, LIMIT2, A22, A33);
+        5'd20:   result = recip_op(DET);
+        5'd21:   result = scale_op(U_LOW, N_LOW);
+        5'd22:   result = scale_op(U_HIGH, N_HIGH);
         default: result.kind = OP_END;
       endcase
     end
@@ -286,6 +301,11 @@ module ks_joint_est_solve
     return REG_W'(value);
   endfunction
 
+  function automatic logic under(input logic signed [REG_W-1:0] pivot,
+                                 input logic signed [REG_W-1:0] limit);
+    return pivot <= 0 || pivot < limit;
+  endfunction
+
   function automatic logic [SHIFT_W-1:0] lead_of(input logic [REG_W-1:0] value);
     lead_of = '0;
     for (int b = 0; b < REG_W; b++) begin
@@ -351,7 +371,8 @@ module ks_joint_est_solve
     end
   end
 
-  reg_cplx_t narrowed[GRAM_ENTRIES];
+  reg_cplx_t               narrowed     [GRAM_ENTRIES];
+  logic signed [REG_W-1:0] diagonal_max;
 
   always_comb begin
     for (int e = 0; e < GRAM_ENTRIES; e++) begin
@@ -360,11 +381,21 @@ module ks_joint_est_solve
     end
   end
 
+  // Largest diagonal entry of the reduced system
+  always_comb begin
+    diagonal_max = narrowed[0].re > narrowed[2].re ? narrowed[0].re : narrowed[2].re;
+    if (qhalf == 2'd2) begin
+      if (narrowed[5].re > diagonal_max) diagonal_max = narrowed[5].re;
+      if (narrowed[9].re > diagonal_max) diagonal_max = narrowed[9].re;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  reg_cplx_t result_low [SOLVE_LANES];
-  reg_cplx_t result_high[SOLVE_LANES];
+  reg_cplx_t                   result_low [SOLVE_LANES];
+  reg_cplx_t                   result_high[SOLVE_LANES];
+  logic      [SOLVE_LANES-1:0] ill_posed;
 
   for (genvar lane = 0; lane < SOLVE_LANES; lane++) begin : g_lane
     reg_cplx_t                    regs           [          REGS];
@@ -640,6 +671,8 @@ module ks_joint_est_solve
             regs[e+1].im <= code[4] ? -narrowed[code[3:0]].im : narrowed[code[3:0]].im;
           end
         end
+        regs[LIMIT0].re <= diagonal_max >>> PIVOT_FRACTION_LOG;
+        regs[LIMIT0].im <= '0;
         for (int r = int'(INPUTS); r < REGS; r++) regs[r] <= '0;
       end else if (write_back) begin
         regs[write_dst] <= written;
@@ -648,6 +681,18 @@ module ks_joint_est_solve
 
     assign result_low[lane]  = regs[U_LOW];
     assign result_high[lane] = regs[U_HIGH];
+
+    // Pivots in the order of the unknowns, each against its scaled limit.
+    // Only the upper lane holds that order.
+    always_comb begin
+      ill_posed[lane] = under(regs[A00].re, regs[LIMIT0].re);
+      if (qhalf == 2'd1) begin
+        ill_posed[lane] = ill_posed[lane] || under(regs[DET].re, regs[LIMIT1].re);
+      end else begin
+        ill_posed[lane] = ill_posed[lane] || under(regs[A11].re, regs[LIMIT1].re) ||
+          under(regs[A22].re, regs[LIMIT2].re) || under(regs[DET].re, regs[LIMIT3].re);
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Lane assertions
@@ -671,32 +716,61 @@ module ks_joint_est_solve
   // Results in Q.20 leave rounded to the output's Q.16
   localparam int RESULT_FRAC = 20;
 
+  localparam logic signed [PBAR_W-1:0] PBAR_MAX = PBAR_W'((1 << (PBAR_W - 1)) - 1);
+  localparam logic signed [PBAR_W-1:0] PBAR_MIN = PBAR_W'(-(1 << (PBAR_W - 1)));
+
   function automatic logic signed [PBAR_W-1:0] to_pbar(input logic signed [REG_W-1:0] value);
     logic signed [REG_W-1:0] rounded;
     rounded = (value + REG_W'(1 << (RESULT_FRAC - PBAR_FRAC - 1))) >>> (RESULT_FRAC - PBAR_FRAC);
-    if (rounded > REG_W'((1 << (PBAR_W - 1)) - 1)) return PBAR_W'((1 << (PBAR_W - 1)) - 1);
-    if (rounded < -REG_W'(1 << (PBAR_W - 1))) return PBAR_W'(-(1 << (PBAR_W - 1)));
+    if (rounded > REG_W'(PBAR_MAX)) return PBAR_MAX;
+    if (rounded < REG_W'(PBAR_MIN)) return PBAR_MIN;
     return PBAR_W'(rounded);
   endfunction
 
+  function automatic logic at_bound(input pbar_t value);
+    return value.re == PBAR_MAX || value.re == PBAR_MIN || value.im == PBAR_MAX
+      || value.im == PBAR_MIN;
+  endfunction
+
+  pbar_t [SLOT_W+1:0] solved;
+  logic               bounded;
+
   // The lower lane holds the unknowns in reverse order
   always_comb begin
-    pbar       = '0;
-    pbar[2].re = PBAR_W'(1 << PBAR_FRAC);
+    solved            = '0;
+    solved[CENTRE].re = PBAR_W'(1 << PBAR_FRAC);
     if (qhalf == 2'd1) begin
-      pbar[1].re = to_pbar(result_low[0].re);
-      pbar[1].im = to_pbar(result_low[0].im);
-      pbar[3].re = to_pbar(result_high[0].re);
-      pbar[3].im = to_pbar(result_high[0].im);
+      solved[1].re = to_pbar(result_low[0].re);
+      solved[1].im = to_pbar(result_low[0].im);
+      solved[3].re = to_pbar(result_high[0].re);
+      solved[3].im = to_pbar(result_high[0].im);
     end else if (qhalf == 2'd2) begin
-      pbar[0].re = to_pbar(result_high[1].re);
-      pbar[0].im = to_pbar(result_high[1].im);
-      pbar[1].re = to_pbar(result_low[1].re);
-      pbar[1].im = to_pbar(result_low[1].im);
-      pbar[3].re = to_pbar(result_low[0].re);
-      pbar[3].im = to_pbar(result_low[0].im);
-      pbar[4].re = to_pbar(result_high[0].re);
-      pbar[4].im = to_pbar(result_high[0].im);
+      solved[0].re = to_pbar(result_high[1].re);
+      solved[0].im = to_pbar(result_high[1].im);
+      solved[1].re = to_pbar(result_low[1].re);
+      solved[1].im = to_pbar(result_low[1].im);
+      solved[3].re = to_pbar(result_low[0].re);
+      solved[3].im = to_pbar(result_low[0].im);
+      solved[4].re = to_pbar(result_high[0].re);
+      solved[4].im = to_pbar(result_high[0].im);
+    end
+  end
+
+  // Fallback to the unit centre component
+  always_comb begin
+    bounded = 1'b0;
+    for (int slot = 0; slot <= SLOT_W + 1; slot++) begin
+      if (slot != CENTRE && at_bound(solved[slot])) bounded = 1'b1;
+    end
+  end
+
+  assign fallback = ill_posed[0] || bounded;
+
+  always_comb begin
+    pbar = solved;
+    if (fallback) begin
+      pbar            = '0;
+      pbar[CENTRE].re = PBAR_W'(1 << PBAR_FRAC);
     end
   end
 
@@ -709,6 +783,10 @@ module ks_joint_est_solve
 
   a_system_size :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> qhalf == 2'd1 || qhalf == 2'd2);
+
+  a_fallback_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && fallback |-> pbar[0] == '0 && pbar[1] == '0 && pbar[3] == '0 && pbar[4] == '0);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -25,6 +25,10 @@ module ks_joint_est_writer
   input logic           energy_valid,
   input logic [E_W-1:0] energy,
 
+  // Estimate checks made before the stream
+  input logic symbol_weak,
+  input logic fallback,
+
   // Channel workspace reads
   input  logic                                   start_inverse,
   output logic    [ENGINE_LANES-1:0]             rd_en,
@@ -253,6 +257,39 @@ module ks_joint_est_writer
   end
 
   // ---------------------------------------------------------------------------
+  // Channel energy floor
+  // ---------------------------------------------------------------------------
+  // Every occupied subcarrier adds |H'|^2 less the floor, so the mean over
+  // them is under the floor exactly when the sum is negative
+  localparam int FLOOR_POWER = CHANNEL_FLOOR << (2 * H_FRAC);
+  localparam int TERM_W = POWER_W + 1;
+  localparam int MARGIN_W = TERM_W + LOG2_NMAX;
+
+  logic signed [  TERM_W-1:0] margin_term  [LANES];
+  logic signed [MARGIN_W-1:0] margin_sum;
+  logic signed [MARGIN_W-1:0] margin;
+  logic                       channel_weak;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      margin_term[l] <= stage_null[3][l] ? '0 : TERM_W'(power[l]) - TERM_W'(FLOOR_POWER);
+    end
+  end
+
+  always_comb begin
+    margin_sum = '0;
+    for (int l = 0; l < LANES; l++) margin_sum += MARGIN_W'(margin_term[l]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) margin <= '0;
+    else if (start_inverse) margin <= '0;
+    else if (stage_valid[4]) margin <= margin + margin_sum;
+  end
+
+  assign channel_weak = margin < 0;
+
+  // ---------------------------------------------------------------------------
   // Reciprocals
   // ---------------------------------------------------------------------------
   logic [15:0] mant[LANES];
@@ -418,6 +455,10 @@ module ks_joint_est_writer
     inv_wr.beat <= stage_beat[STAGES-1];
     inv_wr.last <= stage_last[STAGES-1];
     inv_wr.est  <= '0;
+    if (stage_last[STAGES-1]) begin
+      inv_wr.est.fallback <= fallback;
+      inv_wr.est.failed   <= symbol_weak || channel_weak;
+    end
     for (int l = 0; l < LANES; l++) begin
       if (stage_null[STAGES-1][l]) begin
         inv_wr.entry[l] <= '0;
