@@ -597,3 +597,56 @@ requirements before their RTL was written. The findings are listed below.
        ``top-gating-transparent``, ``top-gating-random-state``,
        ``make gating-nobuf`` (row gates: setup slack 8.08 ns or more, hold
        slack 0.18 ns or more, at both corners)
+
+7. Estimate checks
+==================
+
+Two findings on the estimator's handling of failed estimates were shown
+with failing cases. They and their tests are listed below.
+
+.. list-table:: Estimate check findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - A full-pilot symbol of zeros gives a zero Gram matrix. The fallback
+       to the unit centre component then gives a zero channel, ``1/H`` out
+       of range and an arbitrary CPE, and the LLRs leave with an ok record.
+       At ``Q`` = 0 there is no solve and nothing is checked.
+     - Serious
+     - A floor of 16 LSB^2 on the mean sample power of the full-pilot
+       symbol and a floor of 16 FFT units^2 on the mean channel power over
+       the occupied subcarriers set ``inv_wr.est.failed`` at every ``Q``,
+       and the packet is aborted before any LLR leaves
+       (*Kinsale-OFDM receiver: interface*, Section 8.1).
+     - ``joint_est_checks`` (a symbol of zeros at ``Q`` = 0, 2 and 4, a
+       symbol of 9 and of 25 LSB^2, and a tone among the null subcarriers
+       at ``Q`` = 0 and 2 that passes the symbol floor and fails the
+       channel floor), ``joint_est`` (both flags clear in every usual case)
+   * - R18
+     - At ``Q`` = 4 pivots of ``(E, E, E, E/100)`` give a determinant of
+       ``E^4/100``, above that of a healthy packet 6 dB weaker
+       (``E^4/256``), so no floor on the determinant accepts the one and
+       refuses the other. A full-pilot symbol received one subcarrier off
+       makes such a system.
+     - Serious
+     - Each pivot of the ``LDL^H`` factorization, in the order of the
+       unknowns, is compared with 1/16 of the largest diagonal entry of the
+       reduced system, and a component at a limit of its Q2.16 format also
+       counts. Either sets ``inv_wr.est.fallback`` and the unit centre
+       component is used. The limit is scaled through the fraction-free
+       reduction with the pivots, so the comparison needs no division. The
+       determinant floor is gone.
+     - ``joint_est_solve`` (singular, indefinite and 100-to-1 systems with
+       the weak pivot in every position at ``Q`` = 2 and 4, a pivot at 0.9
+       and 1.1 times the limit in every position, healthy systems 6 and
+       12 dB weaker, a component at and under its bound, 4,000 random
+       systems against the pivots of the reference), ``joint_est_checks``
+       (a packet 12 dB weaker at ``Q`` = 0, 2 and 4 trips neither check),
+       ``joint_est_offset`` (a symbol one subcarrier off falls back at
+       ``Q`` = 2 and 4, known issue on its value limits)

@@ -784,9 +784,10 @@ The limits were chosen as follows.
 * 16 FFT units^2 is a channel rms of 4 FFT units, 12 dB above the level of
   about one FFT unit under which the reciprocal's mantissa saturates.
 
-The comparisons are made on the estimator's fixed-point values, so a value
-within 1 % of its limit can give either outcome. The model of a
-verification case must keep its values outside that band.
+The symbol energy is compared exactly. The other comparisons are made on
+the estimator's fixed-point values, so a pivot, component or channel energy
+within 1 % of its limit can give either outcome, and a verification case
+must keep its model's values outside that band.
 
 9. Timing targets
 =================

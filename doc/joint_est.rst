@@ -153,6 +153,9 @@ The writes follow the rules below.
   beats in beat order, with ``last`` on beat ``N/4 - 1``. Null subcarriers
   are written as zero.
 * ``ctx`` of every write is the context of the captured symbol.
+* ``est`` carries the outcome of the estimate checks of *Kinsale-OFDM
+  receiver: interface*, Section 8.1, on the beat with ``last`` and is zero
+  on every other beat.
 
 3.3 Reset
 ---------
@@ -211,7 +214,9 @@ The internal formats are given in the following table.
        off-centre diagonal entry lies in ``[2^20, 2^21)`` and held in 24
        bits.
    * - Factor ``L`` and results
-     - Q.18 and Q.20 in 24 bits. Pivots below 256 are raised to 256.
+     - Q.18 and Q.20 in 24 bits. A determinant below 256 is raised to 256
+       before its reciprocal, which only a system that fails the pivot
+       check can give (Section 5.9).
    * - Components ``pbar``
      - 19-bit signed Q2.16, centre fixed at 1
    * - Taps ``h''``
@@ -453,6 +458,11 @@ the lags are stable from ``start`` until ``done``. ``pbar`` is held from
      - out
      - 1
      - One cycle, ``pbar`` valid
+   * - ``fallback``
+     - out
+     - 1
+     - Valid with ``pbar``, the system failed the pivot or bound check and
+       ``pbar`` is the unit centre component
    * - ``busy``
      - out
      - 1
@@ -465,7 +475,7 @@ reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
 lower lane, loaded in reverse order, removes 3 and 2. Each lane then
 solves its 2 x 2 block in closed form with one reciprocal of the
 determinant. At ``Q = 2`` the upper lane does the closed form alone. It
-takes 37 cycles at ``Q = 4`` and 21 at ``Q = 2`` from ``start`` to
+takes 38 cycles at ``Q = 4`` and 21 at ``Q = 2`` from ``start`` to
 ``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports. The
 schedule of Section 6 allows 50 and 24.
 
@@ -489,6 +499,49 @@ one a cycle, lowest pilot index first among those ready.
 ``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
 Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``, and every user
 delays its side information by that constant.
+
+5.9 Estimate checks
+-------------------
+
+The checks and their limits are those of *Kinsale-OFDM receiver:
+interface*, Section 8.1. The limits are ``PIVOT_FRACTION_LOG``,
+``SYMBOL_FLOOR`` and ``CHANNEL_FLOOR`` of ``ks_joint_est_pkg``.
+
+The upper lane of the solve reduces the unknowns in ascending order, so its
+pivots are those of the specification: ``a00``, the reduced ``a11`` and
+``a22``, and the determinant of the last 2 x 2 block for the last unknown.
+At load the lane also takes ``LIMIT0``, the largest diagonal entry shifted
+right by 4. Every reduction step scales the block below it by ``d / 2^s``,
+with ``d`` the pivot and ``s`` its shift, and an extra op of the same form
+(``(d x - 0) >> s``) takes the limit along to ``LIMIT1``, ``LIMIT2`` and
+``LIMIT3``. Each pivot is then compared with the limit at its own scale, and
+the determinant with a limit that carries the closed form's shift. The
+extra ops fill cycles in which the lane waits for a reduced entry, and the
+solve takes one cycle more at ``Q = 4``. At ``Q = 2`` the pivots are ``a00``
+and the determinant. The lower lane runs the same ops, and its limits are
+not used.
+
+A component is at its bound when its rounding to Q2.16 saturates. The
+fallback output is formed from the lane registers and the rounded
+components, and it replaces ``pbar`` by the unit centre component in the
+same cycle, so the taps see the fallback without a further stage. The top
+keeps the flag from ``done`` until the next estimate, and clears it at the
+start of every estimate, so ``Q = 0`` never falls back.
+
+The symbol energy is ``G(0)`` of the power profile, which is complete when
+the capture starts. It is compared with ``SYMBOL_FLOOR N`` in its own
+units in the cycle after the first bin. The channel energy is summed in the
+writer, where ``|H'|^2`` is formed for the reciprocals. Every occupied
+subcarrier adds ``|H'|^2`` less the floor (``16 * 2^8`` in units of
+2^-8), so the mean is under the floor exactly when the 53-bit sum is
+negative. The sum of the last beat is complete eight stages before that
+beat leaves, and both flags are placed on it.
+
+A symbol at the symbol floor still gives a largest diagonal entry with its
+leading one at bit 21 (``N`` = 64) or 26 (``N`` = 512) before
+normalization, as measured at ``Q`` = 2 and 4. The normalization therefore
+shifts down for every packet that is not failed, and a system that passes
+the pivot check has a determinant far above 256.
 
 6. Latency
 ==========
@@ -990,6 +1043,10 @@ following table.
    * - Cycles to the last coefficient
      - Reported against the budget, fails above twice the budget. The
        budget rows are those of Section 6.
+   * - Estimate flags
+     - Equal to the model's outcome of the checks on the last reciprocal
+       beat, zero on every other beat. A model value within 1 % of its
+       limit allows either outcome.
 
 The integer window samples and the 16-bit bins leave off-centre components
 near 2e-4 in the flat invariant case, in the model as in the unit. The unit
@@ -1006,3 +1063,51 @@ pilots at ``7 + 16 i`` for ``N`` = 512, 16 on the odd subcarriers for
 start to its result, read from inside the unit.
 The same testbench also passes from a random start state of every register
 of the unit. That run has no make target.
+
+The model also applies the estimate checks. It takes the pivots of its
+own elimination, the largest diagonal entry of its reduced system, the
+mean power of the window samples and the mean of ``|H_k|^2`` over the
+occupied subcarriers of its channel, and after a fallback it uses the unit
+centre component. A failed case is checked for its writes and flags only.
+The cases of the checks run in two further targets, listed in the
+following table.
+
+.. list-table:: Estimate check cases
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Target
+     - Cases
+     - Result
+   * - ``make test-joint_est_checks``
+     - A symbol of zeros at ``Q`` = 0, 2 and 4. A symbol of 9 and of
+       25 LSB^2 at ``Q`` = 0, and a tone of amplitude 4 at subcarrier 0
+       with every subcarrier occupied, exactly at the symbol floor, flags
+       only. A tone of amplitude 8 at ``N/2``,
+       among the null subcarriers, at ``Q`` = 0 and 2. A packet 12 dB
+       weaker than the usual case at ``Q`` = 0, 2 and 4.
+     - Passes. The zero symbol fails at every ``Q`` and falls back at 2
+       and 4, the symbol at its floor does not fail, the tone at ``N/2``
+       fails by the channel floor alone (5 and 9 FFT
+       units^2 against a symbol of 64 LSB^2), and the weaker packet trips
+       neither check and meets every limit.
+   * - ``make test-joint_est_offset``
+     - A symbol received one subcarrier off at ``N`` = 512, ``Q`` = 2 and
+       ``N`` = 256, ``Q`` = 4
+     - Falls back as the model does, with the channel 64 dB from the
+       model, but fails the per-subcarrier and CSI limits (known issue
+       ``joint_est_offset``)
+
+In the usual cases the smallest pivot of the model lies between 0.71 and
+1.0 of the largest diagonal entry. The symbol of 25 LSB^2 passes both
+floors, and its channel is 52 dB from the model and within 6.3e-3 of the
+rms per subcarrier, because the unit's error is fixed in FFT units while
+the channel is 25 dB under the usual level.
+
+The solve has its own testbench (``make test-joint_est_solve``). Its 4,000
+random systems, a fifth of them badly conditioned, are checked against a
+double-precision elimination whose pivots give the expected fallback, and
+1,130 of them fall back. Directed systems built as ``L D L^H`` with given
+pivots cover a zero, a negative and a 100-to-1 pivot in every position at
+``Q`` = 2 and 4, a pivot at 0.9 and 1.1 times the limit in every position,
+healthy systems 6 and 12 dB weaker, and a component of 5 and of 3.5.

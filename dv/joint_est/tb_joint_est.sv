@@ -114,6 +114,7 @@ module tb_joint_est;
     bit       zero_symbol;
     int       bin_offset;
     real      tone;
+    int       tone_bin;
     bit       flags_only;
   } case_t;
 
@@ -288,9 +289,11 @@ module tb_joint_est;
     end
     noise = c.noiseless ? 0.0 : amplitude / $sqrt(2.0) * $pow(10.0, -c.snr_db / 20.0);
 
-    // A tone at N/2, in the middle of the null subcarriers, instead of the symbol
+    // A tone instead of the symbol, at N/2 unless a subcarrier is given
     if (c.tone > 0.0) begin
-      for (int n = 0; n < size; n++) received[n] = cx(n % 2 == 0 ? c.tone : -c.tone, 0.0);
+      int tone_bin;
+      tone_bin = c.tone_bin < 0 ? size / 2 : c.tone_bin;
+      for (int n = 0; n < size; n++) received[n] = cscale(cconj(w_n(tone_bin * n)), c.tone);
     end
 
     // Window samples as the framer delivers them
@@ -497,11 +500,8 @@ module tb_joint_est;
         occupied++;
       end
       channel_mean /= occupied;
+      // The symbol energy is compared exactly, so it has no band
       model_failed = symbol_mean < SYMBOL_FLOOR || channel_mean < CHANNEL_FLOOR;
-      if (symbol_mean > SYMBOL_FLOOR * (1.0 - LIMIT_BAND)
-          && symbol_mean < SYMBOL_FLOOR * (1.0 + LIMIT_BAND)) begin
-        model_near_limit = 1'b1;
-      end
       if (channel_mean > CHANNEL_FLOOR * (1.0 - LIMIT_BAND)
           && channel_mean < CHANNEL_FLOOR * (1.0 + LIMIT_BAND)) begin
         model_near_limit = 1'b1;
@@ -1024,6 +1024,7 @@ module tb_joint_est;
     c.zero_symbol  = 1'b0;
     c.bin_offset   = 0;
     c.tone         = 0.0;
+    c.tone_bin     = -1;
     c.flags_only   = 1'b0;
     return c;
   endfunction
@@ -1076,6 +1077,16 @@ module tb_joint_est;
       run_case(c, 1'b0);
       c = base_case("symbol over its floor", 9, 64, 48, 16, 0);
       c.amplitude = 5.0;
+      c.flags_only = 1'b1;
+      run_case(c, 1'b0);
+
+      // A symbol exactly at its floor (16 LSB^2 in every sample) is not under
+      // it, and its channel is well over its own
+      c = base_case("symbol at its floor", 9, 64, 48, 16, 0);
+      c.tone = 4.0;
+      c.tone_bin = 0;
+      c.guard = 1'b0;
+      c.noiseless = 1'b1;
       c.flags_only = 1'b1;
       run_case(c, 1'b0);
 
