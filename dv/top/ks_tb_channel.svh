@@ -80,7 +80,8 @@ class ks_tb_channel;
   // multipath tail runs into the following gap.
   function void append_packet(ks_tb_packet packet);
     ks_tb_pkt_cfg pkt = packet.pkt;
-    cplx_t taps[] = pkt.echo ? draw_echo(pkt.channel_span(), pkt.echo_db) :
+    cplx_t taps[] = pkt.given_taps.size() > 0 ? pkt.given_taps :
+        pkt.echo ? draw_echo(pkt.channel_span(), pkt.echo_db) :
         draw_taps(pkt.channel_span(), pkt.decay, pkt.flat);
     real amplitude = noise_rms * from_db20(pkt.snr_db) * from_db20(pkt.level_db);
     real cfo = pkt.cfo_hz / SAMPLE_RATE;

@@ -248,6 +248,9 @@ class ks_tb_pkt_cfg;
   header_fault_e fault;
   scenario_e     scenario;
 
+  // Channel taps given by the test instead of drawn
+  cplx_t         given_taps[];
+
   constraint c_modulation {modulation inside {[MOD_BPSK : MOD_QAM256]};}
   constraint c_q {q inside {0, 2, 4};}
   constraint c_length {chan_len inside {[1 : prefix - backoff]};}
@@ -304,6 +307,7 @@ class ks_tb_pkt_cfg;
   endfunction
 
   function string channel_name();
+    if (given_taps.size() > 0) return $sformatf("%0d given taps", given_taps.size());
     if (echo) return $sformatf("echo=%0.1f dB at %0d", echo_db, channel_span() - 1);
     if (flat) return "flat";
     return $sformatf("decay=%0.1f over %0d", decay, channel_span());

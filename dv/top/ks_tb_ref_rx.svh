@@ -3,6 +3,19 @@
 // Floating-point reference receiver
 // =============================================================================
 
+// Limits of the estimate checks
+localparam real PIVOT_FRACTION       = 1.0 / 16.0;
+localparam real COMPONENT_LIMIT      = 4.0;
+localparam real SYMBOL_ENERGY_FLOOR  = 16.0;
+localparam real CHANNEL_ENERGY_FLOOR = 16.0;
+localparam real EST_BAND             = 0.01;
+
+typedef enum int {
+  VERDICT_NO,
+  VERDICT_YES,
+  VERDICT_EITHER
+} verdict_e;
+
 // =============================================================================
 // Result of one packet
 // =============================================================================
@@ -32,6 +45,16 @@ class ks_tb_reception;
   // Pilot error over header and data symbols
   real             pilot_error;
   real             pilot_power;
+
+  // Estimate checks: mean window power of the full-pilot symbol (LSB^2),
+  // mean |H_k|^2 over the occupied subcarriers (FFT units^2), smallest pivot
+  // of M_rr over its largest diagonal entry, and the largest real or
+  // imaginary part of an off-centre component
+  real             symbol_energy;
+  real             channel_energy;
+  real             pivot_ratio;
+  real             component_peak;
+  bit              fallback;
 
   // Equalized data symbol i (1 upward), subcarrier k
   function cplx_t data_value(int i, int k);
@@ -93,6 +116,42 @@ class ks_tb_reception;
     return pilot_power > 0.0 ? pilot_error / pilot_power : 0.0;
   endfunction
 
+  // Checks of interface.rst Section 8.1, each VERDICT_EITHER within 1 % of
+  // its limit, where the fixed-point design may go either way
+  static function verdict_e below(real value, real limit);
+    if (value < limit * (1.0 - EST_BAND)) return VERDICT_YES;
+    if (value <= limit * (1.0 + EST_BAND)) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  static function verdict_e above(real value, real limit);
+    if (value > limit * (1.0 + EST_BAND)) return VERDICT_YES;
+    if (value >= limit * (1.0 - EST_BAND)) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  static function verdict_e any_of(verdict_e first, verdict_e second);
+    if (first == VERDICT_YES || second == VERDICT_YES) return VERDICT_YES;
+    if (first == VERDICT_EITHER || second == VERDICT_EITHER) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  function verdict_e fallback_verdict();
+    if (pkt.q == 0) return VERDICT_NO;
+    return any_of(below(pivot_ratio, PIVOT_FRACTION), above(component_peak, COMPONENT_LIMIT));
+  endfunction
+
+  function verdict_e failed_verdict();
+    return any_of(below(symbol_energy, SYMBOL_ENERGY_FLOOR),
+                  below(channel_energy, CHANNEL_ENERGY_FLOOR));
+  endfunction
+
+  function string estimate_text();
+    return $sformatf("symbol energy %0.2f LSB^2, channel energy %0.4g, pivot ratio %0.4g, component peak %0.3g%s",
+                     symbol_energy, channel_energy, pivot_ratio, component_peak,
+                     fallback ? ", fallen back" : "");
+  endfunction
+
 endclass
 
 // =============================================================================
@@ -141,8 +200,34 @@ class ks_tb_ref_rx;
     return window;
   endfunction
 
-  // Joint estimate on the last full-pilot symbol
-  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result);
+  // Pivots of the LDL^H factorization of a Hermitian matrix, rows in order
+  static function void ldl_pivots(cplx_t matrix[][], ref real pivots[]);
+    int size = matrix.size();
+    cplx_t factor[][] = new[size];
+    pivots = new[size];
+    foreach (factor[i]) begin
+      factor[i] = new[size];
+      foreach (factor[i][j]) factor[i][j] = cx(0.0);
+    end
+    for (int j = 0; j < size; j++) begin
+      real pivot = matrix[j][j].re;
+      for (int k = 0; k < j; k++) pivot -= cabs2(factor[j][k]) * pivots[k];
+      pivots[j] = pivot;
+      for (int i = j + 1; i < size; i++) begin
+        cplx_t sum = matrix[i][j];
+        for (int k = 0; k < j; k++) begin
+          sum = csub(sum, cscale(cmul(factor[i][k], cconj(factor[j][k])), pivots[k]));
+        end
+        factor[i][j] = pivot != 0.0 ? cscale(sum, 1.0 / pivot) : cx(0.0);
+      end
+    end
+  endfunction
+
+  // Joint estimate on the last full-pilot symbol. With fallback set the
+  // components are replaced by the unit centre component once the checks
+  // have been measured.
+  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result,
+                               bit fallback = 1'b0);
     int n = cfg.n;
     int q_count = pkt.q + 1;
     int half = pkt.q / 2;
@@ -181,6 +266,8 @@ class ks_tb_ref_rx;
     end
 
     // Reduced solve with the centre fixed at one
+    result.pivot_ratio    = 1.0e30;
+    result.component_peak = 0.0;
     pbar = new[q_count];
     foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
     if (pkt.q > 0) begin
@@ -196,7 +283,32 @@ class ks_tb_ref_rx;
       end
       solution = solve_complex(reduced, rhs);
       foreach (rows[r]) pbar[rows[r]] = solution[r];
+
+      // Checks of the solve
+      begin
+        real pivots[];
+        real largest = 0.0;
+        ldl_pivots(reduced, pivots);
+        foreach (rows[r]) if (reduced[r][r].re > largest) largest = reduced[r][r].re;
+        result.pivot_ratio = 1.0e30;
+        foreach (pivots[r]) begin
+          real ratio = largest > 0.0 ? pivots[r] / largest : -1.0;
+          if (ratio < result.pivot_ratio) result.pivot_ratio = ratio;
+        end
+        foreach (rows[r]) begin
+          if (abs_real(solution[r].re) > result.component_peak) begin
+            result.component_peak = abs_real(solution[r].re);
+          end
+          if (abs_real(solution[r].im) > result.component_peak) begin
+            result.component_peak = abs_real(solution[r].im);
+          end
+        end
+      end
+      if (fallback) begin
+        foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
+      end
     end
+    result.fallback  = fallback && pkt.q > 0;
     result.comps_est = new[q_count];
     foreach (pbar[a]) result.comps_est[a] = cconj(pbar[a]);
 
@@ -214,6 +326,19 @@ class ks_tb_ref_rx;
     ks_fft::transform(result.response, 1'b0);
     result.csi = new[n];
     foreach (result.csi[k]) result.csi[k] = cabs2(result.response[k]) / result.tap_energy;
+
+    // Mean channel power over the occupied subcarriers
+    begin
+      int occupied = 0;
+      result.channel_energy = 0.0;
+      for (int k = 0; k < n; k++) begin
+        if (cfg.sc_kind[k] != SC_NULL) begin
+          result.channel_energy += cabs2(result.response[k]);
+          occupied++;
+        end
+      end
+      result.channel_energy /= occupied;
+    end
   endfunction
 
   // Dirichlet kernel as a product of cosines
@@ -277,11 +402,14 @@ class ks_tb_ref_rx;
   // One packet: fp_body is the index of the first full-pilot body sample in
   // samples, cfo the frequency removed in cycles per sample, and available the
   // number of data symbols present in the samples
+  // With fallback set the estimate takes the unit centre component and the
+  // symbols are received as by a CPE-only receiver, with Q = 0.
   function ks_tb_reception receive(cplx_t samples[], int fp_body, real cfo, ks_tb_pkt_cfg pkt,
-                                   int available);
+                                   int available, bit fallback = 1'b0);
     ks_tb_reception result = new();
     int fp = pkt.fp_count();
     int period = cfg.period();
+    int q = fallback ? 0 : pkt.q;
     int data_symbols;
     cplx_t freq[][];
     real phi[];
@@ -294,7 +422,12 @@ class ks_tb_ref_rx;
     result.exponents = new[fp + 1 + available];
     freq = new[fp + 1 + available];
     for (int s = 0; s < fp + 1; s++) freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
-    joint_estimate(freq[fp - 1], pkt, result);
+    joint_estimate(freq[fp - 1], pkt, result, fallback);
+    result.symbol_energy = 0.0;
+    for (int i = 0; i < cfg.n; i++) begin
+      result.symbol_energy += cabs2(samples[fp_body - cfg.backoff + (fp - 1) * period + i]);
+    end
+    result.symbol_energy /= cfg.n;
 
     data_symbols = available;
     for (int s = fp + 1; s < fp + 1 + available; s++) begin
@@ -327,12 +460,12 @@ class ks_tb_ref_rx;
       real alignment = 2.0 ** (result.exponents[fp - 1] - result.exponents[fp - 1 + m]);
       cplx_t r[] = freq[fp - 1 + m];
       if (buffered && m < 1 + data_symbols) second = (phi[m + 1] - phi[m]) / period;
-      result.comps[row] = components(pkt.q, phi[m], first, second);
+      result.comps[row] = components(q, phi[m], first, second);
       result.equalized[row] = new[cfg.n];
       for (int k = 0; k < cfg.n; k++) begin
         cplx_t z = cx(0.0);
-        for (int a = 0; a <= pkt.q; a++) begin
-          z = cadd(z, cmul(cconj(result.comps[row][a]), r[(k + a - pkt.q / 2 + cfg.n) % cfg.n]));
+        for (int a = 0; a <= q; a++) begin
+          z = cadd(z, cmul(cconj(result.comps[row][a]), r[(k + a - q / 2 + cfg.n) % cfg.n]));
         end
         result.equalized[row][k] = cscale(cdiv(z, result.response[k]), alignment);
       end

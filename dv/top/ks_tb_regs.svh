@@ -46,7 +46,9 @@ typedef enum int {
   COUNT_FALSE_ALARMS,
   COUNT_DROPS,
   COUNT_DISABLES,
-  COUNT_MISSES
+  COUNT_MISSES,
+  COUNT_EST_FALLBACKS,
+  COUNT_EST_FAILURES
 } counter_e;
 
 // =============================================================================

@@ -23,6 +23,7 @@ typedef enum int {
   EXPECT_HEADER_ERROR,
   EXPECT_OVERFLOW,
   EXPECT_TIMEOUT,
+  EXPECT_EST_FAILED,
   EXPECT_NONE
 } expect_e;
 
@@ -32,6 +33,7 @@ function automatic string expect_name(expect_e value);
     EXPECT_HEADER_ERROR: return "header error";
     EXPECT_OVERFLOW:     return "overflow";
     EXPECT_TIMEOUT:      return "timeout";
+    EXPECT_EST_FAILED:   return "estimate failed";
     default:             return "no record";
   endcase
 endfunction
@@ -99,7 +101,7 @@ endfunction
 covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulation, int q,
                                                 int fp, int outcome, int nsym, bit window_edge,
                                                 bit cpe_wrap, bit stalled, bit partial_abort,
-                                                int scenario);
+                                                int scenario, bit est_fallback);
   cp_n : coverpoint n {bins size[] = {64, 128, 256, 512};}
   cp_prefix : coverpoint quarter;
   cp_modulation : coverpoint modulation {bins value[] = {[MOD_BPSK : MOD_QAM256]};}
@@ -110,6 +112,7 @@ covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulati
     bins header_error = {OUT_HEADER_ERROR};
     bins overflow = {OUT_OVERFLOW};
     bins timeout = {OUT_TIMEOUT};
+    bins est_failed = {OUT_EST_FAILED};
   }
   cp_nsym : coverpoint nsym {
     bins one = {1};
@@ -130,6 +133,7 @@ covergroup ks_tb_packet_cg with function sample(int n, bit quarter, int modulati
     bins backoff = {SCENARIO_BACKOFF};
     bins accuracy = {SCENARIO_ACCURACY};
   }
+  cp_est_fallback : coverpoint est_fallback {bins fallen_back = {1};}
   modulation_q : cross cp_modulation, cp_q;
 endgroup
 
@@ -350,11 +354,14 @@ class ks_tb_scoreboard;
     status_t record = entry.item.record;
     int delivered;
     ks_tb_reception reference = null;
+    ks_tb_reception estimate = null;
 
     if (!entry.have_record || !entry.stream_done || entry.finished) return;
     entry.finished = 1'b1;
 
-    check_record(entry);
+    // Estimate checks of the model, before the outcome is known
+    if (record.outcome != OUT_DROPPED && entry.outcome != EXPECT_NONE) estimate = model_estimate(entry);
+    check_record(entry, estimate);
     delivered = check_sideband(entry);
     if (record.delivered != delivered) begin
       fail($sformatf("%s: record delivered %0d, %0d symbols received in full", packet.describe(),
@@ -366,7 +373,7 @@ class ks_tb_scoreboard;
     end
 
     if (header_passed(record) && record.outcome != OUT_DROPPED) begin
-      reference = receive(entry, 1'b1);
+      reference = receive(entry, 1'b1, 1'b0, estimate != null && estimate.fallback);
       $display("  %s: tag %0d outcome %0d delivered %0d, timing %0d, CFO %0.3g of spacing, gain %0d, SNR %0.2f dB, EVM %0.3g (reference %0.3g)",
                packet.describe(), record.tag, record.outcome, record.delivered,
                int'(record.timing) + source.reset_base - packet.air_fp_body,
@@ -409,11 +416,14 @@ class ks_tb_scoreboard;
     packet_cover.sample(packet.cfg.n, packet.cfg.prefix == packet.cfg.n / 4, packet.pkt.modulation,
                  packet.pkt.q, packet.pkt.fp_count(), entry.item.record.outcome,
                  packet.header_nsym, packet.pkt.chan_len + packet.cfg.backoff == packet.cfg.prefix,
-                 cpe_wrap, stalled, partial_abort, packet.pkt.scenario);
+                 cpe_wrap, stalled, partial_abort, packet.pkt.scenario,
+                 entry.item.record.est_fallback);
   endfunction
 
-  // Reference reception with the design's timing and CFO, or the true ones
-  function ks_tb_reception receive(ks_tb_expected entry, bit design_sync);
+  // Reference reception with the design's timing and CFO, or the true ones.
+  // With estimate_only set, the symbols after the header are left out.
+  function ks_tb_reception receive(ks_tb_expected entry, bit design_sync,
+                                   bit estimate_only = 1'b0, bit fallback = 1'b0);
     ks_tb_packet packet = entry.packet;
     status_t record = entry.item.record;
     ks_tb_ref_rx receiver = new(packet.cfg, buffered);
@@ -428,13 +438,25 @@ class ks_tb_scoreboard;
       cfo = real'(record.cfo) / 4294967296.0;
     end
     if (packet.header_nsym < symbols) symbols = packet.header_nsym;
+    if (estimate_only) symbols = 0;
 
     // Only the packet's own span is converted, which keeps long runs linear
     first = fp_body - SHORT_LENGTH - packet.cfg.prefix - packet.cfg.backoff;
     if (first < 0) first = 0;
     count = fp_body - first + (packet.pkt.fp_count() + 1 + symbols) * packet.cfg.period();
     return receiver.receive(source.samples(first, count), fp_body - first, cfo, packet.pkt,
-                            symbols);
+                            symbols, fallback);
+  endfunction
+
+  // Model of the estimate checks. The fallback reception is taken when the
+  // model calls for a fallback, or may and the record shows one.
+  function ks_tb_reception model_estimate(ks_tb_expected entry);
+    ks_tb_reception result = receive(entry, 1'b1, 1'b1);
+    verdict_e verdict = result.fallback_verdict();
+    if (verdict == VERDICT_YES || (verdict == VERDICT_EITHER && entry.item.record.est_fallback)) begin
+      result = receive(entry, 1'b1, 1'b1, 1'b1);
+    end
+    return result;
   endfunction
 
   // The window may start anywhere that keeps the channel in the projection window
@@ -443,7 +465,7 @@ class ks_tb_scoreboard;
            && packet.lost_energy(error) <= TIMING_LOSS;
   endfunction
 
-  function void check_record(ks_tb_expected entry);
+  function void check_record(ks_tb_expected entry, ks_tb_reception estimate);
     ks_tb_packet packet = entry.packet;
     status_t record = entry.item.record;
     int timing_error = int'(record.timing) + source.reset_base - packet.air_fp_body;
@@ -455,15 +477,48 @@ class ks_tb_scoreboard;
     bit gain_seen = 1'b0;
     string name = packet.describe();
 
+    int outcome_either = -1;
+    verdict_e failed = VERDICT_NO;
+    verdict_e fallback = VERDICT_NO;
+
     case (entry.outcome)
       EXPECT_OK:           outcome_expected = OUT_OK;
       EXPECT_HEADER_ERROR: outcome_expected = OUT_HEADER_ERROR;
       EXPECT_OVERFLOW:     outcome_expected = OUT_OVERFLOW;
       EXPECT_TIMEOUT:      outcome_expected = OUT_TIMEOUT;
+      EXPECT_EST_FAILED:   outcome_expected = OUT_EST_FAILED;
       default:             outcome_expected = -1;
     endcase
-    if (record.outcome != outcome_expected) begin
-      fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (%s)",
+
+    // A failed estimate aborts the packet whatever else was expected. A
+    // fallback packet is received with the unit centre component, and its
+    // header then passes or fails as the model decodes it.
+    if (estimate != null) begin
+      failed   = estimate.failed_verdict();
+      fallback = estimate.fallback_verdict();
+      $display("  %s: model estimate %s", name, estimate.estimate_text());
+      if (entry.outcome == EXPECT_EST_FAILED && failed == VERDICT_NO) begin
+        fail($sformatf("%s: the model does not fail this estimate (%s)", name,
+                       estimate.estimate_text()));
+      end
+      if (failed == VERDICT_YES) begin
+        outcome_expected = OUT_EST_FAILED;
+      end else if (failed == VERDICT_EITHER) begin
+        outcome_either = OUT_EST_FAILED;
+      end else if (estimate.fallback && outcome_expected == OUT_OK && !estimate.header_valid) begin
+        outcome_expected = OUT_HEADER_ERROR;
+      end
+      if (record.outcome inside {OUT_OK, OUT_HEADER_ERROR, OUT_OVERFLOW, OUT_TIMEOUT}
+          && fallback != VERDICT_EITHER && record.est_fallback != (fallback == VERDICT_YES)) begin
+        fail($sformatf("%s: record est_fallback %0d, model %0d (%s)", name, record.est_fallback,
+                       fallback == VERDICT_YES, estimate.estimate_text()));
+      end
+    end else if (record.est_fallback) begin
+      fail($sformatf("%s: record est_fallback set with outcome %0d", name, record.outcome));
+    end
+
+    if (record.outcome != outcome_expected && record.outcome != outcome_either) begin
+      fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (test expects %s)",
                      name, record.tag, record.outcome, record.flags, record.nsym, record.delivered,
                      outcome_expected, expect_name(entry.outcome)));
     end
@@ -475,8 +530,8 @@ class ks_tb_scoreboard;
                        record.flags, record.nsym, packet.pkt.flags, packet.header_nsym));
       end
     end else if (record.flags != 0 || record.nsym != 0 || record.delivered != 0) begin
-      fail($sformatf("%s: header error record with flags %0d nsym %0d delivered %0d", name,
-                     record.flags, record.nsym, record.delivered));
+      fail($sformatf("%s: record of outcome %0d with flags %0d nsym %0d delivered %0d", name,
+                     record.outcome, record.flags, record.nsym, record.delivered));
     end
     if (record.reserved != 0) fail($sformatf("%s: reserved record bits set", name));
 
