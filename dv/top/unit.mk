@@ -60,6 +60,11 @@ TOP_RUNS += \
   top-gating-transparent-seed73:gating_nobuf:gating_transparent:73 \
   top-gating-transparent-buf:gating_buf:gating_transparent:74
 
+# Estimate fallback and failure
+TOP_RUNS += \
+  top-est-fallback:top_nobuf:est_fallback:80 \
+  top-est-failed:top_nobuf:est_failed:81
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
