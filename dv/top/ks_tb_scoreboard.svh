@@ -8,6 +8,9 @@
 // -----------------------------------------------------------------------------
 localparam real TIMING_LOSS      = 1.0e-3;
 localparam real CFO_TOLERANCE    = 0.02;
+localparam real CFO_DEVIATIONS   = 5.0;
+localparam int  CFO_LAG          = 16;
+localparam int  CFO_PRODUCTS     = 512;
 localparam real EQ_TOLERANCE     = 0.02;
 localparam real CSI_TOLERANCE    = 0.05;
 localparam real QUALITY_DB       = 3.0;
@@ -36,6 +39,17 @@ function automatic string expect_name(expect_e value);
     EXPECT_EST_FAILED:   return "estimate failed";
     default:             return "no record";
   endcase
+endfunction
+
+// Standard deviation in cycles per sample of the lag-16 CFO estimate over
+// 512 consecutive products at a per-sample SNR. Inside the sum each noise
+// sample meets the signal twice with opposite phase, so the first-order
+// term comes from the first and last lag of samples only.
+function automatic real cfo_sigma(real snr_db);
+  real ratio = 10.0 ** (snr_db / 10.0);
+  real variance = CFO_LAG / (ratio * CFO_PRODUCTS * CFO_PRODUCTS)
+                + 1.0 / (2.0 * ratio * ratio * CFO_PRODUCTS);
+  return $sqrt(variance) / (2.0 * PI * CFO_LAG);
 endfunction
 
 function automatic int llr_of(logic [LLRS_PER_BEAT*LLR_W-1:0] data, int index);
@@ -490,9 +504,10 @@ class ks_tb_scoreboard;
       default:             outcome_expected = -1;
     endcase
 
-    // A failed estimate aborts the packet whatever else was expected. A
-    // fallback packet is received with the unit centre component, and its
-    // header then passes or fails as the model decodes it.
+    // A failed estimate aborts the packet whatever else was expected. From
+    // N = 256 on the header result can come first, and a header error then
+    // keeps its outcome. A fallback packet is received with the unit centre
+    // component, and its header passes or fails as the model decodes it.
     if (estimate != null) begin
       failed   = estimate.failed_verdict();
       fallback = estimate.fallback_verdict();
@@ -503,15 +518,20 @@ class ks_tb_scoreboard;
       end
       if (failed == VERDICT_YES) begin
         outcome_expected = OUT_EST_FAILED;
+        if (!estimate.header_valid && packet.cfg.n >= 256) outcome_either = OUT_HEADER_ERROR;
       end else if (failed == VERDICT_EITHER) begin
         outcome_either = OUT_EST_FAILED;
       end else if (estimate.fallback && outcome_expected == OUT_OK && !estimate.header_valid) begin
         outcome_expected = OUT_HEADER_ERROR;
       end
-      if (record.outcome inside {OUT_OK, OUT_HEADER_ERROR, OUT_OVERFLOW, OUT_TIMEOUT}
+      if (record.outcome inside {OUT_OK, OUT_HEADER_ERROR, OUT_OVERFLOW, OUT_TIMEOUT,
+                                 OUT_EST_FAILED}
           && fallback != VERDICT_EITHER && record.est_fallback != (fallback == VERDICT_YES)) begin
         fail($sformatf("%s: record est_fallback %0d, model %0d (%s)", name, record.est_fallback,
                        fallback == VERDICT_YES, estimate.estimate_text()));
+      end
+      if (record.outcome == OUT_DISABLED && record.est_fallback) begin
+        fail($sformatf("%s: disabled record with est_fallback set", name));
       end
     end else if (record.est_fallback) begin
       fail($sformatf("%s: record est_fallback set with outcome %0d", name, record.outcome));
@@ -541,9 +561,12 @@ class ks_tb_scoreboard;
           "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window",
           name, record.timing, timing_error, packet.lost_energy(timing_error)));
     end
-    cfo_limit = CFO_TOLERANCE / packet.cfg.n
-              + 4.0 * $sqrt(2.0 * PI * packet.pkt.pn_bandwidth / SAMPLE_RATE * 512.0)
-                / (2.0 * PI * 512.0);
+    cfo_limit = CFO_TOLERANCE / packet.cfg.n;
+    if (CFO_DEVIATIONS * cfo_sigma(packet.pkt.snr_db) > cfo_limit) begin
+      cfo_limit = CFO_DEVIATIONS * cfo_sigma(packet.pkt.snr_db);
+    end
+    cfo_limit += 4.0 * $sqrt(2.0 * PI * packet.pkt.pn_bandwidth / SAMPLE_RATE * 512.0)
+                 / (2.0 * PI * 512.0);
     if (abs_real(cfo_error) > cfo_limit) begin
       fail($sformatf("%s: CFO word %0d is %0.3g cycles per sample off (limit %0.3g)", name,
                      record.cfo, cfo_error, cfo_limit));

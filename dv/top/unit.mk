@@ -94,6 +94,18 @@ top-accuracy:
 	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=$(ACCURACY_TEST) +packets=$(ACCURACY_PACKETS))
 
 # -----------------------------------------------------------------------------
+# Record CFO spread at low SNR, not part of make test
+# -----------------------------------------------------------------------------
+# CFO_PACKETS sets the packets per setting
+CFO_PACKETS ?= 40
+
+.PHONY: top-cfo-spread
+
+top-cfo-spread: BUILD := $(TOP_BUILD)
+top-cfo-spread:
+	@$(call run_sim,top-cfo-spread,$(TOP_DIR)/top_nobuf.f,tb_top,82,+test=cfo_spread +packets=$(CFO_PACKETS))
+
+# -----------------------------------------------------------------------------
 # Clock-gate transparency from a random start state
 # -----------------------------------------------------------------------------
 # Both instances start with random register values, and the comparison and
