@@ -172,6 +172,7 @@ class ks_tb_corner_tests extends ks_tb_tests;
     real levels[2] = '{3.0, 10.0};
     int silence = FALSE_LOCK_SILENCE;
     int total = 0;
+    int header_errors = 0;
 
     void'($value$plusargs("silence=%d", silence));
     env.configure(env.new_cfg(512, 64, 8, 16, 16));
@@ -214,9 +215,17 @@ class ks_tb_corner_tests extends ks_tb_tests;
       while (!env.source.stream_done()) @(posedge env.vif.clk);
       env.drain();
       total += 2;
+
+      // A decoy under the symbol-energy floor ends as estimate failed instead
+      foreach (env.scoreboard.expected[i]) begin
+        ks_tb_expected entry = env.scoreboard.expected[i];
+        if (entry.packet == decoy && entry.have_record && entry.item.record.outcome == OUT_HEADER_ERROR) begin
+          header_errors++;
+        end
+      end
     end
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
-    env.expect_counter(COUNT_HEADER_ERRORS, total / 2, total / 2, "CNT_HEADER_ERRORS");
+    env.expect_counter(COUNT_HEADER_ERRORS, header_errors, header_errors, "CNT_HEADER_ERRORS");
     env.expect_counter(COUNT_DROPS, 0, 0, "CNT_DROPS");
   endtask
 
@@ -311,7 +320,8 @@ class ks_tb_corner_tests extends ks_tb_tests;
 
   // Record EVM against the reference for one packet, in dB. Fails the
   // test and returns zero when the packet has no ok record or a faded pilot
-  // keeps the scoreboard from comparing.
+  // keeps the scoreboard from comparing. A failed estimate returns zero
+  // without a failure.
   function bit quality_pair(ks_tb_packet packet, output real difference);
     ks_tb_expected entry = null;
     ks_tb_reception reference;
@@ -323,6 +333,12 @@ class ks_tb_corner_tests extends ks_tb_tests;
     difference = 0.0;
     foreach (env.scoreboard.expected[i]) begin
       if (env.scoreboard.expected[i].packet == packet) entry = env.scoreboard.expected[i];
+    end
+
+    // The scoreboard has checked the outcome against the model's estimate
+    if (entry != null && entry.have_record && entry.item.record.outcome == OUT_EST_FAILED) begin
+      $display("  evm %s: estimate failed, not compared", packet.describe());
+      return 1'b0;
     end
     if (entry == null || !entry.have_record || entry.item.record.outcome != OUT_OK) begin
       env.scoreboard.fail($sformatf("%s: no ok record, EVM not compared", packet.describe()));
