@@ -116,8 +116,8 @@ class ks_tb_reception;
     return pilot_power > 0.0 ? pilot_error / pilot_power : 0.0;
   endfunction
 
-  // Checks of interface.rst Section 8.1, each VERDICT_EITHER within 1 % of
-  // its limit, where the fixed-point design may go either way
+  // Checks of interface.rst Section 8.1, VERDICT_EITHER within 1 % of a
+  // limit, where the fixed-point design may go either way
   static function verdict_e below(real value, real limit);
     if (value < limit * (1.0 - EST_BAND)) return VERDICT_YES;
     if (value <= limit * (1.0 + EST_BAND)) return VERDICT_EITHER;
@@ -141,9 +141,11 @@ class ks_tb_reception;
     return any_of(below(pivot_ratio, PIVOT_FRACTION), above(component_peak, COMPONENT_LIMIT));
   endfunction
 
+  // The symbol energy is a sum of the front-end's integer samples, which
+  // the design compares exactly
   function verdict_e failed_verdict();
-    return any_of(below(symbol_energy, SYMBOL_ENERGY_FLOOR),
-                  below(channel_energy, CHANNEL_ENERGY_FLOOR));
+    verdict_e symbol = symbol_energy < SYMBOL_ENERGY_FLOOR ? VERDICT_YES : VERDICT_NO;
+    return any_of(symbol, below(channel_energy, CHANNEL_ENERGY_FLOOR));
   endfunction
 
   function string estimate_text();
