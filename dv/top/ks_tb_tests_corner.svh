@@ -276,7 +276,7 @@ class ks_tb_corner_tests extends ks_tb_tests;
     int sizes[2] = '{64, 512};
     int prefixes[2] = '{16, 64};
     int pilots[2] = '{8, 16};
-    int guards[2] = '{4, 16};
+    int guards[2] = '{3, 16};
 
     foreach (sizes[c]) begin
       ks_tb_pkt_cfg list[$];

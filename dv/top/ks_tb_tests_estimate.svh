@@ -244,7 +244,7 @@ class ks_tb_estimate_tests extends ks_tb_tests;
     int prefixes[2] = '{64, 16};
     int backoffs[2] = '{8, 2};
     int pilots[2] = '{16, 8};
-    int guards[2] = '{16, 4};
+    int guards[2] = '{16, 3};
     real levels[3] = '{3.0, 5.0, 10.0};
     int count = 40;
     int batch_size = 10;
