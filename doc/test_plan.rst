@@ -82,8 +82,8 @@ unit-energy constellation, so its amplitude is the noise RMS times
 complex Gaussian and normalized to unit total power, or one tap of unit
 magnitude and random phase (flat). An echo channel has a direct path and a
 single echo on its last tap, ``echo_db`` below the direct path, with random
-phases and unit total power. A channel can span fewer taps than the
-packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
+phases and unit total power. A test can also give the taps itself. A
+channel can span fewer taps than the packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
 Section 5 can take a sidelobe up to 15 lags before the first path, so the
 tests that are not about the window edge keep the channel 15 taps shorter
 than ``L``. The CFO is a phase ramp over the whole packet. The drift is a
@@ -161,6 +161,19 @@ repeated coded bits, from the lower half of the band when ``N`` is 256 or
 more. LLRs are kept unrounded, and the delivered value is rounded and
 saturated as in ``interface.rst`` Section 6.1.
 
+The reference also makes the estimate checks of ``interface.rst`` Section
+8.1 on its own values: the pivots of the ``LDL^H`` factorization of
+``M_rr`` in ascending ``q`` against 1/16 of its largest diagonal entry, the
+real and imaginary parts of the off-centre components against 4, the mean
+power of the last full-pilot window against 16 LSB^2, and the mean
+``|H_k|^2`` over the occupied subcarriers against 16 FFT units^2. The
+symbol energy is compared exactly. The other checks give yes, no, or either
+when the value lies within 1 % of its limit. A fallback takes the unit
+centre component, so the channel is ``V_0``, and the symbols are then
+received as by a CPE-only receiver, with the de-convolution of ``Q`` = 0. The reference takes the fallback when its pivot or component
+check says yes, or says either and the record shows a fallback. The
+channel-energy check is made on the channel that it then uses.
+
 4. Checks and tolerances
 ========================
 
@@ -177,7 +190,13 @@ its LLR stream have arrived. The checks are listed below.
    * - ``tag``
      - Consecutive from 0 after each reset.
    * - ``outcome``
-     - Exact, from the test's expectation.
+     - Exact, from the test's expectation, except where the model's estimate
+       checks decide. A failed estimate gives estimate failed whatever the
+       test expected, and from ``N`` = 256 on a header error is also
+       accepted when the model's header fails, because the header result
+       can come first. A fallback packet that a test expects ok gives a
+       header error when the model's header fails. Either outcome is
+       accepted where the failure check says either.
    * - ``flags``, ``nsym``
      - Equal to the transmitted header when it passed, zero otherwise.
    * - ``delivered``
@@ -188,9 +207,14 @@ its LLR stream have arrived. The checks are listed below.
        for which the channel taps outside delays ``e - b`` to ``L - 1 + e``
        hold at most ``10^-3`` of the channel energy. These windows keep the
        channel inside the projection window of ``algorithm.rst`` Section 3.3.
+   * - ``est_fallback``
+     - Equal to the model's fallback check, except where it says either, in
+       records of outcome ok, header error, overflow, timeout and estimate
+       failed. Zero in dropped and disabled records.
    * - ``cfo``
-     - Within ``0.02/N + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)`` cycles per
-       sample of the applied CFO.
+     - Within ``max(0.02/N, 5 sigma) + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)``
+       cycles per sample of the applied CFO, with ``sigma`` the standard
+       deviation of the lag-16 estimate at the packet's SNR (Section 11).
    * - ``gain``
      - A value held by ``rf_gain`` between the packet's first training sample
        and 64 cycles after sample 256 of its first full-pilot body.
@@ -215,7 +239,7 @@ its LLR stream have arrived. The checks are listed below.
    * - Abort beat
      - Last beat of an aborted packet whose header passed, with ``count`` 0,
        ``abort`` 1, ``tlast`` 1 and zero LLRs. None in an ok packet.
-   * - Header error
+   * - Header error, failed estimate
      - No beat at all.
    * - LLR range
      - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
@@ -361,8 +385,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
        confirmed, so the decoy carries a full-pilot symbol to open framing.
        The packet is confirmed while the decoy's header is pending and the
        decoy's windows cover its first full-pilot window. A header-error
-       record for each decoy and an ok record for each packet.
-       ``+silence=N`` changes the silence.
+       record for each decoy and an ok record for each packet, except at
+       3 dB, where the window power of about 12 LSB^2 is under the floor of
+       16 LSB^2 and both end as estimate failed. ``+silence=N`` changes the
+       silence.
    * - ``test-top-first-path``
      - no-buffer
      - ``N`` = 512, ``b`` = 8, ``L = C - b`` with ``C`` of 64 and 128, 16
@@ -376,8 +402,41 @@ simulator exits cleanly with the pass line. The tests are listed below.
        SNR on flat channels, at ``N`` = 64 (``C`` = 16, 8 pilots) and
        ``N`` = 512 (``C`` = 64, 16 pilots). Every record's ``evm`` and
        ``snr`` are compared with the reference, and a packet that is not
-       compared fails. The difference of each packet and its mean per SNR
-       are printed.
+       compared fails, unless its estimate failed. A 5 dB packet has a
+       window power of about 16.6 LSB^2, so at ``N`` = 64 some fall under
+       the floor of 16 LSB^2. The difference of each packet and its mean
+       per SNR are printed.
+   * - ``test-top-est-fallback``
+     - no-buffer
+     - Pairs of QPSK packets with two full-pilot symbols at ``N`` = 512,
+       ``C`` = 64, ``b`` = 8, 16 pilots, ``L`` = 56, 30 dB, flat channels,
+       one pair at ``Q`` = 2 and one at ``Q`` = 4. The first packet of a
+       pair carries the full-pilot pattern one subcarrier up in its second
+       full-pilot symbol, at the power of the first, and the model must fall
+       back on it. The second packet is healthy. The model decodes the
+       fallback packet's header with the channel ``V_0``, and the record
+       then has a header error or its LLRs are checked against the CPE-only
+       reference. After each pair ``IRQ_STATUS.EST_FALLBACK`` is set and
+       ``EST_FAILED`` clear, ``irq`` is high with ``IRQ_ENABLE`` bits 9 and
+       10 set, a W1C of bit 9 takes ``irq`` low, and ``CNT_EST_FALLBACKS``
+       counts the pairs.
+       ``CNT_EST_FAILURES`` and ``CNT_DROPS`` stay zero.
+   * - ``test-top-est-failed``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 128, ``b`` = 2, 8 pilots and a guard of 200
+       nulls each side of ``N/2``, so that the occupied band lies within
+       0.11 cycles per sample of DC. Three QPSK packets whose estimate
+       fails, each followed by a healthy 30 dB packet on a flat channel,
+       ``L`` = 14: at ``Q`` = 0 and 2 a 25 dB packet on the high-pass
+       channel ``(1 - z^-1)^8`` (taps with alternating signs and binomial
+       magnitudes, unit energy), which leaves only noise in the channel
+       estimate over the occupied band (about 4 FFT units^2 in the model,
+       against the floor of 16), and at ``Q`` = 0 a 3 dB packet on a flat
+       channel, whose window power of about 12 LSB^2 is under the floor of
+       16 LSB^2. No beat of a failed packet, ``IRQ_STATUS.EST_FAILED`` set,
+       ``irq`` high and low again after a W1C, ``CNT_EST_FAILURES`` equal to the estimate-failed
+       records and ``CNT_HEADER_ERRORS`` to the header-error records,
+       ``CNT_EST_FALLBACKS`` zero, and the three healthy packets ok.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
@@ -539,7 +598,9 @@ simulator exits cleanly with the pass line. The tests are listed below.
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
 (``nobuf`` or ``buf``) change its packet count and build.
-``ACCURACY_LOOPS=1`` runs it with the loops enabled.
+``ACCURACY_LOOPS=1`` runs it with the loops enabled. The record CFO
+spread of Section 11 is not part of ``make test`` either. It is made by
+``make top-cfo-spread``, and ``CFO_PACKETS`` sets the packets per setting.
 
 The Verilator builds are made by ``make top-verilator``. The design
 testbench binary takes the test name as ``+test=NAME``.
@@ -639,7 +700,9 @@ listed below.
    * - ``cp_fp``
      - One and two full-pilot symbols
    * - ``cp_outcome``
-     - Ok, header error, overflow and timeout
+     - Ok, header error, overflow, timeout and estimate failed
+   * - ``cp_est_fallback``
+     - A record with ``est_fallback`` set
    * - ``cp_nsym``
      - One data symbol, 2 to 15, and 100 or more
    * - ``cp_window_edge``
@@ -762,4 +825,136 @@ The scoreboard checks the first instance as in the other tests, so the two
 are compared while receiving. ``test-top-gating-random-state`` runs the same
 test with seed 75 from a random start state of both instances. ``rst_n``
 falls 1 ns into the run, so that every register sees its edge.
+
+11. Record CFO at low SNR
+========================
+
+The CFO of ``algorithm.rst`` Section 2 is the angle of the lag-16
+autocorrelation summed over ``M`` = 512 settled training samples, and
+``sync.rst`` Section 11 holds the coarse and final CFO within five standard
+deviations of that estimate. For a unit signal at a per-sample SNR ``rho``
+each noise sample inside the sum meets the signal twice with opposite
+phase, so the first-order noise comes from the first and last 16 samples
+only, and::
+
+    var(phase) = 16 / (rho M^2) + 1 / (2 rho^2 M)
+    sigma      = sqrt(var(phase)) / (2 pi 16)    cycles per sample
+
+The ``cfo`` check of Section 4 takes the
+larger of ``0.02/N`` and ``5 sigma``. The former rule of ``0.02/N`` alone
+is tighter than the specification's figure below about 20 dB at ``N`` =
+512 and below about 8 dB at ``N`` = 64.
+
+The bound is that of Cramer and Rao for the frequency of a signal of
+unknown waveform, here the training after an unknown channel, repeated with
+period ``D`` = 16 over the ``T`` = 528 samples that the sum spans
+(``K`` = 33 periods). Each of the 16 sample positions is a sinusoid of
+``K`` samples with unknown amplitude and phase at a frequency of ``16 f``
+cycles per period, so::
+
+    var(f) >= 6 / ((2 pi)^2 rho D^3 K (K^2 - 1))
+           =  6 / (39.48 rho 147,062,784)
+
+which gives 2.28e-5, 1.81e-5 and 1.02e-5 cycles per sample (8.7, 6.9 and
+3.9 kHz) at 3, 5 and 10 dB. The fine word correlates 64 samples of the
+full-pilot symbol. Their own bound is 24 times larger in standard deviation
+at every SNR, so together with the training they lower the bound by under
+0.1 %.
+
+The spread was measured with ``make top-cfo-spread`` (40 one-symbol QPSK
+packets per setting, ``Q`` = 0, flat channels, CFO drawn within 100 kHz, no
+phase noise, seed 82) at ``N`` = 512 (``C`` = 64, ``b`` = 8, 16 pilots,
+guard 16) and ``N`` = 64 (``C`` = 16, ``b`` = 2, 8 pilots, guard 3). The
+results are given in the following table, in units of ``10^-5`` cycles per
+sample (0.384 kHz). At 3 dB every packet ends as estimate failed, and its
+record still carries the CFO.
+
+.. list-table:: Record CFO error
+   :header-rows: 1
+   :widths: 8 8 10 10 10 10 10 14 20
+
+   * - ``N``
+     - SNR
+     - Mean
+     - RMS
+     - Worst
+     - ``sigma``
+     - Bound
+     - RMS over bound
+     - Over ``0.02/N``, ``5 sigma``
+   * - 512
+     - 3 dB
+     - -15.4
+     - 22.1
+     - 45.3
+     - 16.5
+     - 2.28
+     - 9.7
+     - 36, 0 of 40
+   * - 512
+     - 5 dB
+     - -11.4
+     - 16.9
+     - 34.7
+     - 10.8
+     - 1.81
+     - 9.4
+     - 33, 0 of 40
+   * - 512
+     - 10 dB
+     - -0.3
+     - 4.46
+     - 9.08
+     - 3.96
+     - 1.02
+     - 4.4
+     - 16, 0 of 40
+   * - 64
+     - 3 dB
+     - 2.8
+     - 18.8
+     - 44.8
+     - 16.5
+     - 2.28
+     - 8.2
+     - 3, 0 of 40
+   * - 64
+     - 5 dB
+     - -2.9
+     - 16.3
+     - 40.6
+     - 10.8
+     - 1.81
+     - 9.0
+     - 4, 0 of 40
+   * - 64
+     - 10 dB
+     - 1.1
+     - 4.11
+     - 8.20
+     - 3.96
+     - 1.02
+     - 4.0
+     - 0, 0 of 40
+
+Every record lies within ``5 sigma``. At 10 dB, where only the coarse word
+is used, the RMS is within 13 % of ``sigma``, so the synchronizer is as
+good as the lag-16 estimate that the specification names, and the factor of
+about four over the bound is that estimate's own. Below the clean level of
+about 8 dB the fine word enters with a weight of 1/8 (``sync.rst``
+Section 7), and the RMS rises to 1.34 and 1.56 times ``sigma`` at 3 and
+5 dB at ``N`` = 512 and to 1.14 and 1.51 times at ``N`` = 64. At ``N`` =
+512 the errors there also carry a mean of -15.4 and -11.4, about six
+standard errors of the mean each, which is likely the fine word's phase
+error against the sign reference. With the ``sigma`` of this section the
+inverse-variance weight of a fine word spread by some 300 kHz is about
+1/50 at 5 dB, not 1/8. The ``0.02/N`` rule misses most packets at ``N`` =
+512 up to 10 dB, and no estimate from this training can meet it at 3 dB,
+where it is only 1.7 times the bound.
+
+The run fails on other checks, which are listed as known issues under
+``top-cfo-spread``: three records whose estimate outcome differs from the
+model's symbol-energy check near its floor, six packets at 3 and 5 dB at
+``N`` = 64 whose timing lies 5 samples early, and the LLR ranges and
+LLR-domain SINR of some packets at 5 and 10 dB.
 
