@@ -7,7 +7,7 @@ localparam int IRQ_EST_FALLBACK = 9;
 localparam int IRQ_EST_FAILED   = 10;
 
 // Binomial high-pass channel, (1 - z^-1)^8, which leaves the band within
-// 0.11 of DC more than 60 dB under its mean
+// 0.11 cycles per sample of DC more than 60 dB under its mean power
 localparam int HIGH_PASS_ORDER  = 8;
 
 // Training span of the lag-16 CFO sum, in samples
