@@ -430,12 +430,13 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``L`` = 14: at ``Q`` = 0 and 2 a 25 dB packet on the high-pass
        channel ``(1 - z^-1)^8`` (taps with alternating signs and binomial
        magnitudes, unit energy), which leaves only noise in the channel
-       estimate over the occupied band (about 4 FFT units^2 in the model,
-       against the floor of 16), and at ``Q`` = 0 a 3 dB packet on a flat
-       channel, whose window power of about 12 LSB^2 is under the floor of
-       16 LSB^2. No beat of a failed packet, ``IRQ_STATUS.EST_FAILED`` set,
-       ``irq`` high and low again after a W1C, ``CNT_EST_FAILURES`` equal to the estimate-failed
-       records and ``CNT_HEADER_ERRORS`` to the header-error records,
+       estimate over the occupied band (3.5 and 9.9 FFT units^2 in the model
+       at ``Q`` = 0 and 2, against the floor of 16), and at ``Q`` = 0 a 3 dB
+       packet on a flat channel, whose window power of about 12 LSB^2 is
+       under the floor of 16 LSB^2. No beat of a failed packet,
+       ``IRQ_STATUS.EST_FAILED`` set, ``irq`` high and low again after a
+       W1C, ``CNT_EST_FAILURES`` equal to the estimate-failed records and
+       ``CNT_HEADER_ERRORS`` to the header-error records,
        ``CNT_EST_FALLBACKS`` zero, and the three healthy packets ok.
    * - ``test-top-back-to-back-512``
      - no-buffer
