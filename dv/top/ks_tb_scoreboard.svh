@@ -44,7 +44,7 @@ endfunction
 // Standard deviation in cycles per sample of the lag-16 CFO estimate over
 // 512 consecutive products at a per-sample SNR. Inside the sum each noise
 // sample meets the signal twice with opposite phase, so the first-order
-// term comes from the first and last lag of samples only.
+// term comes from the first and last 16 samples only.
 function automatic real cfo_sigma(real snr_db);
   real ratio = 10.0 ** (snr_db / 10.0);
   real variance = CFO_LAG / (ratio * CFO_PRODUCTS * CFO_PRODUCTS)
