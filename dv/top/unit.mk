@@ -60,6 +60,11 @@ TOP_RUNS += \
   top-gating-transparent-seed73:gating_nobuf:gating_transparent:73 \
   top-gating-transparent-buf:gating_buf:gating_transparent:74
 
+# Estimate fallback and failure
+TOP_RUNS += \
+  top-est-fallback:top_nobuf:est_fallback:80 \
+  top-est-failed:top_nobuf:est_failed:81
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
@@ -87,6 +92,18 @@ ACCURACY_TEST    := $(if $(filter 1,$(ACCURACY_LOOPS)),loops_accuracy,accuracy)
 top-accuracy: BUILD := $(TOP_BUILD)
 top-accuracy:
 	@$(call run_sim,top-accuracy,$(TOP_DIR)/top_$(ACCURACY_BUILD).f,tb_top,42,+test=$(ACCURACY_TEST) +packets=$(ACCURACY_PACKETS))
+
+# -----------------------------------------------------------------------------
+# Record CFO spread at low SNR, not part of make test
+# -----------------------------------------------------------------------------
+# CFO_PACKETS sets the packets per setting
+CFO_PACKETS ?= 40
+
+.PHONY: top-cfo-spread
+
+top-cfo-spread: BUILD := $(TOP_BUILD)
+top-cfo-spread:
+	@$(call run_sim,top-cfo-spread,$(TOP_DIR)/top_nobuf.f,tb_top,82,+test=cfo_spread +packets=$(CFO_PACKETS))
 
 # -----------------------------------------------------------------------------
 # Clock-gate transparency from a random start state
