@@ -25,8 +25,9 @@ The block has one clock, ``clk``, nominally 96 MHz, so the sample rate is
 384 Msps. It has one active-low asynchronous reset, ``rst_n``, whose
 deassertion is synchronized inside the block.
 
-Two builds are shipped. They differ only in the trajectory rule of Section 6.5
-and in the latency of Section 9.
+Two builds are shipped. They differ only in the trajectory rule of
+*Kinsale-OFDM receiver: algorithm*, Section 4.2, and in the latency of
+Section 9.
 
 .. list-table:: Builds
    :header-rows: 1
@@ -664,8 +665,8 @@ Each error case and its action is listed below.
    * - Ill-conditioned estimate: a pivot of the solve not positive or
        under a fixed fraction of the largest diagonal entry, or a
        component at its bound
-     - The estimate falls back to the unit centre component and the packet
-       is received as by a CPE-only receiver. Record with ``est_fallback``
+     - The estimate falls back to the unit centre component, so the packet
+       takes the channel of a CPE-only receiver (Section 8.1). Record with ``est_fallback``
        set.
    * - Failed estimate: the full-pilot symbol's energy, or the estimated
        channel's energy over the occupied subcarriers, under its floor
@@ -776,7 +777,8 @@ given in the following table.
      - ``fallback``
    * - Symbol energy
      - The mean of ``I^2 + Q^2`` over the ``N`` window samples of the
-       full-pilot symbol (front-end output, Section 6) is under 16 LSB^2
+       full-pilot symbol after the CFO derotation (the estimator's input,
+       in LSBs of the front-end output) is under 16 LSB^2
      - 0, 2, 4
      - ``failed``
    * - Channel energy
@@ -790,7 +792,11 @@ After a fallback the estimator uses the unit centre component
 (``p_0 = 1``, every other component 0), so the channel is
 ``h(t) = V_0(t)``, the least-squares channel of the unshifted products. The
 coefficients, reciprocals and CSI of the packet come from that channel, and
-the channel-energy check applies to it.
+the channel-energy check applies to it. Only the channel changes. The
+header and data symbols still take their CPE from their own pilots and are
+de-convolved with the ``Q + 1`` components of their own trajectory
+(*Kinsale-OFDM receiver: algorithm*, Sections 4 and 5), because these do
+not depend on the estimate.
 
 Both flags are carried in ``inv_wr.est`` with the reciprocal beat that has
 ``last`` set, and are zero on every other beat. Either flag or both can be
@@ -802,8 +808,9 @@ The limits were chosen as follows.
 * In a healthy system the diagonal entries of ``M_rr`` are close to
   ``(1 - L'/N)`` times the symbol energy and the others are near
   ``1/sqrt(N)`` of it, because the full-pilot codes decorrelate the shifted
-  products, so every pivot stays close to its diagonal entry. A component whose products hold the channel, as when the symbol
-  is received one subcarrier off, leaves a pivot near ``1/(1 + SNR)`` of
+  products, so every pivot stays close to its diagonal entry. A component
+  whose products hold the channel, as when the symbol is received one
+  subcarrier off, leaves a pivot near ``1/(1 + SNR)`` of
   its diagonal entry. The check is relative, so the level of the packet
   does not move it.
 * The off-centre components of phase noise are far below 1 in magnitude,
@@ -813,10 +820,13 @@ The limits were chosen as follows.
 * 16 FFT units^2 is a channel rms of 4 FFT units, 12 dB above the level of
   about one FFT unit under which the reciprocal's mantissa saturates.
 
-The symbol energy is compared exactly. The other comparisons are made on
-the estimator's fixed-point values, so a pivot, component or channel energy
-within 1 % of its limit can give either outcome, and a verification case
-must keep its model's values outside that band.
+The symbol energy is compared exactly on the derotated samples. These
+differ from the front-end output by the derotator's rounding, by up to
+about 2 % of the sum at ``N`` = 64, and the other comparisons are made on
+the estimator's fixed-point values. A symbol energy within 2 % of its
+limit, or a pivot, component or channel energy within 1 % of its limit, can
+therefore give either outcome, and a verification case must keep its
+model's values outside that band.
 
 9. Timing targets
 =================
