@@ -143,6 +143,9 @@ class ks_tb_expected;
   int           epoch;
   bit           matched;
 
+  // Record outcomes accepted besides the expected one
+  int           also_accepted[$];
+
   bit           have_record;
   status_item_t item;
   llr_beat_t    beats[$];
@@ -462,7 +465,8 @@ class ks_tb_scoreboard;
       EXPECT_TIMEOUT:      outcome_expected = OUT_TIMEOUT;
       default:             outcome_expected = -1;
     endcase
-    if (record.outcome != outcome_expected) begin
+    if (record.outcome != outcome_expected
+        && !(int'(record.outcome) inside {entry.also_accepted})) begin
       fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (%s)",
                      name, record.tag, record.outcome, record.flags, record.nsym, record.delivered,
                      outcome_expected, expect_name(entry.outcome)));
