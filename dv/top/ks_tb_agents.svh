@@ -32,6 +32,10 @@ class ks_tb_source;
   longint unsigned gain_cycle[$];
   int              gain_value[$];
 
+  // ADC codes of an earlier run, sent in place of the RF model's
+  int              replay_i[$];
+  int              replay_q[$];
+
   function new(virtual ks_tb_if vif, ks_rng rng, real noise_rms);
     this.vif             = vif;
     this.channel         = null;
@@ -142,6 +146,10 @@ class ks_tb_source;
       int i_code, q_code;
       real gain = rf.gain_db_at(first + l);
       rf.convert(lanes[l], gain, i_code, q_code);
+      if (first + l < replay_i.size()) begin
+        i_code = replay_i[first+l];
+        q_code = replay_q[first+l];
+      end
       data[2*ADC_W*l +: ADC_W]         = i_code;
       data[2*ADC_W*l + ADC_W +: ADC_W] = q_code;
       adc.push_back(cx(i_code, q_code));
@@ -150,6 +158,32 @@ class ks_tb_source;
     end
     vif.s_axis_tvalid <= 1'b1;
     vif.s_axis_tdata  <= data;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ADC record and replay
+  // ---------------------------------------------------------------------------
+  // One line per air sample with its I and Q codes, so that a run in another
+  // simulator can send the same codes whatever its own draws give
+  function void save_adc(string path);
+    int file = $fopen(path, "w");
+    if (file == 0) $fatal(1, "cannot write %s", path);
+    foreach (adc[i]) $fdisplay(file, "%0d %0d", $rtoi(adc[i].re), $rtoi(adc[i].im));
+    $fclose(file);
+    $display("[%0d] %0d ADC samples written to %s", vif.cycle, adc.size(), path);
+  endfunction
+
+  function void load_replay(string path);
+    int file = $fopen(path, "r");
+    int i_code;
+    int q_code;
+    if (file == 0) $fatal(1, "cannot read %s", path);
+    while ($fscanf(file, "%d %d", i_code, q_code) == 2) begin
+      replay_i.push_back(i_code);
+      replay_q.push_back(q_code);
+    end
+    $fclose(file);
+    $display("%0d ADC samples to replay from %s", replay_i.size(), path);
   endfunction
 
   // Front-end output of the samples sent from first on, for the reference

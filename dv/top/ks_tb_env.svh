@@ -44,6 +44,8 @@ class ks_tb_env;
   // Start and reset
   // ---------------------------------------------------------------------------
   task automatic start();
+    string path;
+    if ($value$plusargs("adc_replay=%s", path)) source.load_replay(path);
     apb.idle();
     vif.test_mode = 1'b0;
     vif.rst_n     = 1'b0;
@@ -224,6 +226,8 @@ class ks_tb_env;
   // ---------------------------------------------------------------------------
   function void report(string test);
     int worst = -1;
+    string path;
+    if ($value$plusargs("adc_record=%s", path)) source.save_adc(path);
     scoreboard.final_check();
     $display("%s: %0d records, %0d packets ok, %0d LLRs checked, %0d APB transfers", test,
              scoreboard.records, scoreboard.packets_ok, scoreboard.llrs_checked, apb.transfers);

@@ -68,6 +68,7 @@ module tb_top;
 
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     seed = {$urandom(), $urandom()};
+    void'($value$plusargs("stimulus_seed=%d", seed));
     $display("test %s, %s build, stimulus seed %0d", name, BUFFERED ? "buffered" : "no-buffer",
              seed);
     env   = new(bus, BUFFERED, seed, CYCLE_LIMIT);
