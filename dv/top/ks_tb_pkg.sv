@@ -10,6 +10,7 @@ package ks_tb_pkg;
   typedef class ks_tb_corner_tests;
   typedef class ks_tb_loop_tests;
   typedef class ks_tb_idle_tests;
+  typedef class ks_tb_fault_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -19,5 +20,6 @@ package ks_tb_pkg;
   `include "ks_tb_tests_corner.svh"
   `include "ks_tb_tests_loops.svh"
   `include "ks_tb_tests_idle.svh"
+  `include "ks_tb_tests_faults.svh"
 
 endpackage

@@ -35,6 +35,7 @@ class ks_tb_tests;
         ks_tb_corner_tests corner = new(env);
         ks_tb_loop_tests loops;
         ks_tb_idle_tests idle;
+        ks_tb_fault_tests faults;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -44,6 +45,10 @@ class ks_tb_tests;
         if (!known) begin
           idle = new(env);
           idle.run_idle(name, known);
+        end
+        if (!known) begin
+          faults = new(env);
+          faults.run_faults(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

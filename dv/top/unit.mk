@@ -60,6 +60,11 @@ TOP_RUNS += \
   top-gating-transparent-seed73:gating_nobuf:gating_transparent:73 \
   top-gating-transparent-buf:gating_buf:gating_transparent:74
 
+# Packets at the edges of the gain and framing rules
+TOP_RUNS += \
+  top-fault-agc-wake:top_nobuf:fault_agc_wake:76 \
+  top-fault-framer-restart:top_nobuf:fault_framer_restart:77
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
