@@ -66,7 +66,30 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
     end
     send_checked(list, 16384);
     env.expect_counter(COUNT_PACKETS, list.size(), list.size(), "CNT_PACKETS");
+    show_gain_changes();
   endtask
+
+  // First change of rf_gain from a packet's first full-pilot prefix to its
+  // end, and the count of changes
+  function void show_gain_changes();
+    foreach (env.scoreboard.expected[i]) begin
+      ks_tb_packet packet = env.scoreboard.expected[i].packet;
+      longint unsigned first = env.source.taken[packet.air_fp_body - packet.cfg.prefix];
+      longint unsigned last = env.source.taken[packet.air_start + packet.samples.size() - 1];
+      int count = 0;
+      for (int g = 1; g < env.source.gain_cycle.size(); g++) begin
+        if (env.source.gain_cycle[g] <= first || env.source.gain_cycle[g] > last) continue;
+        if (count == 0) begin
+          $display("  %s: rf_gain %0d to %0d in cycle %0d, %0d samples after the packet's first",
+                   packet.describe(), env.source.gain_value[g-1], env.source.gain_value[g],
+                   env.source.gain_cycle[g],
+                   (env.source.gain_cycle[g] - env.source.taken[packet.air_start]) * LANES);
+        end
+        count++;
+      end
+      if (count > 0) $display("  %s: %0d changes of rf_gain in the packet", packet.describe(), count);
+    end
+  endfunction
 
   // Subcarriers 1 to occupied in use, pilots spread evenly among them
   function ks_tb_static_cfg lower_band_cfg(int n, int prefix, int backoff, int pilots,
