@@ -64,9 +64,32 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
         list.push_back(pkt);
       end
     end
-    send_checked(list, 16384);
+    fork
+      send_checked(list, 16384);
+      watch_agc();
+    join_any
+    agc_watched = 1'b0;
     env.expect_counter(COUNT_PACKETS, list.size(), list.size(), "CNT_PACKETS");
     show_gain_changes();
+  endtask
+
+  // Every change of the AGC state and word as FE_AGC_EST reads them, with
+  // the air position of the read
+  bit agc_watched;
+
+  task automatic watch_agc();
+    bit [31:0] last = '1;
+    agc_watched = 1'b1;
+    while (agc_watched) begin
+      bit [31:0] value;
+      env.apb.read(REG_FE_AGC_EST, value);
+      if (value[10:8] != last[10:8] || value[5:0] != last[5:0]) begin
+        $display("[%0d] air %0d: AGC state %0d, word %0d", env.vif.cycle, env.source.position,
+                 value[10:8], value[5:0]);
+      end
+      last = value;
+      repeat (POLL_CYCLES) @(posedge env.vif.clk);
+    end
   endtask
 
   // First change of rf_gain from a packet's first full-pilot prefix to its
