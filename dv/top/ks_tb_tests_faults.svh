@@ -4,7 +4,7 @@
 // =============================================================================
 
 // Packet SNRs of the wake-loss test, and its noise margin at word 63
-localparam real WAKE_LOSS_SNR_DB[4]  = '{9.0, 10.0, 11.0, 12.0};
+localparam real WAKE_LOSS_SNR_DB[4]  = '{12.0, 13.0, 14.0, 15.0};
 localparam real WAKE_LOSS_MARGIN_DB  = 2.95;
 localparam int  WAKE_LOSS_OCCUPIED   = 56;
 localparam int  WAKE_LOSS_NSYM       = 12;
