@@ -87,6 +87,18 @@ class ks_tb_rf_draw;
     rf.iq_phase     = phase / 100.0 * PI / 180.0;
   endfunction
 
+  // A draw from another simulator's log, as settle,delay,ramp,dc_i,dc_q,gain,phase
+  function void override();
+    string text;
+    int ramp_value;
+    if (!$value$plusargs("rf_draw=%s", text)) return;
+    if ($sscanf(text, "%d,%d,%d,%d,%d,%d,%d", settle, delay, ramp_value, dc_i, dc_q, gain_error,
+                phase) != 7) begin
+      $fatal(1, "rf_draw %s is not seven numbers", text);
+    end
+    ramp = ramp_value != 0;
+  endfunction
+
   function string describe();
     return $sformatf("SETTLE %0d, D %s, %s, DC %0d/%0d, IQ %0.2f dB %0.2f deg", settle,
                      delay < 0 ? "drawn" : $sformatf("%0d", delay), ramp ? "ramp" : "step",
@@ -221,6 +233,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
   endfunction
 
   task automatic setup(ks_tb_static_cfg cfg, ks_tb_rf_draw rf_draw, int loops = LOOPS_ALL);
+    rf_draw.override();
     settle = rf_draw.settle;
     rf_draw.apply(env.source.rf);
     env.configure(cfg);
@@ -384,6 +397,54 @@ class ks_tb_loop_tests extends ks_tb_tests;
     end
   endfunction
 
+  // Largest first-order shift of the IQ fixed point that packet blocks can
+  // give, 2 rho K_p / K of unity (front_end.rst Section 7), over any window
+  // of K blocks from a position on. Every 256-sample block inside a packet's
+  // header and data is a packet block with its own rho, every block clear of
+  // the packets by a block before and 1,024 samples after is idle, and the
+  // others are never committed.
+  function real iq_bias_bound(int from_position);
+    int window = 1 << (IQ_WINDOW + 2);
+    int base = env.source.reset_base;
+    int first = base + (from_position - base + 255) / 256 * 256;
+    real rho[$];
+    real sum = 0.0;
+    real largest = 0.0;
+
+    for (int b = first; b + 256 <= env.source.adc.size(); b += 256) begin
+      bit idle = 1'b1;
+      bit data = 1'b0;
+      foreach (env.scoreboard.expected[i]) begin
+        ks_tb_packet packet = env.scoreboard.expected[i].packet;
+        int data_start = packet.air_fp_body + packet.pkt.fp_count() * packet.cfg.period() + 16;
+        int air_end = packet.air_start + packet.samples.size() + packet.taps.size() - 1;
+        if (b + 256 > packet.air_start - 256 && b < air_end + 1024) idle = 1'b0;
+        if (b >= data_start && b + 256 <= air_end) data = 1'b1;
+      end
+      if (data) rho.push_back(block_rho(b));
+      else if (idle) rho.push_back(0.0);
+    end
+
+    foreach (rho[i]) begin
+      sum += rho[i];
+      if (i >= window) sum -= rho[i-window];
+      if (sum > largest) largest = sum;
+    end
+    return 2.0 * largest / window;
+  endfunction
+
+  // Improper part |sum x^2| / sum |x|^2 of the corrected samples of a block
+  function real block_rho(int first);
+    cplx_t values[] = env.source.samples(first, 256);
+    cplx_t square = cx(0.0);
+    real power = 0.0;
+    foreach (values[i]) begin
+      square = cadd(square, cmul(values[i], values[i]));
+      power += cabs2(values[i]);
+    end
+    return power > 0.0 ? $sqrt(cabs2(square)) / power : 0.0;
+  endfunction
+
   // FE_DC_EST within 1 LSB of the RF model's offset
   task automatic check_dc_readback(string what);
     bit [31:0] value;
@@ -440,8 +501,21 @@ class ks_tb_loop_tests extends ks_tb_tests;
   // ---------------------------------------------------------------------------
   // Balanced front end: the IQ estimate stays at the identity
   // ---------------------------------------------------------------------------
+  // The IQ limits hold while the packet blocks can move the fixed point by
+  // less than 3 / sqrt(M). That bound is printed from the stimulus, adding
+  // the blocks' improper parts in phase, so it can pass 3 / sqrt(M) where
+  // the true bias does not. A window that holds blocks taken while the DC
+  // loop is still removing the drawn offset is biased by the product of the
+  // two residuals, and no limit is given for it, so the reads are checked
+  // from the second IQ update after FE_DC_EST has settled within 1 LSB of
+  // the offset.
   task automatic iq_balanced();
     int start;
+    int settled;
+    int from;
+    real bias;
+    real floor = 1.0 / $sqrt(real'(1 << (IQ_WINDOW + 10)));
+
     set_noise(IDLE_NOISE_DB, IDLE_GAIN);
     setup(env.new_cfg(64, 16, 2, 4, 4), new_draw(8, 0, 0));
     start = env.source.position;
@@ -455,9 +529,50 @@ class ks_tb_loop_tests extends ks_tb_tests;
       end
       send_checked(list, 16384);
     end
-    check_iq_readback(start, "balanced front end");
+
+    bias = iq_bias_bound(start);
+    $display("balanced front end: packet blocks can move the IQ fixed point by %0.4f of unity, %0.2f / sqrt(M), %0d in gain and %0d in phase",
+             bias, bias / floor, $rtoi(bias * 16384.0), $rtoi(bias * 32768.0));
+    settled = dc_settled_from(start);
+    from = iq_change_after(settled, 2);
+    $display("balanced front end: FE_DC_EST settled by air %0d, IQ reads checked from air %0d",
+             settled, from);
+    if (from < 0) begin
+      env.scoreboard.fail("balanced front end: no second IQ update after the DC loop settled");
+    end else begin
+      check_iq_readback(from, "balanced front end");
+    end
     env.expect_counter(COUNT_PACKETS, 24, 24, "CNT_PACKETS");
   endtask
+
+  // Air position of the first read from which every FE_DC_EST read lies
+  // within 1 LSB of the RF model's offset, or -1
+  function int dc_settled_from(int from_position);
+    int result = -1;
+    foreach (monitor.polls[p]) begin
+      bit near = abs_real(ks_tb_loop_monitor::signed12(monitor.polls[p].dc[11:0])
+                          - env.source.rf.dc_i) <= 1.0
+                 && abs_real(ks_tb_loop_monitor::signed12(monitor.polls[p].dc[27:16])
+                             - env.source.rf.dc_q) <= 1.0;
+      if (monitor.polls[p].position < from_position) continue;
+      if (!near) result = -1;
+      else if (result < 0) result = monitor.polls[p].position;
+    end
+    return result;
+  endfunction
+
+  // Air position of the read that shows the given change of FE_IQ_EST after
+  // a position, or -1
+  function int iq_change_after(int from_position, int change);
+    int seen = 0;
+    if (from_position < 0) return -1;
+    for (int p = 1; p < monitor.polls.size(); p++) begin
+      if (monitor.polls[p].position <= from_position) continue;
+      if (monitor.polls[p].iq != monitor.polls[p-1].iq) seen++;
+      if (seen == change) return monitor.polls[p].position;
+    end
+    return -1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Known imbalance: the IQ estimate converges to its correction
