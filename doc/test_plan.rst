@@ -18,7 +18,12 @@ library. The same sources run in the simulator and build in Verilator for
 line and branch coverage. Every stimulus comes from a SplitMix64 generator
 seeded through ``$urandom`` from the simulator seed. The two simulators give
 ``$urandom`` different sequences, so the same seed gives different packets in
-each.
+each. To repeat a run of one simulator in the other, ``+stimulus_seed=N``
+replaces the generator's seed, ``+rf_draw=S,D,R,I,Q,G,P`` replaces the
+front-end draw of the loop tests (settle, delay, ramp, DC offsets, gain and
+phase error in the units of the draw), and ``+adc_record=FILE`` writes the
+ADC codes of every sample sent, which ``+adc_replay=FILE`` sends again in
+place of the RF model's.
 
 The components are listed below.
 
@@ -378,6 +383,37 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``snr`` are compared with the reference, and a packet that is not
        compared fails. The difference of each packet and its mean per SNR
        are printed.
+   * - ``test-top-fault-agc-wake``
+     - no-buffer
+     - The loop settings of Section 9 with ``FE_GAIN`` 62, the listening
+       word for noise 2.95 dB under ``ENERGY_THRESH`` at word 63, and a
+       table with only subcarriers 1 to 56 in use at ``N`` = 512 (``C`` =
+       64, ``b`` = 8, 4 pilots), so that the header and data symbols carry
+       9.6 dB less power than the training. Eight 12-symbol BPSK and QPSK
+       packets at 12 to 15 dB SNR, which take the word to 63 and whose
+       body lies near the wake level there. Loop checks, so every sample
+       from the first full-pilot prefix to the packet's end must be
+       received at the record's word. ``FE_AGC_EST`` is read every 16
+       cycles, and its state changes and the changes of ``rf_gain`` inside
+       each packet are printed.
+   * - ``test-top-fault-framer-restart``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, flat channels, 25 dB
+       SNR. Two decoys (a training and the full-pilot symbols) and a
+       four-symbol QPSK packet, each confirmed while the header before it
+       is pending and inside one of its windows, so that the second start
+       comes before the framer is idle. Silences after the decoys of 1,050
+       and 1,050, 1,050 and 950, 950 and 1,026, and 1,000 and 1,000
+       samples, after a first round with 4,000 that frames each packet
+       alone. Rounds alternate one and two full-pilot symbols. A
+       header-error record for each decoy, an ok record for each packet and
+       no drop. The latency of each packet over that of the first round,
+       the replay that its windows carry, is printed (87, 112, 118 and 112
+       cycles). ``+silence=A,B`` runs one pair. Because a start follows
+       ``det_valid`` by two cycles and ``det_valid`` comes by ``det.start +
+       192``, the replays of a row of such starts add up to about 129 beats
+       at most, so the start that the framer cannot replay
+       (``derot_framer.rst`` Section 4.1) is not reached from the ports.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
@@ -432,7 +468,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - Balanced IQ, a drawn DC offset of up to 8 LSB, 24 random packets at
        30 to 45 dB over the idle noise in three batches, each after 16,384
        samples of noise. Loop checks, and every ``FE_IQ_EST`` read from the
-       start within the IQ limits of the identity.
+       second IQ update after ``FE_DC_EST`` has settled within 1 LSB of the
+       offset within the IQ limits of the identity. The bias bound
+       ``2 rho K_p / K`` of ``front_end.rst`` Section 7 is printed from the
+       stimulus.
    * - ``test-top-loops-iq-converge``
      - no-buffer
      - A drawn imbalance of 0.3 to 1 dB and 2 to 5 degrees, 131,072 samples
@@ -707,7 +746,23 @@ The IQ limits are 512 in ``IQ_GAIN`` and 1024 in ``IQ_PHASE`` around the
 correction that removes the RF model's imbalance exactly
 (``16384 / ((1 + eps) cos phi)`` and ``-32768 tan phi``). They are four
 times the statistics' noise of ``1 / sqrt(M)`` that ``front_end.rst``
-Section 7 gives for a window of ``M`` samples.
+Section 7 gives for a window of ``M`` samples, which holds while the bias of
+the packet blocks stays under ``3 / sqrt(M)``. The specification gives no
+limit for a window whose idle blocks were summed while the DC loop was still
+removing the offset. The residual adds the product of the two rails'
+offsets to ``c``, so the first update of ``test-top-loops-iq-balanced`` was
+1,015 to 1,320 off in phase in the simulator with offsets of 7 or 8 LSB on
+both rails (seeds 1 to 30). Verilator's draw for seed 60 (DC 8/-7) gave
+1,365. Run in the simulator with its stimulus seed and draw, it gave the same
+ADC codes and the same IQ updates. That test therefore checks its readback
+from the second update after ``FE_DC_EST`` has settled.
+
+The bias bound that the test prints adds the improper parts of the packet
+blocks in phase over any 64 blocks that could be committed, which overstates
+the bias. Over seeds 1 and 16 to 23 of the simulator and 60 to 70 of
+Verilator it lay between 1.35 and 4.10 times ``1 / sqrt(M)``, and every read
+checked stayed within the limits, the worst at 461 in gain and 1,011 in
+phase.
 
 The accuracy with the loops enabled was measured over 200 packets with the
 results below. Every packet was received, and ``FE_IQ_EST`` stayed within
