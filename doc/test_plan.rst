@@ -406,8 +406,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
        and 1,050, 1,050 and 950, 950 and 1,026, and 1,000 and 1,000
        samples, after a first round with 4,000 that frames each packet
        alone. Rounds alternate one and two full-pilot symbols. A
-       header-error record for each decoy, an ok record for each packet and
-       no drop. The latency of each packet over that of the first round,
+       header-error record for each decoy and an ok record for each packet.
+       A packet with one full-pilot symbol may instead end dropped, the
+       outcome for a first window that the framer cannot replay, and
+       ``CNT_DROPS`` must count those records. The latency of each packet over that of the first round,
        the replay that its windows carry, is printed (87, 112, 118 and 112
        cycles). ``+silence=A,B`` runs one pair. Because a start follows
        ``det_valid`` by two cycles and ``det_valid`` comes by ``det.start +

@@ -149,6 +149,7 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
     string text;
     int reference = -1;
     int total = 0;
+    int dropped = 0;
 
     foreach (RESTART_SILENCE[r]) silences.push_back(RESTART_SILENCE[r]);
     if ($value$plusargs("silence=%s", text)) begin
@@ -199,6 +200,10 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
       packet.air_start   += offset;
       packet.air_fp_body += offset;
       env.scoreboard.add(packet, EXPECT_OK);
+
+      // A first window that the framer cannot replay drops a packet with one
+      // full-pilot symbol
+      if (!pkt.two_fp) env.scoreboard.expected[$].also_accepted.push_back(OUT_DROPPED);
       $display("[%0d] sending two decoys from air %0d and %s at air %0d, silences of %0d and %0d samples",
                env.vif.cycle, decoys[0].air_start, packet.describe(), packet.air_start,
                silences[r][0], silences[r][1]);
@@ -215,8 +220,12 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
       $display("restart round %0d, silences %0d and %0d: latency %0d cycles, %0d more than alone",
                r, silences[r][0], silences[r][1], worst, worst - reference);
     end
+    foreach (env.scoreboard.expected[i]) begin
+      ks_tb_expected entry = env.scoreboard.expected[i];
+      if (entry.have_record && entry.item.record.outcome == OUT_DROPPED) dropped++;
+    end
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
-    env.expect_counter(COUNT_DROPS, 0, 0, "CNT_DROPS");
+    env.expect_counter(COUNT_DROPS, dropped, dropped, "CNT_DROPS");
   endtask
 
 endclass
