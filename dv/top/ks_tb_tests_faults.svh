@@ -22,6 +22,8 @@ localparam int RESTART_SILENCE[RESTART_ROUNDS][2] = '{
 
 class ks_tb_fault_tests extends ks_tb_loop_tests;
 
+  bit agc_watched;
+
   function new(ks_tb_env env);
     super.new(env);
   endfunction
@@ -75,8 +77,6 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
 
   // Every change of the AGC state and word as FE_AGC_EST reads them, with
   // the air position of the read
-  bit agc_watched;
-
   task automatic watch_agc();
     bit [31:0] last = '1;
     agc_watched = 1'b1;
