@@ -514,7 +514,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
     int settled;
     int from;
     real bias;
-    real floor = 1.0 / $sqrt(real'(1 << (IQ_WINDOW + 10)));
+    real noise_floor = 1.0 / $sqrt(real'(1 << (IQ_WINDOW + 10)));
 
     set_noise(IDLE_NOISE_DB, IDLE_GAIN);
     setup(env.new_cfg(64, 16, 2, 4, 4), new_draw(8, 0, 0));
@@ -532,7 +532,7 @@ class ks_tb_loop_tests extends ks_tb_tests;
 
     bias = iq_bias_bound(start);
     $display("balanced front end: packet blocks can move the IQ fixed point by %0.4f of unity, %0.2f / sqrt(M), %0d in gain and %0d in phase",
-             bias, bias / floor, $rtoi(bias * 16384.0), $rtoi(bias * 32768.0));
+             bias, bias / noise_floor, $rtoi(bias * 16384.0), $rtoi(bias * 32768.0));
     settled = dc_settled_from(start);
     from = iq_change_after(settled, 2);
     $display("balanced front end: FE_DC_EST settled by air %0d, IQ reads checked from air %0d",
