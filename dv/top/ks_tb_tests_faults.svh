@@ -66,11 +66,19 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
         list.push_back(pkt);
       end
     end
+    // The watch ends before the counter is read, so that no read of it is
+    // under way then. The outer fork keeps the wait to these two processes.
+    agc_watched = 1'b1;
     fork
-      send_checked(list, 16384);
-      watch_agc();
-    join_any
-    agc_watched = 1'b0;
+      begin
+        fork
+          send_checked(list, 16384);
+          watch_agc();
+        join_any
+        agc_watched = 1'b0;
+        wait fork;
+      end
+    join
     env.expect_counter(COUNT_PACKETS, list.size(), list.size(), "CNT_PACKETS");
     show_gain_changes();
   endtask
@@ -79,7 +87,6 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
   // the air position of the read
   task automatic watch_agc();
     bit [31:0] last = '1;
-    agc_watched = 1'b1;
     while (agc_watched) begin
       bit [31:0] value;
       env.apb.read(REG_FE_AGC_EST, value);
