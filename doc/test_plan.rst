@@ -764,7 +764,8 @@ blocks in phase over any 64 blocks that could be committed, which overstates
 the bias. Over seeds 1 and 16 to 23 of the simulator and 60 to 70 of
 Verilator it lay between 1.35 and 4.10 times ``1 / sqrt(M)``, and every read
 checked stayed within the limits, the worst at 461 in gain and 1,011 in
-phase.
+phase. Verilator's draws change with the source of the bench, so its seeds
+were run on the bench of the failing draw and on the current one.
 
 The accuracy with the loops enabled was measured over 200 packets with the
 results below. Every packet was received, and ``FE_IQ_EST`` stayed within
