@@ -161,6 +161,9 @@ class ks_tb_expected;
   int           epoch;
   bit           matched;
 
+  // Record outcomes accepted besides the expected one
+  int           also_accepted[$];
+
   bit           have_record;
   status_item_t item;
   llr_beat_t    beats[$];
@@ -537,7 +540,8 @@ class ks_tb_scoreboard;
       fail($sformatf("%s: record est_fallback set with outcome %0d", name, record.outcome));
     end
 
-    if (record.outcome != outcome_expected && record.outcome != outcome_either) begin
+    if (record.outcome != outcome_expected && record.outcome != outcome_either
+        && !(int'(record.outcome) inside {entry.also_accepted})) begin
       fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (test expects %s)",
                      name, record.tag, record.outcome, record.flags, record.nsym, record.delivered,
                      outcome_expected, expect_name(entry.outcome)));

@@ -36,6 +36,7 @@ class ks_tb_tests;
         ks_tb_loop_tests loops;
         ks_tb_idle_tests idle;
         ks_tb_estimate_tests estimate;
+        ks_tb_fault_tests faults;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -49,6 +50,10 @@ class ks_tb_tests;
         if (!known) begin
           estimate = new(env);
           estimate.run_estimate(name, known);
+        end
+        if (!known) begin
+          faults = new(env);
+          faults.run_faults(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end
