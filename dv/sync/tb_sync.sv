@@ -189,14 +189,68 @@ module tb_sync;
     rx_enable             = 1'b1;
   endtask
 
-  // Expected CFO error bound: five standard deviations of the lag-16 estimate
-  // over 512 products, plus the angle quantization
-  function automatic real cfo_bound(real snr_db);
+  // ---------------------------------------------------------------------------
+  // CFO error model
+  // ---------------------------------------------------------------------------
+  // Errors in cycles per sample. The bounds are five standard deviations plus
+  // the angle quantization.
+  localparam real BLEND = 1.0 / 64.0;
+  // Advance variance of the fine word in rad^2, from the table and from noise
+  // at unit SNR
+  localparam real TABLE_VARIANCE = 0.0176;
+  localparam real NOISE_VARIANCE = 0.055;
+  localparam real ANGLE_HZ = 3000.0;
+
+  function automatic real coarse_sigma(real snr_db);
     real ratio;
-    real sigma;
     ratio = $pow(10.0, snr_db / 10.0);
-    sigma = $sqrt((2.0 / ratio + 1.0 / (ratio * ratio)) / 1024.0) / (2.0 * PI * 16.0);
-    return 5.0 * sigma * SAMPLE_RATE + 3000.0;
+    return $sqrt(
+      16.0 / (ratio * 512.0 * 512.0) + 1.0 / (1024.0 * ratio * ratio)
+    ) / (2.0 * PI * 16.0);
+  endfunction
+
+  function automatic real fine_sigma(real snr_db);
+    real ratio;
+    ratio = $pow(10.0, snr_db / 10.0);
+    return $sqrt(TABLE_VARIANCE + NOISE_VARIANCE / ratio) / (2.0 * PI * 32.0);
+  endfunction
+
+  // Below the clean level the final word takes 1/64 of the fine word, above
+  // it none, so the larger of the two spreads holds for both
+  function automatic real final_sigma(real snr_db);
+    real blended;
+    blended =
+      $sqrt((1.0 - BLEND) ** 2 * coarse_sigma(snr_db) ** 2 + BLEND ** 2 * fine_sigma(snr_db) ** 2);
+    return blended > coarse_sigma(snr_db) ? blended : coarse_sigma(snr_db);
+  endfunction
+
+  // Largest move of the final word from the coarse word: the step truncation
+  // and an advance just under an eighth of a turn over 32 samples
+  localparam real MOVE_HZ = BLEND * (1.0 / 65536.0 + 1.0 / 256.0) * SAMPLE_RATE + 1.0;
+
+  // Advance error that the sign reference gives a clean full-pilot body
+  function automatic real table_error(packet_model packet);
+    real sum_re  [2];
+    real sum_im  [2];
+    real advance;
+    sum_re = '{0.0, 0.0};
+    sum_im = '{0.0, 0.0};
+    for (int i = 0; i < REF_LEN; i++) begin
+      real body_re;
+      real body_im;
+      real sign_re;
+      real sign_im;
+      body_re = packet.re[packet.fp_body+i];
+      body_im = packet.im[packet.fp_body+i];
+      sign_re = body_re < 0.0 ? -1.0 : 1.0;
+      sign_im = body_im < 0.0 ? -1.0 : 1.0;
+      sum_re[i/32] += body_re * sign_re + body_im * sign_im;
+      sum_im[i/32] += body_im * sign_re - body_re * sign_im;
+    end
+    advance = $atan2(sum_im[1], sum_re[1]) - $atan2(sum_im[0], sum_re[0]);
+    if (advance > PI) advance -= 2.0 * PI;
+    if (advance < -PI) advance += 2.0 * PI;
+    return advance / (2.0 * PI * 32.0);
   endfunction
 
   real worst_coarse      [int];
@@ -235,10 +289,14 @@ module tb_sync;
             real coarse_error;
             real fine_error;
             real bound;
+            real final_bound;
+            real move;
             int  snr_key;
             coarse_error = word_to_hz(detections[k].coarse) - stream.placed[p].cfo_hz;
             fine_error   = word_to_hz(detections[k].cfo) - stream.placed[p].cfo_hz;
-            bound        = cfo_bound(stream.placed[p].snr_db);
+            bound        = 5.0 * coarse_sigma(stream.placed[p].snr_db) * SAMPLE_RATE + ANGLE_HZ;
+            final_bound  = 5.0 * final_sigma(stream.placed[p].snr_db) * SAMPLE_RATE + ANGLE_HZ;
+            move         = word_to_hz(detections[k].cfo - detections[k].coarse);
             snr_key      = int'(stream.placed[p].snr_db);
             if (coarse_error < 0.0) coarse_error = -coarse_error;
             if (fine_error < 0.0) fine_error = -fine_error;
@@ -251,11 +309,16 @@ module tb_sync;
             sum_square_coarse += coarse_error * coarse_error;
             sum_square_fine += fine_error * fine_error;
             measured++;
-            if (coarse_error > bound || fine_error > bound) begin
+            if (coarse_error > bound || fine_error > final_bound) begin
               $error(
-                "%s: packet %0d (%.0f dB) CFO %.0f Hz, coarse %.0f Hz, fine %.0f Hz, bound %.0f Hz",
+                "%s: packet %0d (%.0f dB) CFO %.0f Hz, coarse %.0f Hz, final %.0f Hz, bounds %.0f and %.0f Hz",
                 name, p, stream.placed[p].snr_db, stream.placed[p].cfo_hz, word_to_hz(
-                detections[k].coarse), word_to_hz(detections[k].cfo), bound);
+                detections[k].coarse), word_to_hz(detections[k].cfo), bound, final_bound);
+              errors++;
+            end
+            if (move > MOVE_HZ || move < -MOVE_HZ) begin
+              $error("%s: packet %0d final word %.0f Hz from the coarse word, limit %.0f Hz", name,
+                     p, move, MOVE_HZ);
               errors++;
             end
           end
@@ -601,10 +664,118 @@ module tb_sync;
     training_in_full_pilot();
     idle_listening();
     gate_edges();
+
+    // CFO statistics at the low SNR of the fine word
+    cfo_statistics(3.0, 40);
+    cfo_statistics(5.0, 40);
+
+    // Its reset restarts the time stamps, so it comes last
     warm_up_after_reset();
 
     report();
   end
+
+  // ---------------------------------------------------------------------------
+  // CFO statistics
+  // ---------------------------------------------------------------------------
+  // Flat channels at N = 512, a new full-pilot table in every packet. The
+  // fine word is recovered from the move of the final word, which holds while
+  // the training stays under the clean level. The start is only counted here,
+  // because the case measures the CFO.
+  task automatic cfo_statistics(real snr_db, int packets);
+    real coarse_sum;
+    real coarse_square;
+    real final_sum;
+    real final_square;
+    real fine_square;
+    real residual_square;
+    int  count;
+    int  off_start;
+    real coarse_rms;
+    real final_rms;
+    real final_model;
+
+    coarse_sum      = 0.0;
+    coarse_square   = 0.0;
+    final_sum       = 0.0;
+    final_square    = 0.0;
+    fine_square     = 0.0;
+    residual_square = 0.0;
+    count           = 0;
+    off_start       = 0;
+    for (int k = 0; k < packets; k++) begin
+      stream_model stream;
+      packet_model packet;
+      longint      base;
+      real         cfo;
+      stream = new(NOISE_RMS);
+      packet = new(512, 64, 1'b0, 2);
+      packet.build();
+      sync_ref = sync_ref_t'(0);
+      for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+      set_symbol(512, 64);
+      cfo = uniform_range(-2.0e5, 2.0e5);
+      stream.silence(LEAD + $urandom_range(63));
+      stream.place(packet, snr_db, cfo, flat_delays, flat_gains);
+      stream.silence(GAP);
+      stream.digitize();
+      base = sent;
+      play(stream);
+      flush();
+      if (detections.size() == 1) begin
+        real coarse_error;
+        real final_error;
+        real fine_error;
+        coarse_error = (word_to_hz(detections[0].coarse) - cfo) / SAMPLE_RATE;
+        final_error  = (word_to_hz(detections[0].cfo) - cfo) / SAMPLE_RATE;
+        fine_error   = coarse_error + (final_error - coarse_error) / BLEND;
+        coarse_sum += coarse_error;
+        coarse_square += coarse_error * coarse_error;
+        final_sum += final_error;
+        final_square += final_error * final_error;
+        fine_square += fine_error * fine_error;
+        residual_square += (fine_error - table_error(packet)) ** 2;
+        count++;
+      end
+      if (detections.size() == 1) begin
+        longint offset;
+        offset = detections[0].start - (base + stream.placed[0].fp_body);
+        if (offset > TIMING_TOLERANCE || offset < -TIMING_TOLERANCE) begin
+          $display("statistics %.0f dB, packet %0d: start %0d samples off", snr_db, k, offset);
+          off_start++;
+        end
+      end
+      check($sformatf("statistics %.0f dB, packet %0d", snr_db, k), stream, base, -1, false_alarms,
+            MATCH_WINDOW, MATCH_WINDOW);
+    end
+
+    // Report in units of 1e-5 cycles per sample
+    if (count == 0) begin
+      $error("statistics %.0f dB: no packet found", snr_db);
+      errors++;
+      return;
+    end
+    coarse_rms = $sqrt(coarse_square / count);
+    final_rms = $sqrt(final_square / count);
+    final_model =
+      $sqrt((1.0 - BLEND) ** 2 * coarse_sigma(snr_db) ** 2 + BLEND ** 2 * fine_sigma(snr_db) ** 2);
+    $display(
+      "sync: CFO at %.0f dB over %0d packets, coarse mean %.2f RMS %.2f model %.2f, final mean %.2f RMS %.2f model %.2f (1e-5 cycles per sample)",
+      snr_db, count, 1.0e5 * coarse_sum / count, 1.0e5 * coarse_rms, 1.0e5 * coarse_sigma(snr_db),
+      1.0e5 * final_sum / count, 1.0e5 * final_rms, 1.0e5 * final_model);
+    $display(
+      "sync: fine word at %.0f dB, RMS %.2f, %.2f without its table's reference error, model %.2f and %.2f (1e-5 cycles per sample)",
+      snr_db, 1.0e5 * $sqrt(fine_square / count), 1.0e5 * $sqrt(residual_square / count),
+      1.0e5 * fine_sigma(snr_db), 1.0e5 * $sqrt(NOISE_VARIANCE / $pow(10.0, snr_db / 10.0))
+      / (2.0 * PI * 32.0));
+    $display("sync: %0d of %0d packets at %.0f dB started more than %0d samples off", off_start,
+             count, snr_db, TIMING_TOLERANCE);
+    if (coarse_rms > 1.5 * coarse_sigma(snr_db) || final_rms > 1.5 * final_model) begin
+      $error("statistics %.0f dB: RMS error %.2e coarse, %.2e final, over 1.5 times the model",
+             snr_db, coarse_rms, final_rms);
+      errors++;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // False triggers just before a real packet

@@ -48,7 +48,7 @@ module ks_sync_peak
   localparam int ADVANCE_W = 2 * HALF_W + 1;
   localparam int METRIC_SHIFT = 5;
   localparam int LIMIT = 1 << 13;
-  localparam int WEIGHT_SHIFT = 3;
+  localparam int WEIGHT_SHIFT = 6;
   localparam int CLOSE_SHIFT = 2;
   localparam int FAR_SHIFT = 4;
   localparam int LOOK_BACK = 15;
@@ -454,12 +454,11 @@ module ks_sync_peak
   // Sequence and result
   // ---------------------------------------------------------------------------
   // The fine word is the derotation step plus the phase advance over 32
-  // samples. The sign reference leaves each half with a phase error of about
-  // 0.1 rad whatever the SNR, a spread of some 300 kHz in the fine word, so it
-  // only helps where the coarse word is poor. Below about 8 dB on the training
-  // it moves the coarse word by an eighth of their difference, near the
-  // inverse-variance weight there, and above that it is not used. An advance
-  // beyond an eighth of a turn is taken as an outlier.
+  // samples. The sign reference gives the advance an error fixed by the
+  // full-pilot table, about 250 kHz RMS over tables whatever the SNR, so below
+  // the clean level the fine word moves the coarse word by only 1/64 of their
+  // difference, the inverse-variance weight near 4 dB, and above it is not
+  // used. An advance beyond an eighth of a turn is taken as an outlier.
   logic      [15:0] metric_q;
   logic             found_q;
   logic             angle_done_q;
