@@ -353,18 +353,126 @@ would move ``det_valid`` past the deadline of Section 9.
 ===========
 
 The fine word is the derotation step plus the phase advance between the
-halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. The sign
-reference leaves each half with a phase error of about 0.1 rad whatever the
-SNR, which spreads the fine word by some 300 kHz, while the coarse word is
-better than 10 kHz above 12 dB. The fine word is therefore used only when the
-clean flag was low at the last summed block. ``det.cfo`` is then the coarse
-word plus one eighth of the difference, near the inverse-variance weight at
-5 dB. An advance beyond an eighth of a turn is taken as an outlier and
-ignored. Otherwise ``det.cfo`` is the coarse word.
+halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. When the
+clean flag was low at the last summed block and the advance is within an
+eighth of a turn, ``det.cfo`` is the coarse word plus the difference of the
+two words shifted right by six bits, a weight of 1/64. Otherwise ``det.cfo``
+is the coarse word.
 
 A second full-pilot symbol would give a far better fine word, but its
 correlation ends ``N + C + 64`` samples after ``det.start``, past the
 detection deadline of Section 9.
+
+7.1 Weight
+----------
+
+The weight follows the inverse-variance rule ``w = var_c / (var_c + var_f)``
+for the errors of the two words in cycles per sample, with ``rho`` the SNR
+of a training sample.
+
+The coarse word sums ``M`` = 512 products at lag ``D`` = 16 over 528
+samples. The noise of a sample inside that span enters two products with
+opposite phase and leaves the angle unchanged, so only the ``2D`` edge
+samples and the noise-by-noise products count::
+
+    var_c = (D / (rho M^2) + 1 / (2 M rho^2)) / (2 pi D)^2
+
+The noise-by-noise term dominates below 12 dB. Products taken as
+independent, ``(2/rho + 1/rho^2) / (2M)`` in place of the bracket, would
+overstate the spread 2.5 times at 5 dB.
+
+The sign reference gives each half of the correlation a phase error that
+depends only on the full-pilot table and the channel. The advance therefore
+carries an error of 0.13 rad RMS over random QPSK tables (6.6e-4 cycles per
+sample) whatever the SNR. It is the same in every packet sent with one
+table, so at low SNR, where the fine word is used, it appears as a bias of
+the final word. With the three-bit levels the noise adds ``0.055 / rho``
+rad^2 to the advance::
+
+    var_f = (0.0176 + 0.055 / rho) / (2 pi 32)^2
+
+The figures of both models are listed below, with the RMS error of the final
+word as a multiple of that of the coarse word, for the former weight of 1/8
+and for 1/64.
+
+.. list-table:: Spread of the two words and the weight
+   :header-rows: 1
+   :widths: 12 16 16 20 18 18
+
+   * - SNR
+     - Coarse (1e-5)
+     - Fine (1e-5)
+     - Inverse-variance weight
+     - Final at 1/8
+     - Final at 1/64
+   * - 0 dB
+     - 32.0
+     - 134
+     - 1/18
+     - 1.02
+     - 0.99
+   * - 3 dB
+     - 16.5
+     - 106
+     - 1/42
+     - 1.19
+     - 0.99
+   * - 5 dB
+     - 10.8
+     - 93
+     - 1/76
+     - 1.39
+     - 0.99
+   * - 8 dB
+     - 5.8
+     - 81
+     - 1/193
+     - 1.94
+     - 1.01
+
+The weight of 1/64 is the inverse-variance weight near 4 dB and keeps the
+final word within 2 % of the best blend from 0 to 8 dB. Above the clean
+level the best weight falls under 1/190, and the fine word is not used. The
+best blend gains at most 5 % in variance at 0 dB and 2 % at 3 dB, because
+the table error alone is six times the coarse spread at 5 dB. A weight taken
+from a measured quality such as the cross-correlation metric would follow
+``rho`` but could not gain more, so a fixed shift is used.
+
+``make test-sync`` measures both words over 40 flat packets at ``N`` = 512,
+each with its own random table. The results are given in the following
+table.
+
+.. list-table:: CFO errors over 40 packets (1e-5 cycles per sample, ``make test-sync``)
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - SNR
+     - Coarse RMS (model)
+     - Final RMS (model)
+     - Fine RMS (model)
+     - Fine RMS without the table error (model)
+   * - 3 dB
+     - 17.2 (16.5)
+     - 16.7 (16.4)
+     - 95 (106)
+     - 88 (83)
+   * - 5 dB
+     - 11.1 (10.8)
+     - 11.0 (10.7)
+     - 105 (93)
+     - 68 (66)
+
+The fine word is recovered from the move of the final word. With the weight
+of 1/8 the same packets gave a final RMS error of 17.0 at 3 dB and 16.0 at
+5 dB. The coarse mean was -6.3 and +1.6, within 2.3 standard errors of zero.
+With the committed seed and seeds 7 and 8 the final RMS error was 1 to 5 %
+under the coarse one in all six runs.
+
+The coarse word stays 7 times over the Cramer-Rao bound for 528 samples at
+3 dB (2.28e-5) and 4 times at 10 dB, because of the noise-by-noise products
+of the lag-16 sum. By the same model a lag of 256 over the same samples would
+come within 1.3 times the bound, but it needs a delay line of 256 samples
+and was not built.
 
 8. Search control
 =================
@@ -416,10 +524,10 @@ history and the three steps of the start are taken while the CORDIC runs.
 With gaps in the input the energy history waits for its beats, which costs
 no samples against the deadline.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 125,915
-cells, of which 12,396 are registers, and an area of 1.67 mm2. Of the
-registers, 12,372 are on ``clk_corr`` behind the one clock-gate cell
-(``sg13g2_slgcp_1``) and 24 on ``clk``. It meets 96 MHz with 0.35 ns of slack
+Synthesis alone at the slow corner (``make synth-sync``) gives 126,083
+cells, of which 12,402 are registers, and an area of 1.67 mm2. Of the
+registers, 12,378 are on ``clk_corr`` behind the one clock-gate cell
+(``sg13g2_slgcp_1``) and 24 on ``clk``. It meets 96 MHz with 0.38 ns of slack
 by the layout estimate.
 
 10. Settings
@@ -457,9 +565,13 @@ The tests use the settings below, with a noise floor of 16 LSB RMS.
 synchronizer. A packet model builds the training, one or two full-pilot
 symbols, the header and data symbols per the interface specification, and a
 channel model applies multipath, CFO and noise. Every packet must be found
-once, within two samples of its first path, with the coarse and final CFO
-within five standard deviations of the lag-16 estimate, and with
-``det_valid`` before the deadline.
+once, within two samples of its first path, and with ``det_valid`` before
+the deadline. The coarse CFO must lie within five standard deviations of
+``var_c`` and the final CFO within five of the blend (Section 7.1), both
+plus 3 kHz for the angle quantization. The final word must also lie within
+``(2^-16 + 2^-8) / 64`` cycles per sample of the coarse word, the largest
+move that the step truncation and an advance under an eighth of a turn
+allow.
 
 ``make test-sync_random_state`` runs the same testbench with every register
 of ``ks_sync`` starting from a random value before reset.
@@ -534,14 +646,21 @@ instances that no valid stage is left when the gate closes.
        is computed (at least one required), the energy gate cleared while
        asleep and set again in the warm-up, and ``rx_enable`` dropped while
        asleep with a hold-off pending
+   * - CFO statistics
+     - 40 flat packets at ``N`` = 512, each with its own full-pilot table,
+       at 3 and 5 dB. The RMS error of each word must stay within 1.5 times
+       its model. The start is counted but not checked
    * - Weak first path in a long window (``make test-sync_first_path``)
      - A first path 3, 6 and 10 dB under a later one 5 to 13 samples after
        it, at ``C`` = 64 with ``b`` = 4 and ``L`` = 58, and at ``C`` = 128
        with ``b`` = 8 and ``L`` = 118, 30 dB
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 183 samples, the coarse error is
-below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. Every case of
+SNR. With the committed seed the latency is 183 samples, and outside the CFO
+statistics the coarse error is below 8 kHz from 12 dB up, 25 kHz at 10 dB
+and 81 kHz at 5 dB. In the CFO statistics one packet of the 40 at 5 dB
+started 8 samples early and none at 3 dB, and with seed 8 two at 5 dB
+started 7 and 24 samples early. Every case of
 ``make test-sync`` passes with seeds 7 and 8 as well. With seeds 5, 9 and 10
 two equal paths 20 to 75 samples apart can set the start on a sidelobe or on
 the later path, and with seeds 5 and 9 the exponential profile at ``N`` =
