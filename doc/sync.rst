@@ -659,8 +659,9 @@ The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 183 samples, and outside the CFO
 statistics the coarse error is below 8 kHz from 12 dB up, 25 kHz at 10 dB
 and 81 kHz at 5 dB. In the CFO statistics one packet of the 40 at 5 dB
-started 8 samples early and none at 3 dB, and with seed 8 two at 5 dB
-started 7 and 24 samples early. Every case of
+started 8 samples early and none at 3 dB. With seed 8 two at 5 dB started 7
+and 24 samples early, and in the Verilator build of the coverage run two at
+3 dB started 10 and 15 samples early. Every case of
 ``make test-sync`` passes with seeds 7 and 8 as well. With seeds 5, 9 and 10
 two equal paths 20 to 75 samples apart can set the start on a sidelobe or on
 the later path, and with seeds 5 and 9 the exponential profile at ``N`` =
