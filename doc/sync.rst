@@ -466,7 +466,8 @@ The fine word is recovered from the move of the final word. With the weight
 of 1/8 the same packets gave a final RMS error of 17.0 at 3 dB and 16.0 at
 5 dB. The coarse mean was -6.3 and +1.6, within 2.3 standard errors of zero.
 With the committed seed and seeds 7 and 8 the final RMS error was 1 to 5 %
-under the coarse one in all six runs.
+under the coarse one in all six runs. In ``make test-sync_random_state`` it
+was 3 % under at 3 dB and 1 % over at 5 dB.
 
 The coarse word stays 7 times over the Cramer-Rao bound for 528 samples at
 3 dB (2.28e-5) and 4 times at 10 dB, because of the noise-by-noise products
