@@ -9,6 +9,7 @@ localparam real COMPONENT_LIMIT      = 4.0;
 localparam real SYMBOL_ENERGY_FLOOR  = 16.0;
 localparam real CHANNEL_ENERGY_FLOOR = 16.0;
 localparam real EST_BAND             = 0.01;
+localparam real SYMBOL_BAND          = 0.02;
 
 typedef enum int {
   VERDICT_NO,
@@ -46,10 +47,10 @@ class ks_tb_reception;
   real             pilot_error;
   real             pilot_power;
 
-  // Estimate checks: mean window power of the full-pilot symbol (LSB^2),
-  // mean |H_k|^2 over the occupied subcarriers (FFT units^2), smallest pivot
-  // of M_rr over its largest diagonal entry, and the largest real or
-  // imaginary part of an off-centre component
+  // Estimate checks: mean power of the derotated window of the full-pilot
+  // symbol (LSB^2), mean |H_k|^2 over the occupied subcarriers (FFT
+  // units^2), smallest pivot of M_rr over its largest diagonal entry, and
+  // the largest real or imaginary part of an off-centre component
   real             symbol_energy;
   real             channel_energy;
   real             pivot_ratio;
@@ -116,11 +117,11 @@ class ks_tb_reception;
     return pilot_power > 0.0 ? pilot_error / pilot_power : 0.0;
   endfunction
 
-  // Checks of interface.rst Section 8.1, VERDICT_EITHER within 1 % of a
-  // limit, where the fixed-point design may go either way
-  static function verdict_e below(real value, real limit);
-    if (value < limit * (1.0 - EST_BAND)) return VERDICT_YES;
-    if (value <= limit * (1.0 + EST_BAND)) return VERDICT_EITHER;
+  // Checks of interface.rst Section 8.1, VERDICT_EITHER within the band
+  // around a limit where the design may go either way
+  static function verdict_e below(real value, real limit, real band = EST_BAND);
+    if (value < limit * (1.0 - band)) return VERDICT_YES;
+    if (value <= limit * (1.0 + band)) return VERDICT_EITHER;
     return VERDICT_NO;
   endfunction
 
@@ -141,11 +142,11 @@ class ks_tb_reception;
     return any_of(below(pivot_ratio, PIVOT_FRACTION), above(component_peak, COMPONENT_LIMIT));
   endfunction
 
-  // The symbol energy is a sum of the front-end's integer samples, which
-  // the design compares exactly
+  // The design sums the derotator's rounded samples, which move the sum by
+  // up to 2 % at N = 64 against the exact rotation taken here
   function verdict_e failed_verdict();
-    verdict_e symbol = symbol_energy < SYMBOL_ENERGY_FLOOR ? VERDICT_YES : VERDICT_NO;
-    return any_of(symbol, below(channel_energy, CHANNEL_ENERGY_FLOOR));
+    return any_of(below(symbol_energy, SYMBOL_ENERGY_FLOOR, SYMBOL_BAND),
+                  below(channel_energy, CHANNEL_ENERGY_FLOOR));
   endfunction
 
   function string estimate_text();
@@ -179,9 +180,10 @@ class ks_tb_ref_rx;
     return carg(sum) / (2.0 * PI * SHORT_PERIOD);
   endfunction
 
-  // Bins of symbol s (0 is the first full-pilot symbol) in the FFT's scaling
+  // Bins of symbol s (0 is the first full-pilot symbol) in the FFT's scaling,
+  // and the mean power of its derotated window
   function cplx_array_t symbol_bins(cplx_t samples[], int fp_body, real cfo, int s,
-                                    output int exponent);
+                                    output int exponent, output real power);
     int n = cfg.n;
     int origin = fp_body - cfg.backoff;
     int start = origin + s * cfg.period();
@@ -189,13 +191,16 @@ class ks_tb_ref_rx;
     real peak = 0.0;
     real gain;
 
+    power = 0.0;
     for (int i = 0; i < n; i++) begin
       window[i] = cmul(samples[start + i], cexpj(-2.0 * PI * cfo * (start + i - origin)));
+      power += cabs2(window[i]);
       if (abs_real(window[i].re) > peak) peak = abs_real(window[i].re);
       if (abs_real(window[i].im) > peak) peak = abs_real(window[i].im);
     end
     exponent = 0;
     while (exponent < EXPONENT_MAX && peak * (2.0 ** (exponent + 1)) <= SAMPLE_PEAK) exponent++;
+    power /= n;
     gain = 2.0 ** (exponent - fft_shift(n));
     ks_fft::transform(window, 1'b0);
     foreach (window[k]) window[k] = cscale(window[k], gain);
@@ -403,18 +408,19 @@ class ks_tb_ref_rx;
 
   // One packet: fp_body is the index of the first full-pilot body sample in
   // samples, cfo the frequency removed in cycles per sample, and available the
-  // number of data symbols present in the samples
-  // With fallback set the estimate takes the unit centre component and the
-  // symbols are received as by a CPE-only receiver, with Q = 0.
+  // number of data symbols present in the samples. With fallback set the
+  // estimate takes the unit centre component, and the later symbols keep
+  // the Q + 1 components of their own trajectories.
   function ks_tb_reception receive(cplx_t samples[], int fp_body, real cfo, ks_tb_pkt_cfg pkt,
                                    int available, bit fallback = 1'b0);
     ks_tb_reception result = new();
     int fp = pkt.fp_count();
     int period = cfg.period();
-    int q = fallback ? 0 : pkt.q;
+    int q = pkt.q;
     int data_symbols;
     cplx_t freq[][];
     real phi[];
+    real power[];
 
     result.cfg      = cfg;
     result.pkt      = pkt;
@@ -422,18 +428,17 @@ class ks_tb_ref_rx;
 
     // Estimate on the last full-pilot symbol
     result.exponents = new[fp + 1 + available];
-    freq = new[fp + 1 + available];
-    for (int s = 0; s < fp + 1; s++) freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
-    joint_estimate(freq[fp - 1], pkt, result, fallback);
-    result.symbol_energy = 0.0;
-    for (int i = 0; i < cfg.n; i++) begin
-      result.symbol_energy += cabs2(samples[fp_body - cfg.backoff + (fp - 1) * period + i]);
+    freq  = new[fp + 1 + available];
+    power = new[fp + 1 + available];
+    for (int s = 0; s < fp + 1; s++) begin
+      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s], power[s]);
     end
-    result.symbol_energy /= cfg.n;
+    joint_estimate(freq[fp - 1], pkt, result, fallback);
+    result.symbol_energy = power[fp - 1];
 
     data_symbols = available;
     for (int s = fp + 1; s < fp + 1 + available; s++) begin
-      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
+      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s], power[s]);
     end
 
     // CPE of every later symbol, unwrapped

@@ -491,7 +491,8 @@ class ks_tb_scoreboard;
     bit gain_seen = 1'b0;
     string name = packet.describe();
 
-    int outcome_either = -1;
+    int accepted[$];
+    int passing;
     verdict_e failed = VERDICT_NO;
     verdict_e fallback = VERDICT_NO;
 
@@ -506,8 +507,11 @@ class ks_tb_scoreboard;
 
     // A failed estimate aborts the packet whatever else was expected. From
     // N = 256 on the header result can come first, and a header error then
-    // keeps its outcome. A fallback packet is received with the unit centre
-    // component, and its header passes or fails as the model decodes it.
+    // keeps its outcome. Where the model's failure check says either, the
+    // outcome of a passing estimate is accepted too, which is ok for a
+    // packet that the test expects to fail. A fallback packet, or one that
+    // the test expects to fail, passes or fails its header as the model
+    // decodes it.
     if (estimate != null) begin
       failed   = estimate.failed_verdict();
       fallback = estimate.fallback_verdict();
@@ -516,13 +520,15 @@ class ks_tb_scoreboard;
         fail($sformatf("%s: the model does not fail this estimate (%s)", name,
                        estimate.estimate_text()));
       end
-      if (failed == VERDICT_YES) begin
-        outcome_expected = OUT_EST_FAILED;
-        if (!estimate.header_valid && packet.cfg.n >= 256) outcome_either = OUT_HEADER_ERROR;
-      end else if (failed == VERDICT_EITHER) begin
-        outcome_either = OUT_EST_FAILED;
-      end else if (estimate.fallback && outcome_expected == OUT_OK && !estimate.header_valid) begin
-        outcome_expected = OUT_HEADER_ERROR;
+      passing = outcome_expected == OUT_EST_FAILED ? OUT_OK : outcome_expected;
+      if (passing == OUT_OK && !estimate.header_valid
+          && (estimate.fallback || entry.outcome == EXPECT_EST_FAILED)) begin
+        passing = OUT_HEADER_ERROR;
+      end
+      if (failed != VERDICT_YES) accepted.push_back(passing);
+      if (failed != VERDICT_NO) begin
+        accepted.push_back(OUT_EST_FAILED);
+        if (!estimate.header_valid && packet.cfg.n >= 256) accepted.push_back(OUT_HEADER_ERROR);
       end
       if (record.outcome inside {OUT_OK, OUT_HEADER_ERROR, OUT_OVERFLOW, OUT_TIMEOUT,
                                  OUT_EST_FAILED}
@@ -533,14 +539,17 @@ class ks_tb_scoreboard;
       if (record.outcome == OUT_DISABLED && record.est_fallback) begin
         fail($sformatf("%s: disabled record with est_fallback set", name));
       end
-    end else if (record.est_fallback) begin
-      fail($sformatf("%s: record est_fallback set with outcome %0d", name, record.outcome));
+    end else begin
+      accepted.push_back(outcome_expected);
+      if (record.est_fallback) begin
+        fail($sformatf("%s: record est_fallback set with outcome %0d", name, record.outcome));
+      end
     end
 
-    if (record.outcome != outcome_expected && record.outcome != outcome_either) begin
-      fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected %0d (test expects %s)",
+    if (!(record.outcome inside {accepted})) begin
+      fail($sformatf("%s: record tag %0d outcome %0d (flags %0d nsym %0d delivered %0d), expected one of %p (test expects %s)",
                      name, record.tag, record.outcome, record.flags, record.nsym, record.delivered,
-                     outcome_expected, expect_name(entry.outcome)));
+                     accepted, expect_name(entry.outcome)));
     end
 
     // Header fields
