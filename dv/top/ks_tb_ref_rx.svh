@@ -33,6 +33,12 @@ class ks_tb_reception;
   real             csi[];
   real             tap_energy;
   real             cpe[];
+
+  // RMS angle of each CPE from the header on, in radians, when every pilot
+  // coefficient errs independently by one FFT unit rms. It is large where
+  // the pilot sum cancels, as with the channel of a fallback.
+  real             cpe_spread[];
+
   cplx_t           comps[][];
   cplx_t           equalized[][];
 
@@ -444,14 +450,18 @@ class ks_tb_ref_rx;
     // CPE of every later symbol, unwrapped
     phi = new[2 + data_symbols];
     phi[0] = 0.0;
+    result.cpe_spread = new[1 + data_symbols];
     for (int m = 1; m <= 1 + data_symbols; m++) begin
       cplx_t sum = cx(0.0);
+      real bin_power = 0.0;
       foreach (cfg.pilot_pos[p]) begin
         int k = cfg.pilot_pos[p];
         cplx_t coefficient = cconj(cmul(result.response[k], qpsk_value(cfg.pilot_code[p])));
         sum = cadd(sum, cmul(freq[fp - 1 + m][k], coefficient));
+        bin_power += cabs2(freq[fp - 1 + m][k]);
       end
       phi[m] = phi[m - 1] + wrap_angle(carg(sum) - phi[m - 1]);
+      result.cpe_spread[m - 1] = $sqrt(bin_power / 2.0 / cabs2(sum));
     end
     result.cpe = phi;
 

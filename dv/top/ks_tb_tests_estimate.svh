@@ -10,6 +10,11 @@ localparam int IRQ_EST_FAILED   = 10;
 // 0.11 cycles per sample of DC more than 60 dB under its mean power
 localparam int HIGH_PASS_ORDER  = 8;
 
+// Limit of a pilot coefficient in the estimator's own testbench: FFT units
+// plus a share of the channel rms
+localparam real COEFFICIENT_UNITS = 0.75;
+localparam real COEFFICIENT_SHARE = 2.0e-3;
+
 // Training span of the lag-16 CFO sum, in samples
 localparam int CFO_SPAN         = CFO_PRODUCTS + CFO_LAG;
 
@@ -165,6 +170,11 @@ class ks_tb_estimate_tests extends ks_tb_tests;
             env.scoreboard.fail($sformatf("%s: the model does not fall back (%s)",
                                           sent[0].describe(), estimate.estimate_text()));
           end
+          if (entry.item.record.outcome == OUT_OK) begin
+            report_cpe_spread(entry, "fallback");
+            entry = entry_of(sent[1]);
+            if (entry != null && entry.item.record.outcome == OUT_OK) report_cpe_spread(entry, "healthy");
+          end
         end
       end
       fallbacks++;
@@ -175,6 +185,20 @@ class ks_tb_estimate_tests extends ks_tb_tests;
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
     env.expect_counter(COUNT_DROPS, 0, 0, "CNT_DROPS");
   endtask
+
+  // The CPE of a fallback packet rests on a pilot sum that mostly cancels, so
+  // the angle spread that the estimator's coefficient limit allows is printed
+  // per symbol, beside that of the healthy packet
+  function void report_cpe_spread(ks_tb_expected entry, string label);
+    ks_tb_reception reference = env.scoreboard.receive(entry, 1'b1, 1'b0, label == "fallback");
+    real limit = COEFFICIENT_UNITS + COEFFICIENT_SHARE * $sqrt(reference.tap_energy);
+    string text = "";
+    foreach (reference.cpe_spread[row]) begin
+      text = {text, $sformatf(" %0.3f", reference.cpe_spread[row] * limit)};
+    end
+    $display("[%0d] %s CPE spread at a coefficient error of %0.2f FFT units rms, header and data symbols:%s rad",
+             env.vif.cycle, label, limit, text);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Failure: a channel that nulls the occupied band, and a weak packet
