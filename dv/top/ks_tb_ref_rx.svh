@@ -461,7 +461,7 @@ class ks_tb_ref_rx;
         bin_power += cabs2(freq[fp - 1 + m][k]);
       end
       phi[m] = phi[m - 1] + wrap_angle(carg(sum) - phi[m - 1]);
-      result.cpe_spread[m - 1] = $sqrt(bin_power / 2.0 / cabs2(sum));
+      result.cpe_spread[m - 1] = cabs2(sum) > 0.0 ? $sqrt(bin_power / 2.0 / cabs2(sum)) : PI;
     end
     result.cpe = phi;
 
