@@ -923,6 +923,10 @@ step kept the limits of ``make test-joint_est`` and
      - 731,854
      - 60,901
      - 0.07
+   * - Estimate checks added (Section 5.9)
+     - 736,583
+     - 61,461
+     - 0.01
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so

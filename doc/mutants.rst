@@ -165,12 +165,15 @@ interpolator proof fails when the shift comparison is inverted.
 5. Results
 ==========
 
-Of the 42 rows, 35 are killed, 6 are proved equivalent and 1 is waived.
+Of the 50 rows, 42 are killed, 7 are proved equivalent and 1 is waived.
 The first draw gave three rows to each unit except the register block, which
 drew none. M32 to M39 come from a draw of eight rows from the front end
 after its loops were added, and M40 to M43 from a draw of four after the
 loops were changed for the review. M44 replaces M14, whose line the
-estimator redesign removed. The rows are listed below, with the file
+estimator redesign removed. M45 to M52 are eight rows drawn with the rules
+of ``draw.py`` (the same random source, operators and kinds, four control
+and four data rows) from the lines that the estimate checks added to the
+estimator's top, solve and writer. The rows are listed below, with the file
 under ``rtl/<unit>/`` and the test as the name after ``make test-``.
 
 .. list-table:: Mutants
@@ -473,10 +476,66 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M44
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:477``
+     - ``ks_joint_est_solve.sv:508``
      - ``else if (issue) pc <= pc + 1'b1;``
      - ``else if (issue) pc <= pc - 1'b1;``
      - ``joint_est``
+     - killed
+   * - M45
+     - ``joint_est``
+     - ``ks_joint_est.sv:237``
+     - ``symbol_weak <= lag[0].re < (G_W'(SYMBOL_FLOOR) <<< (G_FRAC + 32'(log2n_q)));``
+     - ``symbol_weak <= lag[0].re <= (G_W'(SYMBOL_FLOOR) <<< (G_FRAC + 32'(log2n_q)));``
+     - ``joint_est_checks``
+     - killed
+   * - M46
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:306``
+     - ``return pivot <= 0 || pivot < limit;``
+     - ``return pivot < 0 || pivot < limit;``
+     - ``joint_est_checks``
+     - killed
+   * - M47
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:689``
+     - ``if (qhalf == 2'd1) begin``
+     - ``if (qhalf != 2'd1) begin``
+     - ``joint_est_solve``
+     - killed
+   * - M48
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:725``
+     - ``if (rounded > REG_W'(PBAR_MAX)) return PBAR_MAX;``
+     - ``if (rounded >= REG_W'(PBAR_MAX)) return PBAR_MAX;``
+     - ``joint_est_solve``
+     - equivalent
+   * - M49
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:732``
+     - ``|| value.im == PBAR_MIN;``
+     - ``|| value.im != PBAR_MIN;``
+     - ``joint_est_solve``
+     - killed
+   * - M50
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:761``
+     - ``bounded = 1'b0;``
+     - ``bounded = 1'b1;``
+     - ``joint_est_solve``
+     - killed
+   * - M51
+     - ``joint_est``
+     - ``ks_joint_est_solve.sv:767``
+     - ``assign fallback = ill_posed[0] || bounded;``
+     - ``assign fallback = ill_posed[0] && bounded;``
+     - ``joint_est_solve``
+     - killed
+   * - M52
+     - ``joint_est``
+     - ``ks_joint_est_writer.sv:460``
+     - ``inv_wr.est.failed   <= symbol_weak || channel_weak;``
+     - ``inv_wr.est.failed   <= symbol_weak && channel_weak;``
+     - ``joint_est_checks``
      - killed
 
 
@@ -548,3 +607,11 @@ measurements bit for bit with the integer model, every power under 64
 among them, and stops measurements in flight. M39 is proved equivalent,
 because the clamp returns ``ESTIMATE_MIN`` either way when the sum equals
 it. Its proof fails when the clamp returns one more.
+
+Of the rows M45 to M52 of the estimate checks, M48 survived its first run.
+It is proved equivalent, because a rounded component equal to the largest
+value of the format returns that value either way. The changed line feeds
+only the outputs ``pbar`` and ``fallback`` of the solve, so its proof turns
+every register of the solve into a free input and compares those two
+outputs, in about 30 s. It fails when the comparison is moved one value
+lower.
