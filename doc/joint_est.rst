@@ -475,8 +475,18 @@ reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
 lower lane, loaded in reverse order, removes 3 and 2. Each lane then
 solves its 2 x 2 block in closed form with one reciprocal of the
 determinant. At ``Q = 2`` the upper lane does the closed form alone. It
-takes 38 cycles at ``Q = 4`` and 21 at ``Q = 2`` from ``start`` to
-``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports. The
+takes 41 cycles at ``Q = 4`` and 22 at ``Q = 2`` from ``start`` to
+``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports.
+
+The matrix is formed in steps. The first cycle after ``start`` forms the
+diagonal entries, the next takes the normalizing shift from them and the
+largest of them for the pivot limit, and then two entries a cycle are
+formed from the inputs, narrowed and written to both lanes (3 cycles at
+``Q = 2``, 7 at ``Q = 4``). The entries that the first ops of the lanes
+read come first. Every register of a lane is marked not ready at
+``start``, and each write of an entry or of an op result marks its own
+register ready, so the lanes issue from the first load cycle on and an op
+never reads an entry before it is written. The
 schedule of Section 6 allows 50 and 24.
 
 5.7 Writer interface

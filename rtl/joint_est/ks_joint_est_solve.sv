@@ -211,6 +211,16 @@ module ks_joint_est_solve
     endcase
   endfunction
 
+  // Register of the lower lane that takes an entry, {conjugate, index}
+  function automatic logic [4:0] reversed_slot(input logic [GRAM_INDEX_W-1:0] entry);
+    reversed_slot = '0;
+    for (int i = 0; i < GRAM_ENTRIES; i++) begin
+      logic [4:0] code;
+      code = reversed_entry(i);
+      if (code[3:0] == entry) reversed_slot = {code[4], 4'(i)};
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Matrix entries
   // ---------------------------------------------------------------------------
@@ -251,12 +261,59 @@ module ks_joint_est_solve
     S_RUN  = 3'd4
   } state_e;
 
-  state_e                     state;
-  m_cplx_t [          LAGS:0] lag_q;
-  m_cplx_t [GRAM_ENTRIES-1:0] entry_q;
-  logic    [             5:0] norm_shift;
-  logic    [         M_W-1:0] diagonal_or;
-  logic    [             5:0] lead;
+  // Entries of the diagonal, and the two entries formed in each load cycle
+  localparam int DIAGONALS = 4;
+  localparam int LOAD_UNITS = 2;
+  localparam int LOAD_STEP_W = 3;
+
+  function automatic logic [GRAM_INDEX_W-1:0] diagonal_entry(input int index);
+    case (index)
+      0:       return 4'd0;
+      1:       return 4'd2;
+      2:       return 4'd5;
+      default: return 4'd9;
+    endcase
+  endfunction
+
+  // {valid, entry} formed by a unit in a load cycle. The entries that the
+  // first ops of both lanes read come first.
+  function automatic logic [GRAM_INDEX_W:0] load_entry(
+    input logic [1:0] system, input logic [LOAD_STEP_W-1:0] step, input int unit);
+    logic [GRAM_INDEX_W-1:0] first;
+    logic [GRAM_INDEX_W-1:0] second;
+    logic                    both;
+    both = 1'b1;
+    if (system == 2'd1) begin
+      case (step)
+        3'd0:    {first, second} = {4'd0, 4'd2};
+        3'd1:    {first, second} = {4'd1, 4'd10};
+        default: {first, second, both} = {4'd11, 4'd0, 1'b0};
+      endcase
+    end else begin
+      case (step)
+        3'd0:    {first, second} = {4'd0, 4'd2};
+        3'd1:    {first, second} = {4'd1, 4'd9};
+        3'd2:    {first, second} = {4'd8, 4'd5};
+        3'd3:    {first, second} = {4'd3, 4'd6};
+        3'd4:    {first, second} = {4'd4, 4'd7};
+        3'd5:    {first, second} = {4'd10, 4'd13};
+        default: {first, second} = {4'd11, 4'd12};
+      endcase
+    end
+    if (unit == 0) return {1'b1, first};
+    return {both, second};
+  endfunction
+
+  state_e                         state;
+  logic        [             5:0] norm_shift;
+  logic        [             5:0] lead;
+  logic signed [         M_W-1:0] diagonal_q     [ DIAGONALS];
+  logic signed [         M_W-1:0] diagonal_top_q;
+  logic        [         M_W-1:0] diagonal_or;
+  logic        [ LOAD_STEP_W-1:0] load_step;
+  logic        [ LOAD_STEP_W-1:0] load_last;
+  logic        [  LOAD_UNITS-1:0] load_valid;
+  logic        [GRAM_INDEX_W-1:0] load_index     [LOAD_UNITS];
 
   function automatic logic signed [M_W-1:0] shift_lag(input logic signed [G_W-1:0] value,
                                                       input logic signed [LAG_SHIFT_W-1:0] amount);
@@ -264,21 +321,9 @@ module ks_joint_est_solve
     return M_W'(value) <<< amount;
   endfunction
 
-  m_cplx_t lag_term[GRAM_ENTRIES];
-
   always_comb begin
-    for (int e = 0; e < GRAM_ENTRIES; e++) begin
-      logic [3:0] code;
-      code = lag_of(qhalf, GRAM_INDEX_W'(e));
-      lag_term[e].re = lag_q[code[2:0]].re;
-      lag_term[e].im = code[3] ? -lag_q[code[2:0]].im : lag_q[code[2:0]].im;
-    end
-  end
-
-  always_comb begin
-    diagonal_or = '0;
-    diagonal_or |= entry_q[0].re | entry_q[2].re;
-    if (qhalf == 2'd2) diagonal_or |= entry_q[5].re | entry_q[9].re;
+    diagonal_or = M_W'(diagonal_q[0]) | M_W'(diagonal_q[1]);
+    if (qhalf == 2'd2) diagonal_or |= M_W'(diagonal_q[2]) | M_W'(diagonal_q[3]);
     lead = '0;
     for (int b = 0; b < M_W - 1; b++) begin
       if (diagonal_or[b]) lead = 6'(b);
@@ -317,16 +362,22 @@ module ks_joint_est_solve
   // Sequencer
   // ---------------------------------------------------------------------------
   logic [SOLVE_LANES-1:0] lane_finished;
+  logic                   clear;
   logic                   load;
+  logic                   load_first;
   logic                   run;
 
-  assign load = state == S_LOAD;
-  assign run  = state == S_RUN;
+  assign clear      = state == S_IDLE && start;
+  assign load       = state == S_LOAD;
+  assign load_first = load && load_step == '0;
+  assign run        = state == S_LOAD || state == S_RUN;
+  assign load_last  = qhalf == 2'd1 ? LOAD_STEP_W'(2) : LOAD_STEP_W'(6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= S_IDLE;
       norm_shift <= '0;
+      load_step  <= '0;
       done       <= 1'b0;
     end else begin
       done <= 1'b0;
@@ -335,9 +386,13 @@ module ks_joint_est_solve
         S_FORM:  state <= S_NORM;
         S_NORM: begin
           norm_shift <= lead > 6'(DIAG_LEAD) ? lead - 6'(DIAG_LEAD) : '0;
+          load_step  <= '0;
           state      <= S_LOAD;
         end
-        S_LOAD:  state <= S_RUN;
+        S_LOAD: begin
+          load_step <= load_step + 1'b1;
+          if (load_step == load_last) state <= S_RUN;
+        end
         S_RUN: begin
           if (&lane_finished) begin
             state <= S_IDLE;
@@ -351,44 +406,74 @@ module ks_joint_est_solve
 
   assign busy = state != S_IDLE;
 
+  // ---------------------------------------------------------------------------
+  // Matrix entries
+  // ---------------------------------------------------------------------------
+  // The diagonal sets the normalizing shift, so it is formed first. The other
+  // entries are formed from the stable inputs in the load cycles, two a
+  // cycle, and each one is narrowed as it is written.
+  logic signed [M_W-1:0] lag_zero;
+  logic signed [M_W-1:0] diagonal_top;
+
+  assign lag_zero = shift_lag(lag[0].re, lag_shift);
+
   always_ff @(posedge clk) begin
-    if (state == S_IDLE && start) begin
-      for (int d = 0; d <= LAGS; d++) begin
-        lag_q[d].re <= shift_lag(lag[d].re, lag_shift);
-        lag_q[d].im <= shift_lag(lag[d].im, lag_shift);
-      end
-    end
     if (state == S_FORM) begin
-      for (int e = 0; e < GRAM_ENTRIES; e++) begin
-        if (e >= 10) begin
-          entry_q[e].re <= M_W'(gram[e].re) - lag_term[e].re;
-          entry_q[e].im <= M_W'(gram[e].im) - lag_term[e].im;
-        end else begin
-          entry_q[e].re <= lag_term[e].re - M_W'(gram[e].re);
-          entry_q[e].im <= lag_term[e].im - M_W'(gram[e].im);
-        end
+      for (int i = 0; i < DIAGONALS; i++) begin
+        diagonal_q[i] <= lag_zero - M_W'(gram[diagonal_entry(i)].re);
       end
     end
-  end
-
-  reg_cplx_t               narrowed     [GRAM_ENTRIES];
-  logic signed [REG_W-1:0] diagonal_max;
-
-  always_comb begin
-    for (int e = 0; e < GRAM_ENTRIES; e++) begin
-      narrowed[e].re = narrow(entry_q[e].re, norm_shift);
-      narrowed[e].im = narrow(entry_q[e].im, norm_shift);
-    end
+    if (state == S_NORM) diagonal_top_q <= diagonal_top;
   end
 
   // Largest diagonal entry of the reduced system
   always_comb begin
-    diagonal_max = narrowed[0].re > narrowed[2].re ? narrowed[0].re : narrowed[2].re;
+    diagonal_top = diagonal_q[0] > diagonal_q[1] ? diagonal_q[0] : diagonal_q[1];
     if (qhalf == 2'd2) begin
-      if (narrowed[5].re > diagonal_max) diagonal_max = narrowed[5].re;
-      if (narrowed[9].re > diagonal_max) diagonal_max = narrowed[9].re;
+      if (diagonal_q[2] > diagonal_top) diagonal_top = diagonal_q[2];
+      if (diagonal_q[3] > diagonal_top) diagonal_top = diagonal_q[3];
     end
   end
+
+  function automatic reg_cplx_t form_entry(
+    input logic [GRAM_INDEX_W-1:0] entry, input t_cplx_t sum, input g_cplx_t lag_value,
+    input logic conjugate, input logic signed [LAG_SHIFT_W-1:0] amount, input logic [5:0] shift);
+    m_cplx_t   term;
+    m_cplx_t   value;
+    reg_cplx_t result;
+    term.re = shift_lag(lag_value.re, amount);
+    term.im = shift_lag(lag_value.im, amount);
+    if (conjugate) term.im = -term.im;
+    if (entry >= 4'd10) begin
+      value.re = M_W'(sum.re) - term.re;
+      value.im = M_W'(sum.im) - term.im;
+    end else begin
+      value.re = term.re - M_W'(sum.re);
+      value.im = term.im - M_W'(sum.im);
+    end
+    result.re = narrow(value.re, shift);
+    result.im = narrow(value.im, shift);
+    return result;
+  endfunction
+
+  reg_cplx_t load_value[LOAD_UNITS];
+
+  always_comb begin
+    for (int u = 0; u < LOAD_UNITS; u++) begin
+      logic [GRAM_INDEX_W:0] pick;
+      logic [           3:0] code;
+      pick = load_entry(qhalf, load_step, u);
+      load_valid[u] = load && pick[GRAM_INDEX_W];
+      load_index[u] = pick[GRAM_INDEX_W-1:0];
+      code = lag_of(qhalf, load_index[u]);
+      load_value[u] = form_entry(load_index[u], gram[load_index[u]], lag[code[2:0]], code[3],
+                                 lag_shift, norm_shift);
+    end
+  end
+
+  logic signed [REG_W-1:0] limit_zero;
+
+  assign limit_zero = narrow(diagonal_top_q, norm_shift) >>> PIVOT_FRACTION_LOG;
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -504,7 +589,7 @@ module ks_joint_est_solve
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) pc <= '0;
-      else if (load) pc <= '0;
+      else if (clear) pc <= '0;
       else if (issue) pc <= pc + 1'b1;
     end
 
@@ -644,14 +729,37 @@ module ks_joint_est_solve
     // -------------------------------------------------------------------------
     // Register file
     // -------------------------------------------------------------------------
+    // The lower lane takes each entry at its reversed place
+    reg_id_t   load_reg [LOAD_UNITS];
+    reg_cplx_t load_data[LOAD_UNITS];
+
+    always_comb begin
+      for (int u = 0; u < LOAD_UNITS; u++) begin
+        logic [4:0] slot;
+        slot         = reversed_slot(load_index[u]);
+        load_data[u] = load_value[u];
+        if (lane == 0) begin
+          load_reg[u] = reg_id_t'(load_index[u]) + 1'b1;
+        end else begin
+          load_reg[u] = reg_id_t'(slot[3:0]) + 1'b1;
+          if (slot[4]) load_data[u].im = -load_value[u].im;
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ready       <= '0;
         recip_ready <= 1'b0;
-      end else if (load) begin
-        for (int r = 0; r < REGS; r++) ready[r] <= r < int'(INPUTS);
-        recip_ready <= 1'b0;
+      end else if (clear) begin
+        ready         <= '0;
+        ready[R_ZERO] <= 1'b1;
+        recip_ready   <= 1'b0;
       end else begin
+        for (int u = 0; u < LOAD_UNITS; u++) begin
+          if (load_valid[u]) ready[load_reg[u]] <= 1'b1;
+        end
+        if (load_first) ready[LIMIT0] <= 1'b1;
         if (write_back) ready[write_dst] <= 1'b1;
         if (unit_issue) ready[op.dst] <= 1'b0;
         if (recip_valid) recip_ready <= 1'b1;
@@ -659,23 +767,18 @@ module ks_joint_est_solve
     end
 
     always_ff @(posedge clk) begin
-      if (load) begin
+      if (clear) begin
         regs[R_ZERO] <= '0;
-        for (int e = 0; e < GRAM_ENTRIES; e++) begin
-          if (lane == 0) begin
-            regs[e+1] <= narrowed[e];
-          end else begin
-            logic [4:0] code;
-            code = reversed_entry(e);
-            regs[e+1].re <= narrowed[code[3:0]].re;
-            regs[e+1].im <= code[4] ? -narrowed[code[3:0]].im : narrowed[code[3:0]].im;
-          end
-        end
-        regs[LIMIT0].re <= diagonal_max >>> PIVOT_FRACTION_LOG;
-        regs[LIMIT0].im <= '0;
         for (int r = int'(INPUTS); r < REGS; r++) regs[r] <= '0;
-      end else if (write_back) begin
-        regs[write_dst] <= written;
+      end else begin
+        if (write_back) regs[write_dst] <= written;
+        for (int u = 0; u < LOAD_UNITS; u++) begin
+          if (load_valid[u]) regs[load_reg[u]] <= load_data[u];
+        end
+        if (load_first) begin
+          regs[LIMIT0].re <= limit_zero;
+          regs[LIMIT0].im <= '0;
+        end
       end
     end
 
@@ -700,6 +803,12 @@ module ks_joint_est_solve
     // verilator lint_off SYNCASYNCNET
     a_write_pending :
     assert property (@(posedge clk) disable iff (!rst_n) write_back |-> !ready[write_dst]);
+
+    for (genvar u = 0; u < LOAD_UNITS; u++) begin : g_load_check
+      a_load_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        load_valid[u] |-> !ready[load_reg[u]] && !(write_back && write_dst == load_reg[u]));
+    end
 
     a_positive_shift :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -783,6 +892,17 @@ module ks_joint_est_solve
 
   a_system_size :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> qhalf == 2'd1 || qhalf == 2'd2);
+
+  a_inputs_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_LOAD |-> $stable(
+    gram
+  ) && $stable(
+    lag
+  ) && $stable(
+    lag_shift
+  ) && $stable(
+    qhalf
+  ));
 
   a_fallback_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
