@@ -322,6 +322,9 @@ covers every access of the unit, which are listed below.
    * - Channel write-back
      - 16
      - Bins ``D`` apart, ``D = N / W``
+   * - Coefficient reads
+     - 4
+     - The aligned group of four bins that holds the pilot
    * - Reciprocal reads
      - 4
      - Consecutive bins
@@ -492,16 +495,32 @@ schedule of Section 6 allows 50 and 24.
 5.7 Writer interface
 --------------------
 
-``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
-coefficient input takes up to 16 coefficients per cycle. Its read port
-stays in the form of the 8-bank layout (``bank_of`` of the bin and bits 8
-to 3 of the bin) on lanes 0 to 3, and the top recovers the bin from the
-two fields and maps it to the 16 banks. The read data arrive one cycle
-after the read, as before, and the writer registers them before its
-squares (Section 5.2).
+``ks_joint_est_writer`` takes from the combining only which pilots have
+been written (``coef_en`` and ``coef_pilot``, up to 16 a cycle), and the
+pilot table. Its read port stays in the form of the 8-bank layout
+(``bank_of`` of the bin and bits 8 to 3 of the bin) on lanes 0 to 3, and
+the top recovers the bin from the two fields and maps it to the 16 banks.
+The read data arrive one cycle after the read, and the writer registers
+them before any arithmetic (Section 5.2).
 
-The coefficients enter the writer's store at up to 16 a cycle and leave at
-one a cycle, lowest pilot index first among those ready.
+A pilot is ready once the channel write-back has stored its bin, and every
+pilot is ready once the channel pass has ended. One ready pilot a cycle,
+the lowest index first, is read back from the bin workspace. The read
+addresses the aligned group of four bins that holds the pilot, as a stream
+beat does, because the banks take their route from lanes 0 to 2 and every
+access enables them. The pilot's lane is then registered, turned by the
+pilot value (``conj(H')`` times 1, -j, +j or -1) and rounded by ``H_FRAC``
+bits with saturation into the coefficient. A pilot that the occupied table
+does not name was never written by the combining and is sent as zero.
+
+The bin workspace read port belongs to the writer from the channel pass
+on. The combining still writes other classes then, and a read of a word
+that is written on the same edge returns an undefined value, so a read
+waits for a cycle in which no bin of its group is written. The top finds
+that cycle from the combining's write lanes. The read of a pilot's own bin
+comes at least three cycles after its write, because the combining marks
+the pilot two cycles after the write. The reciprocal stream starts only
+after the last coefficient has left the writer.
 
 5.8 Complex multiplier
 ----------------------

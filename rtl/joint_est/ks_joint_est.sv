@@ -365,7 +365,11 @@ module ks_joint_est
   h_cplx_t     [ENGINE_LANES-1:0]                combine_h_wr_data;
   logic        [ENGINE_LANES-1:0]                coef_en;
   logic        [ENGINE_LANES-1:0][  PILOT_W-1:0] coef_pilot;
+  // The writer forms the coefficients from the stored channel, so the
+  // combining's own values are not read. They go with its next change.
+  // verilator lint_off UNUSEDSIGNAL
   bin_t        [ENGINE_LANES-1:0]                coef_value;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                          projection_done;
   logic                                          channel_done;
   logic                                          combine_busy;
@@ -528,6 +532,7 @@ module ks_joint_est
   // Writer
   // ---------------------------------------------------------------------------
   logic                                start_inverse;
+  logic                                writer_hold;
   logic                                coef_done;
   logic                                inverse_done;
   logic                                writer_busy;
@@ -544,15 +549,16 @@ module ks_joint_est
     .scale        (scale_q),
     .pilot_count  (pilots_q),
     .occ_table    (occ_table),
+    .pilot_table  (pilot_table),
     .coef_en      (coef_en),
     .coef_pilot   (coef_pilot),
-    .coef_value   (coef_value),
     .channel_done (channel_done),
     .energy_valid (energy_done),
     .energy       (energy),
     .symbol_weak  (symbol_weak),
     .fallback     (fallback_q),
     .start_inverse(start_inverse),
+    .read_hold    (writer_hold),
     .rd_en        (writer_rd_en),
     .rd_bank      (writer_rd_bank),
     .rd_addr      (writer_rd_addr),
@@ -587,8 +593,24 @@ module ks_joint_est
     end
   end
 
-  // The writer addresses a bin in the eight-bank form
+  // The writer addresses a bin in the eight-bank form. It reads the channel
+  // back for the coefficients and then for the reciprocals.
   logic [ENGINE_LANES-1:0][8:0] writer_bin;
+  logic                         writer_reads;
+
+  assign writer_reads = state == S_CHANNEL || state == S_COEF || state == S_INVERSE;
+
+  // A bin workspace word holds one bin, and its group of four is bits 8 to 2
+  // of the bin, recovered here from the bank and the word
+  always_comb begin
+    writer_hold = 1'b0;
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      logic [8:2] group;
+      group[8:4] = combine_h_wr_addr[l][4:0];
+      group[3:2] = combine_h_wr_bank[l][3:2] ^ group[7:6];
+      if (combine_h_wr_en[l] && group == writer_bin[0][8:2]) writer_hold = 1'b1;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++)
@@ -599,7 +621,7 @@ module ks_joint_est
     h_rd_en   = feed_rd_en;
     h_rd_bank = feed_rd_bank;
     h_rd_addr = feed_rd_addr;
-    if (state == S_INVERSE) begin
+    if (writer_reads) begin
       h_rd_en = writer_rd_en;
       for (int l = 0; l < ENGINE_LANES; l++) begin
         h_rd_bank[l] = ws_bank_of(writer_bin[l]);
@@ -723,6 +745,10 @@ module ks_joint_est
 
   a_coef_before_inverse :
   assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> !coef_valid);
+
+  a_writer_reads_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |writer_rd_en |-> writer_reads && !(|feed_rd_en));
 
   a_units_idle_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)

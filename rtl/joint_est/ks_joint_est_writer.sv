@@ -6,19 +6,19 @@ module ks_joint_est_writer
   import ks_pkg::*;
   import ks_joint_est_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     clear,
-  input logic       [  CTX_W-1:0] ctx,
-  input logic       [        3:0] log2n,
-  input logic       [SCALE_W-1:0] scale,
-  input logic       [        5:0] pilot_count,
-  input occ_table_t               occ_table,
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       clear,
+  input logic         [  CTX_W-1:0] ctx,
+  input logic         [        3:0] log2n,
+  input logic         [SCALE_W-1:0] scale,
+  input logic         [        5:0] pilot_count,
+  input occ_table_t                 occ_table,
+  input pilot_table_t               pilot_table,
 
-  // Coefficients from the channel write-back
+  // Pilots whose channel the write-back has stored
   input logic [ENGINE_LANES-1:0]              coef_en,
   input logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
-  input bin_t [ENGINE_LANES-1:0]              coef_value,
   input logic                                 channel_done,
 
   // Tap energy
@@ -29,8 +29,10 @@ module ks_joint_est_writer
   input logic symbol_weak,
   input logic fallback,
 
-  // Channel workspace reads
+  // Channel workspace reads. A coefficient read waits while its group of
+  // bins is being written.
   input  logic                                   start_inverse,
+  input  logic                                   read_hold,
   output logic    [ENGINE_LANES-1:0]             rd_en,
   output logic    [ENGINE_LANES-1:0][BANK_W-1:0] rd_bank,
   output logic    [ENGINE_LANES-1:0][       5:0] rd_addr,
@@ -59,24 +61,34 @@ module ks_joint_est_writer
   localparam logic [16:0] ROOT_HALF = 17'd46341;
 
   // ---------------------------------------------------------------------------
-  // Coefficient store
+  // Coefficient drain
   // ---------------------------------------------------------------------------
-  bin_t [PILOT_MAX-1:0] coef_store;
+  // A pilot is ready once the write-back has stored its channel, and the
+  // drain reads H' back from the bin workspace. A pilot that the occupied
+  // table does not name becomes ready when the channel pass ends and is sent
+  // as zero, so the last flag always comes.
+  localparam int DRAIN_STAGES = 2;
+
   logic [PILOT_MAX-1:0] coef_ready;
+  logic [PILOT_MAX-1:0] coef_named;
   logic [PILOT_MAX-1:0] coef_sent;
   logic [PILOT_MAX-1:0] coef_pending;
   logic [PILOT_MAX-1:0] coef_in_use;
   logic [  PILOT_W-1:0] coef_next;
   logic [          5:0] coef_count;
   logic                 coef_any;
+  logic                 coef_take;
   logic                 coef_finished;
+  logic [     SC_W-1:0] coef_position;
 
   always_comb begin
     for (int p = 0; p < PILOT_MAX; p++) coef_in_use[p] = 6'(p) < pilot_count;
   end
 
-  assign coef_pending = coef_ready & ~coef_sent & coef_in_use;
-  assign coef_any     = |coef_pending;
+  assign coef_pending  = coef_ready & ~coef_sent & coef_in_use;
+  assign coef_any      = |coef_pending;
+  assign coef_take     = coef_any && !read_hold;
+  assign coef_position = pilot_table[coef_next].position;
 
   always_comb begin
     coef_next = '0;
@@ -85,25 +97,28 @@ module ks_joint_est_writer
     end
   end
 
-  // A pilot missing from the occupied table is sent once the channel is
-  // complete, so the last flag always comes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_ready    <= '0;
+      coef_named    <= '0;
       coef_sent     <= '0;
       coef_count    <= '0;
       coef_finished <= 1'b0;
     end else if (clear) begin
       coef_ready    <= '0;
+      coef_named    <= '0;
       coef_sent     <= '0;
       coef_count    <= '0;
       coef_finished <= 1'b0;
     end else begin
       for (int l = 0; l < ENGINE_LANES; l++) begin
-        if (coef_en[l]) coef_ready[coef_pilot[l]] <= 1'b1;
+        if (coef_en[l]) begin
+          coef_ready[coef_pilot[l]] <= 1'b1;
+          coef_named[coef_pilot[l]] <= 1'b1;
+        end
       end
       if (channel_done) coef_ready <= '1;
-      if (coef_any) begin
+      if (coef_take) begin
         coef_sent[coef_next] <= 1'b1;
         coef_count           <= coef_count + 1'b1;
         if (coef_count == pilot_count - 1'b1) coef_finished <= 1'b1;
@@ -111,28 +126,86 @@ module ks_joint_est_writer
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (clear) coef_store <= '0;
-    for (int l = 0; l < ENGINE_LANES; l++) begin
-      if (coef_en[l]) coef_store[coef_pilot[l]] <= coef_value[l];
-    end
+  // Read, lane select, then turn and round
+  logic    [DRAIN_STAGES-1:0] drain_valid;
+  logic    [     PILOT_W-1:0] drain_pilot [DRAIN_STAGES];
+  logic    [DRAIN_STAGES-1:0] drain_named;
+  logic    [DRAIN_STAGES-1:0] drain_last;
+  logic    [             1:0] drain_code  [DRAIN_STAGES];
+  logic    [             1:0] drain_lane;
+  h_cplx_t                    drain_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_valid <= '0;
+    else if (clear) drain_valid <= '0;
+    else drain_valid <= {drain_valid[DRAIN_STAGES-2:0], coef_take};
   end
+
+  always_ff @(posedge clk) begin
+    if (coef_take) begin
+      drain_pilot[0] <= coef_next;
+      drain_named[0] <= coef_named[coef_next];
+      drain_last[0]  <= coef_count == pilot_count - 1'b1;
+      drain_code[0]  <= pilot_table[coef_next].value;
+      drain_lane     <= coef_position[1:0];
+    end
+    drain_pilot[1] <= drain_pilot[0];
+    drain_named[1] <= drain_named[0];
+    drain_last[1]  <= drain_last[0];
+    drain_code[1]  <= drain_code[0];
+    drain_data     <= rd_data[drain_lane];
+  end
+
+  // conj(H x) = conj(H') e^(j pi/4) conj(x), and e^(j pi/4) conj(x) is 1, -j,
+  // +j or -1 for codes 0 to 3
+  logic signed [H_W:0] turned_re;
+  logic signed [H_W:0] turned_im;
+
+  always_comb begin
+    case (drain_code[1])
+      2'd0: begin
+        turned_re = (H_W + 1)'(drain_data.re);
+        turned_im = -(H_W + 1)'(drain_data.im);
+      end
+      2'd1: begin
+        turned_re = -(H_W + 1)'(drain_data.im);
+        turned_im = -(H_W + 1)'(drain_data.re);
+      end
+      2'd2: begin
+        turned_re = (H_W + 1)'(drain_data.im);
+        turned_im = (H_W + 1)'(drain_data.re);
+      end
+      default: begin
+        turned_re = -(H_W + 1)'(drain_data.re);
+        turned_im = (H_W + 1)'(drain_data.im);
+      end
+    endcase
+  end
+
+  function automatic logic signed [BIN_W-1:0] round_bin(input logic signed [H_W:0] value);
+    logic signed [H_W:0] rounded;
+    rounded = (value + (H_W + 1)'(1 << (H_FRAC - 1))) >>> H_FRAC;
+    if (rounded > (H_W + 1)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
+    if (rounded < -(H_W + 1)'(1 << (BIN_W - 1))) return BIN_W'(-(1 << (BIN_W - 1)));
+    return BIN_W'(rounded);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) coef_valid <= 1'b0;
-    else coef_valid <= coef_any & ~clear;
+    else coef_valid <= drain_valid[DRAIN_STAGES-1] & ~clear;
   end
 
   always_ff @(posedge clk) begin
-    if (coef_any) begin
-      coef_wr.ctx   <= ctx;
-      coef_wr.pilot <= coef_next;
-      coef_wr.coef  <= coef_store[coef_next];
-      coef_wr.last  <= coef_count == pilot_count - 1'b1;
+    if (drain_valid[DRAIN_STAGES-1]) begin
+      coef_wr.ctx    <= ctx;
+      coef_wr.pilot  <= drain_pilot[1];
+      coef_wr.last   <= drain_last[1];
+      coef_wr.coef.i <= drain_named[1] ? round_bin(turned_re) : '0;
+      coef_wr.coef.q <= drain_named[1] ? round_bin(turned_im) : '0;
     end
   end
 
-  assign coef_done = coef_finished;
+  assign coef_done = coef_finished && !(|drain_valid);
 
   // ---------------------------------------------------------------------------
   // Energy reciprocal
@@ -187,13 +260,20 @@ module ks_joint_est_writer
     end
   end
 
+  // A coefficient reads the aligned group of four bins that holds its
+  // pilot, as a stream beat does, because every access of the banks enables
+  // lanes 0 to 2. The group must then not be written in the same cycle.
+  logic [BEAT_W-1:0] read_beat;
+
+  assign read_beat = reading ? beat : coef_position[SC_W-1:2];
+
   always_comb begin
     rd_en   = '0;
     rd_bank = '0;
     rd_addr = '0;
     for (int l = 0; l < LANES; l++) begin
-      bin[l]     = {beat, 2'(l)};
-      rd_en[l]   = reading;
+      bin[l]     = {read_beat, 2'(l)};
+      rd_en[l]   = reading || coef_take;
       rd_bank[l] = bank_of(bin[l]);
       rd_addr[l] = bin[l][8:3];
     end
@@ -471,7 +551,7 @@ module ks_joint_est_writer
     end
   end
 
-  assign busy = coef_any | coef_valid | reading | (|stage_valid) | inv_valid;
+  assign busy = coef_any | (|drain_valid) | coef_valid | reading | (|stage_valid) | inv_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -483,7 +563,10 @@ module ks_joint_est_writer
 
   a_coef_before_inverse :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_inverse |-> coef_finished && !coef_any);
+    start_inverse |-> coef_finished && !coef_any && !(|drain_valid));
+
+  a_drain_not_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n) !(coef_any && reading));
 
   a_inverse_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
