@@ -481,6 +481,13 @@ determinant. At ``Q = 2`` the upper lane does the closed form alone. It
 takes 41 cycles at ``Q = 4`` and 22 at ``Q = 2`` from ``start`` to
 ``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports.
 
+Each operand port of a lane selects only among the registers that some op
+of the lane's programs names in that field, and the write-back decodes only
+the registers that some op writes. The sets come from a constant function
+over every step of the programs. The lower lane runs the same programs
+without the three ops that scale the pivot limit, because only the upper
+lane's pivots are checked (Section 5.9).
+
 The matrix is formed in steps. The first cycle after ``start`` forms the
 diagonal entries, the next takes the normalizing shift from them and the
 largest of them for the pivot limit, and then two entries a cycle are
@@ -547,8 +554,7 @@ with ``d`` the pivot and ``s`` its shift, and an extra op of the same form
 the determinant with a limit that carries the closed form's shift. The
 extra ops fill cycles in which the lane waits for a reduced entry, and the
 solve takes one cycle more at ``Q = 4``. At ``Q = 2`` the pivots are ``a00``
-and the determinant. The lower lane runs the same ops, and its limits are
-not used.
+and the determinant. The lower lane skips these ops.
 
 A component is at its bound when its rounding to Q2.16 saturates. The
 fallback output is formed from the lane registers and the rounded

@@ -235,6 +235,9 @@ module tb_solve;
   // is A p.
   real l_re[4][4];
   real l_im[4][4];
+  // Built in the reverse order of the unknowns, so that its given pivots are
+  // those of the lower lane and not those that the checks use
+  bit reverse_order;
 
   task automatic draw_factor(input int n);
     for (int i = 0; i < n; i++) begin
@@ -265,6 +268,24 @@ module tb_solve;
         b_re[i] += a_re[i][j] * p_re[j] - a_im[i][j] * p_im[j];
         b_im[i] += a_re[i][j] * p_im[j] + a_im[i][j] * p_re[j];
       end
+    end
+    if (reverse_order) begin
+      real t_re[4] [4];
+      real t_im[4] [4];
+      real c_re[4];
+      real c_im[4];
+      for (int i = 0; i < n; i++) begin
+        for (int j = 0; j < n; j++) begin
+          t_re[i][j] = a_re[n-1-i][n-1-j];
+          t_im[i][j] = a_im[n-1-i][n-1-j];
+        end
+        c_re[i] = b_re[n-1-i];
+        c_im[i] = b_im[n-1-i];
+      end
+      a_re = t_re;
+      a_im = t_im;
+      b_re = c_re;
+      b_im = c_im;
     end
     load_gram(n, scale);
   endtask
@@ -372,18 +393,19 @@ module tb_solve;
   endtask
 
   initial begin
-    errors    = 0;
-    worst     = 0.0;
-    slowest   = '{0, 0};
-    solved    = 0;
-    fell_back = 0;
-    in_band   = 0;
-    rst_n     = 1'b0;
-    start     = 1'b0;
-    qhalf     = 2'd1;
-    gram      = '0;
-    lag       = '0;
-    lag_shift = '0;
+    reverse_order = 1'b0;
+    errors        = 0;
+    worst         = 0.0;
+    slowest       = '{0, 0};
+    solved        = 0;
+    fell_back     = 0;
+    in_band       = 0;
+    rst_n         = 1'b0;
+    start         = 1'b0;
+    qhalf         = 2'd1;
+    gram          = '0;
+    lag           = '0;
+    lag_shift     = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -424,6 +446,17 @@ module tb_solve;
       run_pivots("6 dB weaker", n, '{0.25, 0.25, 0.25, 0.25}, 1'b0);
       run_pivots("12 dB weaker", n, '{0.0625, 0.0625, 0.0625, 0.0625}, 1'b0);
       run_pivots("component at its bound", n, '{1.0, 1.0, 1.0, 1.0}, 1'b1, 5.0);
+
+      // A pivot of 0.05 in the reverse order, which the lower lane meets, while
+      // every pivot in the order of the unknowns stays over the limit
+      begin
+        real pivot[4];
+        pivot = '{1.0, 1.0, 1.0, 1.0};
+        pivot[n-1] = 0.05;
+        reverse_order = 1'b1;
+        run_pivots("weak pivot in the reverse order", n, pivot, 1'b0);
+        reverse_order = 1'b0;
+      end
       run_pivots("component under its bound", n, '{1.0, 1.0, 1.0, 1.0}, 1'b0, 3.5);
     end
 

@@ -144,6 +144,14 @@ module ks_joint_est_solve
     op_t result;
     result      = '0;
     result.kind = OP_END;
+
+    // The lower lane skips the limit ops, because only the upper lane's
+    // pivots are checked
+    if (system == 2'd2 && lane) begin
+      if (step >= 5'd17) step = step + 5'd3;
+      else if (step >= 5'd14) step = step + 5'd2;
+      else if (step >= 5'd9) step = step + 5'd1;
+    end
     if (system == 2'd1 && !lane) begin
       case (step)
         5'd0:    result = closed_op(DET, A00, A11, A10, 1'b0, A10, 1'b1, A00, A11);
@@ -191,6 +199,40 @@ module ks_joint_est_solve
 
   // Source entry of each register of the lower lane, and whether it is
   // conjugated
+  // Registers that some op of a lane names in a field, so that each operand
+  // port selects among those only
+  typedef enum int {
+    FIELD_D,
+    FIELD_X,
+    FIELD_Y,
+    FIELD_Z,
+    FIELD_LEAD_A,
+    FIELD_LEAD_B,
+    FIELD_DST
+  } field_e;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The conjugate flags of an op name no register
+  function automatic logic [REGS-1:0] named_in(input field_e field, input logic lane);
+    named_in = '0;
+    for (int system = 1; system <= 2; system++) begin
+      for (int step = 0; step < 32; step++) begin
+        op_t op;
+        op = program_op(2'(system), lane, 5'(step));
+        case (field)
+          FIELD_D:      named_in[op.d] = 1'b1;
+          FIELD_X:      named_in[op.x] = 1'b1;
+          FIELD_Y:      named_in[op.y] = 1'b1;
+          FIELD_Z:      named_in[op.z] = 1'b1;
+          FIELD_LEAD_A: named_in[op.lead_a] = 1'b1;
+          FIELD_LEAD_B: named_in[op.lead_b] = 1'b1;
+          default:      if (op.kind == OP_REDUCE || op.kind == OP_SCALE) named_in[op.dst] = 1'b1;
+        endcase
+      end
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic [4:0] reversed_entry(input int index);
     // {conjugate, entry}
     case (index)
@@ -509,8 +551,15 @@ module ks_joint_est_solve
 
     assign op = program_op(qhalf, lane[0], pc);
 
-    // Register reads. The ids past REGS are never named by the program and
-    // read as zero.
+    localparam logic [REGS-1:0] D_REGS = named_in(FIELD_D, lane[0]);
+    localparam logic [REGS-1:0] X_REGS = named_in(FIELD_X, lane[0]);
+    localparam logic [REGS-1:0] Y_REGS = named_in(FIELD_Y, lane[0]);
+    localparam logic [REGS-1:0] Z_REGS = named_in(FIELD_Z, lane[0]);
+    localparam logic [REGS-1:0] LEAD_A_REGS = named_in(FIELD_LEAD_A, lane[0]);
+    localparam logic [REGS-1:0] LEAD_B_REGS = named_in(FIELD_LEAD_B, lane[0]);
+    localparam logic [REGS-1:0] DST_REGS = named_in(FIELD_DST, lane[0]);
+
+    // Register reads, each port among the registers that its field names
     always_comb begin
       pivot   = '0;
       fetch_x = '0;
@@ -520,27 +569,27 @@ module ks_joint_est_solve
       lead_b  = '0;
       have    = '0;
       for (int r = 0; r < REGS; r++) begin
-        if (op.d == reg_id_t'(r)) begin
+        if (D_REGS[r] && op.d == reg_id_t'(r)) begin
           pivot   = regs[r].re;
           have[0] = ready[r];
         end
-        if (op.x == reg_id_t'(r)) begin
+        if (X_REGS[r] && op.x == reg_id_t'(r)) begin
           fetch_x = regs[r];
           have[1] = ready[r];
         end
-        if (op.y == reg_id_t'(r)) begin
+        if (Y_REGS[r] && op.y == reg_id_t'(r)) begin
           fetch_y = regs[r];
           have[2] = ready[r];
         end
-        if (op.z == reg_id_t'(r)) begin
+        if (Z_REGS[r] && op.z == reg_id_t'(r)) begin
           fetch_z = regs[r];
           have[3] = ready[r];
         end
-        if (op.lead_a == reg_id_t'(r)) begin
+        if (LEAD_A_REGS[r] && op.lead_a == reg_id_t'(r)) begin
           lead_a  = regs[r].re;
           have[4] = ready[r];
         end
-        if (op.lead_b == reg_id_t'(r)) begin
+        if (LEAD_B_REGS[r] && op.lead_b == reg_id_t'(r)) begin
           lead_b  = regs[r].re;
           have[5] = ready[r];
         end
@@ -771,9 +820,13 @@ module ks_joint_est_solve
         regs[R_ZERO] <= '0;
         for (int r = int'(INPUTS); r < REGS; r++) regs[r] <= '0;
       end else begin
-        if (write_back) regs[write_dst] <= written;
+        for (int r = 0; r < REGS; r++) begin
+          if (DST_REGS[r] && write_back && write_dst == reg_id_t'(r)) regs[r] <= written;
+        end
         for (int u = 0; u < LOAD_UNITS; u++) begin
-          if (load_valid[u]) regs[load_reg[u]] <= load_data[u];
+          for (int r = 1; r < int'(INPUTS) - 1; r++) begin
+            if (load_valid[u] && load_reg[u] == reg_id_t'(r)) regs[r] <= load_data[u];
+          end
         end
         if (load_first) begin
           regs[LIMIT0].re <= limit_zero;
@@ -801,6 +854,11 @@ module ks_joint_est_solve
     // Lane assertions
     // -------------------------------------------------------------------------
     // verilator lint_off SYNCASYNCNET
+    a_fields_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> D_REGS[op.d] && X_REGS[op.x] && Y_REGS[op.y] && Z_REGS[op.z]
+        && LEAD_A_REGS[op.lead_a] && LEAD_B_REGS[op.lead_b]);
+
     a_write_pending :
     assert property (@(posedge clk) disable iff (!rst_n) write_back |-> !ready[write_dst]);
 
