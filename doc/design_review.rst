@@ -650,3 +650,89 @@ with failing cases. They and their tests are listed below.
        (a packet 12 dB weaker at ``Q`` = 0, 2 and 4 trips neither check),
        ``joint_est_offset`` (a symbol one subcarrier off falls back at
        ``Q`` = 2 and 4, known issue on its value limits)
+
+8. Estimator area pass
+======================
+
+The plan of the area pass on the solve, the writer and the power profile
+was reviewed before its RTL was written. The findings are listed below.
+
+.. list-table:: Area pass findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The pass removes about 50,000 cells and the pass on the engine,
+       combining and Gram path about 55,000, so the unit ends near 630,000
+       cells against the cap of 400,000. The solve, writer, power profile
+       and top hold 238,017 cells, so even their removal would not meet the
+       cap.
+     - Serious
+     - Not fixed. The pass removed 45,880 cells (736,583 to 690,703). The throughput of Section 6 of the estimator's
+       description needs the 31 multipliers of the engine and the
+       combining, and the cap stays a known issue.
+     - ``make synth-joint_est`` (known issue ``estimator-budget``)
+   * - A2
+     - Clearing the ready bits of the solve in every load cycle hangs it.
+       At ``Q`` = 2 the second load cycle would clear entries 0 and 2, and
+       the first op, which needs entries 0, 1 and 2, would never issue.
+     - Moderate
+     - The ready bits are cleared once, at ``start``, and each load and
+       each op result only sets its own.
+     - ``joint_est_solve`` (4,000 random and 40 directed systems),
+       ``joint_est``, assertion ``a_load_once``
+   * - A3
+     - A coefficient read on writer lane 0 alone breaks the rule that every
+       access of the banks enables lanes 0 to 2, from which the banks take
+       their route.
+     - Moderate
+     - The read addresses the aligned group of four bins that holds the
+       pilot, as a stream beat does. Enabling only the pilot's lane was
+       tried and fails the banks' route assertion, and reading the whole
+       group collided with the write-back of the other classes
+       (``a_no_collision``), so a read waits for a cycle in which no bin of
+       its group is written.
+     - ``joint_est`` (every coefficient against the model, the rows with
+       every pilot in one class), assertions ``a_read_route``,
+       ``a_no_collision``, ``a_writer_reads_alone``
+   * - A4
+     - The plan both kept and removed the lower lane's limit ops, and gave
+       no argument that no pivot check reads its limit registers. A system
+       whose only weak pivot is one of the lower lane's would then lose its
+       fallback.
+     - Moderate
+     - The checks read only the upper lane, whose pivots are those of the
+       specification. The lower lane skips the limit ops. A system with a
+       pivot of 0.05 in the reverse order and every pivot of the
+       specification's order over the limit does not fall back, before and
+       after the change.
+     - ``joint_est_solve`` (weak pivot in the reverse order at ``Q`` = 2
+       and 4), assertion ``a_fields_named``
+   * - A5
+     - The plan turned ``H'`` rather than ``conj(H')`` for the coefficient,
+       which flips the sign of every imaginary part.
+     - Minor
+     - The writer turns ``conj(H')`` as the combining does.
+     - ``joint_est`` (coefficients within 0.75 FFT units of the model, the
+       same figures as before the change)
+   * - A6
+     - With the writer reading the channel back, the combining's
+       coefficient values and their rotations are left unread.
+     - Minor
+     - Not fixed in this change. The combining belongs to the other area
+       pass, which removes the output. Until then it is unread, with a lint
+       waiver, and synthesis removes it (known issue
+       ``combine-coef-unread``).
+     - ``make lint``, ``make synth-joint_est``
+   * - A7
+     - The plan updated only the sizing table, while Sections 5.2, 5.6 and
+       5.7 of the estimator's description describe the store, the read
+       port and the solve cycles.
+     - Minor
+     - Sections 5.2, 5.6, 5.7, 5.9 and 7.4 were updated with each step.
+     - None, text only

@@ -673,7 +673,7 @@ than now, so they are one or two cycles high.
      - 29
      - 71
      - 311
-     - 286
+     - 295
      - 352
    * - 512, 4, 64, 32 in one class
      - 82
@@ -682,7 +682,7 @@ than now, so they are one or two cycles high.
      - 29
      - 71
      - 311
-     - 284
+     - 293
      - 352
    * - 512, 2, 64, 16
      - 46
@@ -691,7 +691,7 @@ than now, so they are one or two cycles high.
      - 21
      - 71
      - 205
-     - 188
+     - 191
      - 320
    * - 512, 4, 128, 32
      - 106
@@ -700,7 +700,7 @@ than now, so they are one or two cycles high.
      - 49
      - 83
      - 427
-     - 400
+     - 408
      - 750
    * - 64, 4, 16, 8
      - 42
@@ -709,7 +709,7 @@ than now, so they are one or two cycles high.
      - 14
      - 39
      - 179
-     - 156
+     - 162
      - 200
    * - 64, 4, 16, 16 in one class
      - 42
@@ -718,7 +718,7 @@ than now, so they are one or two cycles high.
      - 14
      - 51
      - 191
-     - 164
+     - 170
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
@@ -962,6 +962,18 @@ step kept the limits of ``make test-joint_est`` and
      - 736,583
      - 61,461
      - 0.01
+   * - Solve entries formed two a cycle
+     - 722,965
+     - 59,950
+     - 0.04
+   * - Coefficients read back from the bin workspace
+     - 691,012
+     - 57,934
+     - 0.08
+   * - Solve operand ports by role
+     - 690,703
+     - 57,610
+     - 0.06
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -969,7 +981,7 @@ the parts and the stage that joined them only cost cells. The multiplier's
 shorter latency takes 8 to 9 cycles off the last pilot coefficient and 3
 off the solve at ``Q`` = 4. The counts of Sections 5.6 and 6 were measured
 before this pass. For the rows of the table of cycles to the last
-coefficient, ``make test-joint_est`` now measures 286, 284, 188, 400, 156
+coefficient, ``make test-joint_est`` then measured 286, 284, 188, 400, 156
 and 164 cycles, and the solve takes 37 cycles at ``Q`` = 4 and 21 at ``Q``
 = 2. The power profile's lag products take the power rounded by 6 bits.
 Rounding by 8 bits also passed, but it raised the worst component error
@@ -1042,6 +1054,50 @@ Section 6 needs the 31 multipliers of the engine and the combining, about
 transform's delay lines and tables, the sums, the power profile, the
 writer and the solve. The unit is over the 250,000-cell limit of
 ``make pnr-joint_est`` and is not laid out.
+
+7.4 Solve and writer
+--------------------
+
+The last three rows of the sizing table come from a pass on the solve and
+the writer. Each module was first synthesized alone with the same script,
+which put the solve at 85,918 cells, of which about 31,900 formed the
+matrix entries and about 28,200 were its second lane, and the writer at
+78,495, of which about 21,600 were the coefficient store with its 16
+write lanes. The pass made the following changes.
+
+* The solve forms its matrix entries two a cycle in the load cycles
+  instead of all 14 at once (Section 5.6).
+* The writer reads each pilot's channel back from the bin workspace and
+  forms its coefficient, so the store is gone, and the combining's 16
+  coefficient rotations are unread and removed by synthesis (Section 5.7).
+* Each operand port of the solve selects only among the registers that its
+  field names, and the lower lane skips the limit ops. This step saved
+  little, because synthesis had already pruned most of the unused inputs.
+
+The pass takes 45,880 cells and 3,851 registers off the unit. It costs
+cycles as follows, as measured by ``make test-joint_est`` and
+``make test-joint_est_solve``. The solve takes 41 cycles at ``Q = 4`` (38
+before, limit 50) and 22 at ``Q = 2`` (21 before, limit 24). The last
+coefficient comes 295, 293, 191, 408, 162 and 170 cycles after the last
+bin in the rows of Section 6 (287, 285, 188, 401, 157 and 165 before),
+because of the longer solve, the read of each coefficient and the cycles
+in which a read waits for the write-back. The worst first data symbol of
+``make test-top-latency-sweep-nobuf`` comes 588 cycles after its last
+input sample, against 582 before and the target of 640.
+
+The following candidates were measured or modelled and not taken.
+
+* One solve lane. A schedule model of the lane, which gives the measured
+  38 cycles for today's lane, gives 58 cycles at ``Q = 4`` with both
+  programs on one lane and 53 with a block back substitution, against the
+  limit of 50.
+* Fewer than four reciprocals a cycle. The stream must follow the last
+  coefficient, and the equalizer follows it on the first data symbol, so
+  two a cycle would add 128 cycles there at ``N = 512``.
+* A power profile of half the products in two passes. The powers of the
+  symbol would have to be kept for the second pass, and no workspace space
+  is free for them then, so three more SRAM macros would take about the
+  area of the 20,000 cells saved.
 
 8. Verification
 ===============

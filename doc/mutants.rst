@@ -476,7 +476,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M44
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:593``
+     - ``ks_joint_est_solve.sv:642``
      - ``else if (issue) pc <= pc + 1'b1;``
      - ``else if (issue) pc <= pc - 1'b1;``
      - ``joint_est``
@@ -490,49 +490,49 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M46
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:351``
+     - ``ks_joint_est_solve.sv:393``
      - ``return pivot <= 0 || pivot < limit;``
      - ``return pivot < 0 || pivot < limit;``
      - ``joint_est_checks``
      - killed
    * - M47
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:792``
+     - ``ks_joint_est_solve.sv:845``
      - ``if (qhalf == 2'd1) begin``
      - ``if (qhalf != 2'd1) begin``
      - ``joint_est_solve``
      - killed
    * - M48
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:834``
+     - ``ks_joint_est_solve.sv:892``
      - ``if (rounded > REG_W'(PBAR_MAX)) return PBAR_MAX;``
      - ``if (rounded >= REG_W'(PBAR_MAX)) return PBAR_MAX;``
      - ``joint_est_solve``
      - equivalent
    * - M49
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:841``
+     - ``ks_joint_est_solve.sv:899``
      - ``|| value.im == PBAR_MIN;``
      - ``|| value.im != PBAR_MIN;``
      - ``joint_est_solve``
      - killed
    * - M50
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:870``
+     - ``ks_joint_est_solve.sv:928``
      - ``bounded = 1'b0;``
      - ``bounded = 1'b1;``
      - ``joint_est_solve``
      - killed
    * - M51
      - ``joint_est``
-     - ``ks_joint_est_solve.sv:876``
+     - ``ks_joint_est_solve.sv:934``
      - ``assign fallback = ill_posed[0] || bounded;``
      - ``assign fallback = ill_posed[0] && bounded;``
      - ``joint_est_solve``
      - killed
    * - M52
      - ``joint_est``
-     - ``ks_joint_est_writer.sv:460``
+     - ``ks_joint_est_writer.sv:540``
      - ``inv_wr.est.failed   <= symbol_weak || channel_weak;``
      - ``inv_wr.est.failed   <= symbol_weak && channel_weak;``
      - ``joint_est_checks``
