@@ -1205,4 +1205,6 @@ double-precision elimination whose pivots give the expected fallback, and
 1,130 of them fall back. Directed systems built as ``L D L^H`` with given
 pivots cover a zero, a negative and a 100-to-1 pivot in every position at
 ``Q`` = 2 and 4, a pivot at 0.9 and 1.1 times the limit in every position,
-healthy systems 6 and 12 dB weaker, and a component of 5 and of 3.5.
+healthy systems 6 and 12 dB weaker, a component of 5 and of 3.5, and a
+pivot of 0.05 in the reverse order of the unknowns, which the lower lane
+meets and the checks must not use.
