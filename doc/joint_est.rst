@@ -1085,6 +1085,35 @@ in which a read waits for the write-back. The worst first data symbol of
 ``make test-top-latency-sweep-nobuf`` comes 588 cycles after its last
 input sample, against 582 before and the target of 640.
 
+The pass was synthesized again with every module kept
+(``make synth-joint_est SYNTH_KEEP=all``, 693,987 cells). The modules that
+it changed are given in the following table, with the multipliers and
+reciprocals counted in the module that holds them, beside the figures of
+the table of Section 7.3.
+
+.. list-table:: Cells of the changed modules
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Before
+     - After
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 83,622
+     - 69,286
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 79,003
+     - 59,205
+   * - ``ks_joint_est_combine`` (without its multipliers)
+     - 
+     - 84,565
+     - 75,684
+
+The combining's own logic lost its 16 coefficient rotations, which nothing
+reads any more. The power profile takes 69,070 cells as before.
+
 The following candidates were measured or modelled and not taken.
 
 * One solve lane. A schedule model of the lane, which gives the measured
