@@ -1106,13 +1106,13 @@ the table of Section 7.3.
      - 5 ``ks_recip``
      - 79,003
      - 59,205
-   * - ``ks_joint_est_combine`` (without its multipliers)
-     - 
-     - 84,565
-     - 75,684
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 193,275
+     - 184,627
 
-The combining's own logic lost its 16 coefficient rotations, which nothing
-reads any more. The power profile takes 69,070 cells as before.
+The combining lost its 16 coefficient rotations, which nothing reads any
+more. The power profile takes 69,070 cells against 68,669 before.
 
 The following candidates were measured or modelled and not taken.
 
