@@ -373,6 +373,13 @@ now compare each instance with an explicit copy from the edge before. The
 settle test's front-end draw had inline equalities that Verilator's solver
 refused, and its settle time and delay are now set after the draw.
 
+The equalizer's pilot EVM case read a mean EVM of 0 dB in Verilator. The
+testbench scaled each channel value by a power of two whose exponent added
+the 1/H shift, a struct field, and Verilator 5.052 evaluates such a power as
+infinite. Every symbol value of a clean symbol was then zero, and the design
+and the testbench's model agreed on that output. The shift is now copied to
+an integer first, and ``pn_eq_evm`` passes in Verilator when run alone.
+
 The runs that still fail are listed below. Each is a listed known issue.
 
 .. list-table:: Failed runs
@@ -384,9 +391,6 @@ The runs that still fail are listed below. Each is a listed known issue.
    * - ``sync_first_path``, ``top-random-wide``,
        ``top-false-trigger-low-snr``, ``top-first-path``, ``top-evm``
      - As in the simulator
-   * - ``pn_eq_evm``
-     - The mean pilot EVM reads 0 dB in Verilator, cause not found
-       (``coverage-pn_eq_evm``)
    * - ``top-loops-iq-balanced``
      - Verilator's own random draw takes the balanced IQ estimate past the
        test's limit (``coverage-top-loops-iq-balanced``)

@@ -708,11 +708,16 @@ module tb_pn_eq;
         real m;
         real x_i;
         real x_q;
+        int shift;
         chan_entry_t c;
         c = chan_model[ctx][k];
-        m = (real'(c.inv.mant.i) ** 2 + real'(c.inv.mant.q) ** 2) / (2.0 ** (28 + 2 * c.inv.shift));
-        h_i = real'(c.inv.mant.i) / (2.0 ** (14 + c.inv.shift)) / m;
-        h_q = -real'(c.inv.mant.q) / (2.0 ** (14 + c.inv.shift)) / m;
+
+        // The shift is copied to an int first, because a power whose exponent
+        // adds a struct field comes out infinite in Verilator 5.052.
+        shift = int'(c.inv.shift);
+        m = (real'(c.inv.mant.i) ** 2 + real'(c.inv.mant.q) ** 2) / (2.0 ** (28 + 2 * shift));
+        h_i = real'(c.inv.mant.i) / (2.0 ** (14 + shift)) / m;
+        h_q = -real'(c.inv.mant.q) / (2.0 ** (14 + shift)) / m;
         x_i = $urandom_range(1) ? $sqrt(0.5) : -$sqrt(0.5);
         x_q = $urandom_range(1) ? $sqrt(0.5) : -$sqrt(0.5);
         if (occ_table[k].kind == SC_PILOT) pilot_point(int'(occ_table[k].pilot), x_i, x_q);
