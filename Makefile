@@ -70,7 +70,8 @@ ELAB_STEPS := $(addprefix elab-,$(BUILDS))
 SBY          ?= sby
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  := pn_eq-store pn_eq-intake pn_eq-output pn_eq-order pn_eq-progress \
-                sequencer-records sequencer-latency fifo-depth4 fifo-depth3
+                sequencer-records sequencer-latency sequencer-queue header_dec-latency \
+                fifo-depth4 fifo-depth3
 FORMAL_STEPS := $(addprefix formal-,$(FORMAL_JOBS))
 
 .PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \

@@ -7,7 +7,12 @@
 // script.
 module ks_sequencer_formal
   import ks_pkg::*;
-(
+#(
+  parameter int unsigned RECORD_PROMPT = 20,
+  parameter int unsigned PACKET_BOUND  = 64,
+  parameter int unsigned RECORD_SPAN   = 2000
+) (
+
   input logic                     clk,
   input logic                     rst_n,
   input logic                     rx_enable,
@@ -196,7 +201,10 @@ module ks_sequencer_formal
   assign head_ready = token_count != '0 && (head.immediate || complete[head.ctx]);
 
   ks_sequencer_props #(
-    .DEPTH(DEPTH)
+    .DEPTH        (DEPTH),
+    .RECORD_PROMPT(RECORD_PROMPT),
+    .PACKET_BOUND (PACKET_BOUND),
+    .RECORD_SPAN  (RECORD_SPAN)
   ) u_props (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -316,11 +324,43 @@ module ks_sequencer_formal
                             && fifo_read == fifo_read_q && fifo_write == fifo_write_q
                             && fifo_fill == fifo_fill_q && fifo_ready_q == fifo_ready_q_q));
 
+  // ---------------------------------------------------------------------------
+  // Record span
+  // ---------------------------------------------------------------------------
+  // The checker's waiting ages follow the token queue, oldest first. A token
+  // whose packet is still running is as old as its packet, so once a token is
+  // PACKET_BOUND cycles old every token ahead of it is ready. From then on its
+  // age, plus one prompt bound for every token ahead and one for itself, less
+  // the head's prompt count, stays within RECORD_SPAN.
+  logic span_state;
+
+  always_comb begin
+    span_state = int'(u_props.pending) == tokens_held;
+    for (int i = 0; i < DEPTH; i++) begin
+      token_t token;
+      int     age;
+      token = tokens[token_read+PTR_W'(i)];
+      age   = int'(u_props.wait_age[i]);
+      if (i < tokens_held) begin
+        if (!token.immediate && !complete[token.ctx]
+            && age != int'(u_props.packet_age[token.ctx])) begin
+          span_state = 1'b0;
+        end
+        if (i + 1 < tokens_held && age < int'(u_props.wait_age[i+1])) span_state = 1'b0;
+        if (age >= PACKET_BOUND && !(head_ready && age + RECORD_PROMPT * (i + 1)
+                                     - int'(u_props.prompt) <= RECORD_SPAN)) begin
+          span_state = 1'b0;
+        end
+      end
+    end
+  end
+
   // verilog_format: off
   i_packet_stopped : assert property (@(posedge clk) !rst_n || stopped_ok);
   i_contexts : assert property (@(posedge clk) !rst_n || context_state);
   i_queue : assert property (@(posedge clk) !rst_n || queue_state);
   i_tags : assert property (@(posedge clk) !rst_n || tag_state);
+  i_span : assert property (@(posedge clk) !rst_n || span_state);
   // verilog_format: on
 
 endmodule
