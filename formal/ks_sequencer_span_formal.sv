@@ -11,9 +11,10 @@ module ks_sequencer_span_formal
   parameter int unsigned WINDOW_LIMIT = 1,
   parameter int unsigned SYMBOL_LIMIT = 1,
   parameter int unsigned BACK_LIMIT   = 2,
-  parameter int unsigned HEADER_LIMIT = 2,
+  parameter int unsigned HEADER_LIMIT = 27,
   parameter int unsigned EST_LIMIT    = 2,
   parameter int unsigned NSYM_LIMIT   = 2,
+  parameter int unsigned PACKET_BOUND = 64,
   parameter int unsigned RECORD_SPAN  = 64
 ) (
   input logic                     clk,
@@ -48,6 +49,7 @@ module ks_sequencer_span_formal
   localparam int unsigned QUEUE = 6;
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
   localparam int unsigned STEP_W = 3;
+  localparam int unsigned HEADER_W = $clog2(HEADER_LIMIT + 1);
 
   // Only the settings that steer the record order are free
   static_set_t static_set;
@@ -359,16 +361,17 @@ module ks_sequencer_span_formal
   // Header decoder model
   // ---------------------------------------------------------------------------
   // A sent header has its result within HEADER_LIMIT cycles, context 0 first
-  // when both are due.
+  // when both are due. The decoder's own proof gives 28 cycles from the
+  // header's last LLR, which the back end sends before it reports the header.
   logic [CONTEXTS-1:0]             header_owed;
-  logic [CONTEXTS-1:0][STEP_W-1:0] header_wait;
+  logic [CONTEXTS-1:0][HEADER_W-1:0] header_wait;
   logic [CONTEXTS-1:0]             header_due;
   logic                            header_out;
   logic [   CTX_W-1:0]             header_ctx;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      header_due[c] = header_owed[c] && header_wait[c] >= STEP_W'(HEADER_LIMIT);
+      header_due[c] = header_owed[c] && header_wait[c] >= HEADER_W'(HEADER_LIMIT);
     end
     header_out = 1'b0;
     header_ctx = '0;
@@ -461,8 +464,9 @@ module ks_sequencer_span_formal
   // Checker
   // ---------------------------------------------------------------------------
   ks_sequencer_props #(
-    .DEPTH      (DEPTH),
-    .RECORD_SPAN(RECORD_SPAN)
+    .DEPTH       (DEPTH),
+    .PACKET_BOUND(PACKET_BOUND),
+    .RECORD_SPAN (RECORD_SPAN)
   ) u_props (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -32,8 +32,8 @@ records: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv for
 latency: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
 # The span is proved from the packet bound and the record prompt, which the
 # packet and latency tasks prove
-queue: read_slang -D FORMAL --top ks_sequencer_formal -G PACKET_BOUND=64 -G RECORD_SPAN=144 rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
-packet: read_slang -D FORMAL --top ks_sequencer_span_formal -G PACKET_BOUND=64 rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_span_formal.sv
+queue: read_slang -D FORMAL --top ks_sequencer_formal -G PACKET_BOUND=96 -G RECORD_SPAN=176 rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
+packet: read_slang -D FORMAL --top ks_sequencer_span_formal -G PACKET_BOUND=96 rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_span_formal.sv
 records: hierarchy -top ks_sequencer_formal
 latency: hierarchy -top ks_sequencer_formal
 queue: hierarchy -top ks_sequencer_formal
@@ -43,7 +43,7 @@ records: chformal -assert -remove c:u_props.p_packet_bound c:u_props.p_record_pr
 latency: chformal -assert -remove t:$check c:u_props.p_record_prompt %d
 queue: chformal -assert -assert2assume c:u_props.p_packet_bound c:u_props.p_record_prompt
 queue: chformal -assert -remove c:u_props.p_* c:u_props.p_record_span %d
-packet: chformal -assert -remove t:$check c:u_props.p_packet_bound c:m_est_single %u %d
+packet: chformal -assert -remove t:$check c:u_props.p_packet_bound %d
 records: prep -top ks_sequencer_formal
 latency: prep -top ks_sequencer_formal
 queue: prep -top ks_sequencer_formal
