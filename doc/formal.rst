@@ -16,7 +16,7 @@ assertions of one expression only. Every property is therefore written in a
 checker module in that form, over history registers of the checker's own,
 and written again beside it as a concurrent assertion. The proofs read the
 first form (``FORMAL`` defined) and the simulator reads the second, in the
-tests of Section 5.
+tests of Section 6.
 
 A proof script first reads the unit alone with its own assertions ignored,
 because they use implications that Yosys does not prove. It then makes the
@@ -222,6 +222,13 @@ The harness ``formal/ks_sequencer_formal.sv`` holds ``ks_sequencer`` in its
 default build configuration (``CFG_NOBUF``, four status entries, two
 contexts). Every input is free, except that reset is low in the first cycle,
 so the properties hold for any behaviour of the units around the sequencer.
+The harness ``formal/ks_sequencer_span_formal.sv`` holds the same unit with
+models of its neighbours in place of the free inputs (Section 3.4).
+
+No register of the unit is narrowed for the proofs. The model harness limits
+values instead (``timeout`` at most 7, ``max_nsym`` at most 2), and the
+timeout timer keeps its 16 bits. The checker's ages saturate at all ones,
+which is above every bound that they are compared with.
 
 3.2 Properties
 --------------
@@ -264,12 +271,13 @@ that leave on the status port. The properties are listed below.
        packet complete), its record enters the status FIFO within 20 cycles
      - ``latency``
    * - ``p_packet_bound``
-     - A packet is complete within the bound after its allocation
-     - Simulation only
+     - A packet is complete within ``PACKET_BOUND`` cycles of its
+       allocation
+     - ``packet``, undecided
    * - ``p_record_span``
-     - Every confirmation has its record in the status FIFO within the
-       bound (Section 3.3)
-     - ``span``, undecided
+     - Every confirmation has its record in the status FIFO within
+       ``RECORD_SPAN`` cycles (Section 3.3)
+     - ``queue``
 
 The ``records`` job proves, with the invariants ``i_queue``, ``i_tags`` and
 ``i_contexts``, that the owed records sit as tokens or in the FIFO with
@@ -279,61 +287,147 @@ bound of ``p_record_prompt`` is tight, because 19 cycles fails.
 3.3 Record span
 ---------------
 
-``p_record_span`` states the requirement itself: the oldest confirmation
-still without a record is younger than ``RECORD_SPAN`` cycles, so every
-confirmed packet ends in exactly one record (with ``p_record_order``) within
-that bound. The checker times the confirmations in order and stops at the
-record's entry into the status FIFO, because ``p_fifo_room`` holds the FIFO
-open.
+The requirement is that every confirmed packet ends in exactly one status
+record within a bound. ``p_record_order`` gives the single record, and
+``p_record_span`` the bound: the oldest confirmation still without a record
+is younger than ``RECORD_SPAN`` cycles. The checker times the confirmations
+in order and stops at the record's entry into the status FIFO, because
+``p_fifo_room`` holds the FIFO open.
 
-The harness ``formal/ks_sequencer_span_formal.sv`` holds the sequencer with
-models of its neighbours in place of the free inputs. Each model keeps to
-the contract of ``design.rst`` Section 3 and answers within a bound, and the
-solver makes every choice inside it. The models are listed below with the
-bounds of the proof.
+The span is proved in three parts, listed below. Each part is a job of its
+own, and the ``queue`` job takes the other two as assumptions.
+
+.. list-table:: Parts of the record span
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Job
+     - Property
+     - Inputs of the unit
+   * - ``latency``
+     - ``p_record_prompt``
+     - Free
+   * - ``packet``
+     - ``p_packet_bound``
+     - Neighbour models of Section 3.4
+   * - ``queue``
+     - ``p_record_span``
+     - Free, under ``p_record_prompt`` and ``p_packet_bound`` as
+       assumptions
+
+Every trace of the model harness is a trace of the free harness, so the two
+assumptions of ``queue`` hold wherever the models hold, and
+``RECORD_SPAN = PACKET_BOUND + 4 x 20`` follows for every behaviour of the
+models under the settings of Section 3.4. The ``queue`` and ``packet`` jobs run
+with a ``PACKET_BOUND`` of 96, so ``RECORD_SPAN`` is 176.
+
+``queue`` is a k-induction over the records invariants and ``i_span``. The
+checker's ages follow the token queue, oldest first, and a token whose
+packet still runs is exactly as old as its packet. A token that has reached
+``PACKET_BOUND`` cycles therefore has every token ahead of it ready. From
+then on its age, plus 20 cycles for itself and for every token ahead, less
+the head's prompt count, stays within ``RECORD_SPAN``, since each record
+takes at most 20 cycles once its token is the ready head.
+
+3.4 Neighbour models
+--------------------
+
+The models of ``ks_sequencer_span_formal`` keep to the contract of
+``design.rst`` Section 3, and the solver makes every choice inside their
+bounds. They are listed below with their bounds and the proof of each unit.
 
 .. list-table:: Neighbour models
    :header-rows: 1
-   :widths: 20 64 16
+   :widths: 16 42 20 22
 
    * - Model
      - Behaviour
      - Bound
+     - Proof of the unit
    * - Framer
      - One eop beat per symbol, full-pilot symbols, header and data in
        order, end after data symbol ``nsym``, at ``frame_stop`` or at a new
        start once the open symbol is done
-     - 1 cycle to open a window, 1 to end its symbol
+     - ``WINDOW_LIMIT`` 1 cycle to open a window, ``SYMBOL_LIMIT`` 1 to end
+       its symbol
+     - None
    * - Back end
      - Header and data symbols reported in framing order, consumed or
        lost, a header unsent only for an aborted context
-     - 2 cycles at the head of its queue
+     - ``BACK_LIMIT`` 2 cycles at the head of its queue
+     - None
    * - Header decoder
      - One result per sent header, with any CRC, flags and ``nsym``
-     - 2 cycles
+     - ``HEADER_LIMIT`` 27 cycles, so the result comes at most 28 cycles
+       after the header's report
+     - ``header_dec-latency`` (Section 4)
    * - Estimator
      - Last coefficient and last 1/H beat after the capture symbol
-     - 2 cycles each
+     - ``EST_LIMIT`` 2 cycles each
+     - None
 
 Detections, reception enable, power steps, output stalls and the status
-port are free. ``max_nsym`` is at most 2 and ``timeout`` at most 7, both
-fixed after reset, a header result's ``nsym`` is at most 3, the back end
-holds at most six symbols, and the detection and settings fields that do
-not steer the record order are zero. ``m_est_single`` checks that the
-sequencer never frames a capture symbol while an estimate runs.
+port are free. A header result's ``nsym`` is at most 3, the back end holds
+at most six symbols, and the detection and settings fields that do not
+steer the record order are zero. The harness's ``m_est_single`` (no capture
+symbol framed while an estimate runs) is left out of the ``packet`` job,
+because a second capture leaves the first packet without its channel, and
+``p_packet_bound`` then fails as well.
 
-The task ``span`` of ``formal/sequencer.sby`` runs ``p_record_span`` with
-``RECORD_SPAN`` of 64 under PDR. It is not in ``make formal`` because it is
-undecided: PDR had
-reached frame 50 without a result after 29 minutes, as had a run with a
-bound of 120 cycles, and a bounded check by ``abc bmc3`` had reached 28
-cycles after 3 minutes, with no failure found in any of them. It is run by
-``sby -f --prefix build/formal/sequencer formal/sequencer.sby span``. The
-property runs in ``test-sva_sequencer`` with a bound of 1,600 cycles, and
-the unit bounds that the models assume have no proof on the units
-themselves.
+The header decoder's model rests on its own proof and on the back end
+reporting a header no earlier than its last LLR reaches the decoder. The
+bounds of the framer, the back end and the estimator (``WINDOW_LIMIT``,
+``SYMBOL_LIMIT``, ``BACK_LIMIT`` and ``EST_LIMIT``) are assumptions that no
+proof covers. They are also shorter than the units take at N = 64, where a
+symbol lasts 18 or 20 cycles and the estimator takes 156 cycles from its
+last full-pilot bin. A span with the units' own bounds needs the models'
+limits raised to those figures and a ``PACKET_BOUND`` of some hundreds of
+cycles.
 
-4. Shared FIFO
+The ``packet`` task runs ``p_packet_bound`` with a ``PACKET_BOUND`` of 96
+under PDR and has a limit of 40 minutes. It is not in ``make formal``
+because it is undecided. PDR reached frame 71 without a result in the first
+20 minutes, a run with a bound of 128 cycles did no better, and no failure
+was found. It is run by ``sby -f --prefix build/formal/sequencer
+formal/sequencer.sby packet``. Before the split, the whole span against the
+same models (with a 2-cycle decoder) had been undecided by PDR after 29
+minutes. ``p_packet_bound`` runs in ``test-sva_sequencer`` with a bound of
+1,500 cycles, so ``p_record_span`` is proved only under an assumption that
+simulation alone supports.
+
+4. Header decoder
+=================
+
+The harness ``formal/ks_header_dec_formal.sv`` holds the whole
+``ks_header_dec``. Its LLR beats are free, reset is low in the first cycle,
+and one assumption holds (``e_spacing``): a header's last beat comes only once
+the header before it has its result. The demapper sends one header per
+packet, so this is the unit's own condition ``a_header_spacing``. The beats
+of the next header may arrive while one is decoded.
+
+The checker ``ks_header_dec_props`` owes one result from each last beat
+(``eop``) and times it. The properties are listed below.
+
+.. list-table:: Header decoder properties
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Property
+     - Statement
+     - Job
+   * - ``p_result_owed``
+     - A result comes only while one is owed, with the context of its
+       header
+     - ``latency``
+   * - ``p_result_bound``
+     - The result comes within ``HEADER_LATENCY`` cycles (28) of the
+       header's last beat
+     - ``latency``
+
+The bound is tight, because 27 cycles fails. The sequencer's model of the
+decoder (Section 3.4) takes this bound.
+
+5. Shared FIFO
 ==============
 
 The harness ``formal/ks_fifo_formal.sv`` holds ``ks_fifo`` with its default
@@ -363,7 +457,7 @@ and counts the words in front of it. The properties are listed below.
 The invariant ``i_ring`` keeps both pointers on the ring, the fill apart,
 and the watched word in its slot.
 
-5. Simulation of the properties
+6. Simulation of the properties
 ===============================
 
 The tests of ``dv/formal`` bind the checkers, in their concurrent form, to
@@ -395,16 +489,23 @@ the following table.
      - FIFOs of three and four 8-bit words for 20,000 cycles with a reset
        half way, random pushes held until taken, and a bias that swings
        between filling and draining. At least 2,000 words must leave each.
+   * - ``test-sva_header_dec``
+     - The header decoder for 40,000 cycles with a reset half way. Headers
+       of 1 to 16 beats with random masks, contexts and gaps, the beats of
+       the next header overlapping the decoding and its last beat held for
+       the result. At least 500 results are required.
 
 The watched-symbol check of ``p_avail_desc`` follows every admitted symbol
 that finds the checker free in simulation, and a symbol of the solver's
 choice in the proof.
 
-6. Results
+7. Results
 ==========
 
 The results of ``make formal`` are given below. The times are those of one
-run on two cores, 2 minutes 28 seconds in all.
+run on the shared machine at a load of about 35, 12 minutes 37 seconds in
+all. An earlier run of the other nine jobs on two free cores took 2 minutes
+28 seconds.
 
 .. list-table:: Proof jobs
    :header-rows: 1
@@ -418,48 +519,61 @@ run on two cores, 2 minutes 28 seconds in all.
    * - ``pn_eq-store``
      - k-induction
      - 6
-     - 31 s
+     - 116 s
      - Pass
    * - ``pn_eq-intake``
      - k-induction
      - 6
-     - 45 s
+     - 123 s
      - Pass
    * - ``pn_eq-output``
      - PDR
      - --
-     - 17 s
+     - 54 s
      - Pass
    * - ``pn_eq-order``
      - Bounded
      - 18
-     - 15 s
+     - 51 s
      - Pass, first 18 cycles only
    * - ``pn_eq-progress``
      - Bounded
      - 24
-     - 22 s
+     - 49 s
      - Pass, first 24 cycles only
    * - ``sequencer-records``
      - k-induction
-     - 4
-     - 7 s
+     - 6
+     - 216 s
      - Pass
    * - ``sequencer-latency``
      - PDR
      - --
-     - 4 s
+     - 6 s
+     - Pass
+   * - ``sequencer-queue``
+     - k-induction
+     - 6
+     - 93 s
+     - Pass
+   * - ``header_dec-latency``
+     - PDR
+     - --
+     - 29 s
      - Pass
    * - ``fifo-depth4``
      - k-induction
      - 8
-     - 1 s
+     - 3 s
      - Pass
    * - ``fifo-depth3``
      - k-induction
      - 8
-     - 1 s
+     - 3 s
      - Pass
+
+The ``packet`` task of ``formal/sequencer.sby`` is not in ``make formal``
+(Section 3.4).
 
 No property failed on the RTL. As a check of the proofs, admission into a
 full store (``slots_used <= slot_last + 1``) was planted in a copy of the
@@ -469,4 +583,4 @@ equalizer. ``pn_eq-store`` then failed on ``p_slot_free`` and
 The ``order`` and ``progress`` jobs are bounded because induction would need
 invariants over the pass and the six datapath stages, and PDR had not
 finished after 5 minutes. Their properties hold in simulation over the full
-runs of Section 5.
+runs of Section 6.
