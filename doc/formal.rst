@@ -386,8 +386,10 @@ cycles.
 
 The ``packet`` task runs ``p_packet_bound`` with a ``PACKET_BOUND`` of 96
 under PDR and has a limit of 40 minutes. It is not in ``make formal``
-because it is undecided. PDR reached frame 71 without a result in the first
-20 minutes, a run with a bound of 128 cycles did no better, and no failure
+because it is undecided. PDR reached frame 84 and ended at its limit of 40
+minutes without a result, a run with a bound of 128 cycles had reached frame
+60 when it was stopped after 10 minutes, a run that allowed no detection
+while a packet was in flight was undecided after 20 minutes, and no failure
 was found. It is run by ``sby -f --prefix build/formal/sequencer
 formal/sequencer.sby packet``. Before the split, the whole span against the
 same models (with a 2-cycle decoder) had been undecided by PDR after 29
