@@ -12,7 +12,6 @@ module ks_sequencer_formal
   parameter int unsigned PACKET_BOUND  = 64,
   parameter int unsigned RECORD_SPAN   = 2000
 ) (
-
   input logic                     clk,
   input logic                     rst_n,
   input logic                     rx_enable,
