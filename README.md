@@ -30,10 +30,11 @@ Kinsale-OFDM (`ks_ofdm_rx`) is a packet OFDM receiver baseband in SystemVerilog 
 - Derotation by a 32-bit NCO and four pipelined CORDICs, prefix removal with a timing back-off chosen by the window energy, symbol framing that replays a new packet's first window from the delay line.
 - Four-lane pipelined radix-2^2 FFT, N of 64 to 512 per setting, per-symbol block exponent, SRAM delay lines.
 - Joint channel and phase-noise estimation on the last full-pilot symbol (Q of 0, 2 or 4, channel length L up to the prefix), a 16-lane memory-based projection engine with its workspaces in two-port SRAM macros, and a fraction-free two-lane solve.
+- Estimate checks on every packet: a pivot of the solve under 1/16 of the largest diagonal entry, or a component at its bound, makes the estimate fall back to the unit centre component and sets `est_fallback` in the record; a full-pilot symbol or a channel over the occupied subcarriers under its energy floor aborts the packet before any LLR leaves, with an estimate-failed record. Both have an interrupt bit and a counter.
 - Per-symbol CPE, unwrapping, linear trajectory of either build, Dirichlet-product spectral components, (Q+1)-tap circular de-convolution, one-tap equalizer with CSI, pilot EVM against the sent pilot values and SNR.
 - Max-log LLRs for Gray BPSK to 256-QAM with CSI scaling and saturation, half-band deinterleaver, 32-LLR beats with symbol sideband.
 - Soft Viterbi header decoder (K=7, [133,171]) with CRC-8.
-- Sequencer with two packet contexts, back-to-back packets, header-error, overflow, timeout, truncation, drop, disable and missed outcomes, one status record per confirmed detection.
+- Sequencer with two packet contexts, back-to-back packets, header-error, estimate-failed, overflow, timeout, truncation, drop, disable and missed outcomes, one status record per confirmed detection.
 - APB registers with shadowed packet settings, tables, interrupts, saturating counters and clock-gate enables for the back end and the estimator. Under synthesis the clock gates are the PDK's integrated clock-gate cell.
 - Idle-listen clock gating: with the energy gate set, the synchronizer's correlators and the framer's delay-line macros stop until the energy detector wakes; the register settings and tables clock only on accepted APB writes, the counters and interrupt state on events, the sequencer's packet state while a packet is in flight, and the front-end loop updates at block ends; the energy detector's moving windows are register files with a clock gate per row. Every gate is held open by `test_mode`, and a top-level test compares the gated receiver with one whose gates are held open, cycle by cycle.
 - Two builds: `ks_ofdm_rx_nobuf` (no-buffer trajectory) and `ks_ofdm_rx_buf` (buffered trajectory, one symbol later).
