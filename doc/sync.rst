@@ -349,6 +349,112 @@ cannot tell, because its energy history ends at most 44 lags after the
 peak while ``L`` reaches 128, and extending the history by up to 25 beats
 would move ``det_valid`` past the deadline of Section 9.
 
+6.2 Dispersive channels
+-----------------------
+
+On a channel spread over many taps the start often misses the window of the
+test plan. The thresholds of Sections 5 and 6 are multiples of ``P_q``, while
+the peak falls with the spread of the channel. On an exponential profile over
+10 to 20 taps the strongest tap holds 10 to 20 % of the energy, so the peak
+lies near 8 to 15 ``P_q``. A first path 2 to 5 dB under it stays under
+``8 P_q``, adds no excess and is missed, and the start comes late. A
+sidelobe that reaches ``8 P_q`` lies within 6 dB of such a peak and passes as
+a path, and the start comes early. The random top-level tests draw the
+channel over all ``L`` taps, so in general only a start from 0 to ``b``
+samples late keeps the energy outside the projection window under
+``10^-3``.
+
+The random top-level tests were run on the committed RTL with further seeds,
+by the simulator line of ``dv/top/unit.mk``: ``+test=random`` with seeds 101,
+105 and 113 (``N`` = 64) and ``+test=random_wide`` with seeds 104 to 125
+(``N`` = 128 to 512). The packets with a timing outside the window are listed
+below. Of the 21, 20 left with outcome ok.
+
+.. list-table:: Timing outside the window with the committed rule
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Group
+     - Packets
+     - Seed and packet (start error in samples)
+   * - ``N`` = 64, late
+     - 3
+     - 101/2 (+3), 101/11 (+3), 113/8 (+1)
+   * - ``N`` of 128 and up, late
+     - 10
+     - 104/5 (+7), 106/5 (+5), 108/1 (+2), 108/6 (+4), 108/8 (+15),
+       108/9 (+3), 108/11 (+19), 111/0 (+1), 118/11 (+11), 121/11 (+15)
+   * - ``N`` of 128 and up, early
+     - 8
+     - 109/6 (-3), 109/9 (-7), 112/9 (-7), 116/10 (-7), 118/7 (-11),
+       118/9 (-14), 120/6 (-9), 120/9 (-9)
+
+The starts 15 and 19 samples late come on slow profiles (decay 25 to 37 over
+64 to 103 taps). At 19 samples the first path lies more than 15 lags before
+the peak, out of reach of the candidates whatever the thresholds.
+
+Five changes of the rule were tried on the tests of the unit and of the
+top level that exercise the timing (``make test-sync``,
+``test-sync_random_state``, ``test-sync_first_path``, ``test-sample_side``,
+``test-top-random``, ``test-top-random-wide``, ``test-top-first-path``,
+``test-top-false-trigger``, ``test-top-false-trigger-low-snr``,
+``test-top-backoff``, ``test-top-stronger-second``, ``test-top-noise``,
+``test-top-smoke``, ``test-top-back-to-back-512``,
+``test-top-back-to-back-64``, ``test-top-accuracy-short``) and on the seeds
+above. The results are given in the following table, against the 21 packets
+of the committed rule. Of these tests, ``test-sync_first_path``,
+``test-top-random-wide`` and ``test-top-first-path`` fail with the committed
+rule as listed known issues, and the others pass.
+
+.. list-table:: Rules tried on dispersive channels
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Rule
+     - Fixed
+     - Broken
+   * - Excess counted above ``4 P_q``, start the latest lag within 63/64
+       of the largest window energy
+     - 7 (all three at ``N`` = 64, 106/5, 108/1, 108/9, 111/0), and the four
+       packets of ``make test-top-first-path``
+     - 21 probe packets 1 to 10 samples early, and 113/0 (flat, ``N`` = 64)
+       placed so far off that its record matched no packet.
+       ``make test-sync`` (six cases 3 to 11 samples early: echoes 6 and
+       3 dB under at 80 and 100 samples, two equal paths 50 and 75 apart,
+       the weak lock, random case 5), ``test-sync_random_state`` (two, 7
+       and 12 early) and ``test-top-backoff`` (three packets 2 to 8 early)
+       fail
+   * - Excess above ``4 P_q``, 15/16 kept, flags counted only when the
+       peak holds a quarter of the largest window energy
+     - One of the four packets of ``make test-top-first-path``
+     - ``make test-sync`` (echo 3 dB under at 100, 7 early, and two equal
+       paths 75 apart, 8 early) and ``test-sync_random_state`` (echo 6 dB
+       under at 60, 7 early) fail, so the run was stopped after the unit
+       tests
+   * - Flags counted only when the peak reaches ``32 P_q``
+     - 6 early (109/6, 109/9, 112/9, 116/10, 118/9, 120/6)
+     - 10 late by 2 to 13 (105/0, 106/8, 107/4, 113/4, 115/0, 118/0,
+       119/10, 120/11, 122/1, 125/7), whose first path the flags had found
+       under a weak peak. Every listed test keeps its result
+   * - As above, with the excess counted above ``4 P_q`` at ``N`` = 64
+     - The 6 above and 101/2, 101/11
+     - The same 10. Every listed test keeps its result
+   * - As above, with the flags counted from a peak of ``16 P_q``
+     - 3 (101/2, 101/11, 116/10)
+     - 2 late (113/4 by 3, 122/1 by 4). Every listed test keeps its result
+
+No rule tried passes all of them, so the rule of Section 6 is unchanged. A
+floor under ``8 P_q`` lets the sidelobes before the first path add energy,
+and on an echo past the energy history an earlier window loses nothing that
+the unit can see, so the start moves early. Counting the flags only under a
+strong peak removes the sidelobe starts, but also the first paths that only
+the flags find under a weak peak. The first paths of these channels lie near
+3 to 9 ``P_q`` by the figures of Section 6.1, against sidelobes with a mean
+near ``2 P_q``, so no threshold on one lag of a 64-sample sign correlation
+tells them apart. A start chosen against a noise floor measured over the lags
+before the crossing, a look-back past 15 lags and a correlation over more of
+the body were not tried.
+
 7. Fine CFO
 ===========
 
