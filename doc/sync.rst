@@ -391,7 +391,9 @@ below. Of the 21, 20 left with outcome ok.
 
 The starts 15 and 19 samples late come on slow profiles (decay 25 to 37 over
 64 to 103 taps). At 19 samples the first path lies more than 15 lags before
-the peak, out of reach of the candidates whatever the thresholds.
+the peak, out of reach of the candidates whatever the thresholds. Each lag of
+further look-back moves the latest ``det_valid`` one sample later against
+the start, and Section 9 leaves 5 of the framer's 192 samples.
 
 Five changes of the rule were tried on the tests of the unit and of the
 top level that exercise the timing (``make test-sync``,
