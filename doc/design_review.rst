@@ -597,3 +597,46 @@ requirements before their RTL was written. The findings are listed below.
        ``top-gating-transparent``, ``top-gating-random-state``,
        ``make gating-nobuf`` (row gates: setup slack 8.08 ns or more, hold
        slack 0.18 ns or more, at both corners)
+
+7. Estimator area pass
+======================
+
+The area pass on the estimator's engine, combining and Gram path was
+reviewed before its RTL was written. Its findings are listed below.
+
+.. list-table:: Estimator area pass findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Any setting. The engine, combining, Gram path, banks and feed held
+       about 494,000 cells, and after the planned steps still about
+       440,000, so the unit stays over 400,000 even with the solve, writer,
+       power profile and top at no cells.
+     - Serious
+     - Not fixed. The cap and the throughput of the joint estimator's
+       Section 6 conflict at 16 lanes, and its Section 7.4 gives the
+       arithmetic. The known issue ``estimator-budget`` keeps it.
+     - ``make synth-joint_est`` (known issue ``estimator-budget``)
+   * - A2
+     - The plan put the 4-step hold of the 128-tap channel pass, its adders
+       and control at about 5,000 cells, where the flops alone are 3,328
+       and the adders about 3,000 more.
+     - Minor
+     - The sizing row gives the measured net figure of the step, 53,550
+       cells saved.
+     - ``make synth-joint_est``
+   * - A3
+     - After each step the joint estimator's structure, latency and cycle
+       tables and the interface's figure for the slowest setting would no
+       longer describe the unit.
+     - Minor
+     - Sections 1, 5.1, 5.2 and 6 of the joint estimator follow the
+       128-tap step with the measured row, and the interface's Section 4.3
+       gives the new figure of 699 cycles and the gap margin.
+     - ``joint_est`` (budget rows), text

@@ -36,11 +36,11 @@ arrival of the symbol.
      - The FFT bins of the symbol are written to the bin workspace in the
        order they arrive.
    * - Projections
-     - The bins are split into ``D = N / W`` classes of ``W`` bins by
+     - The bins are split into ``D = N / E`` classes of ``E`` bins by
        ``k mod D``. The FFT's bit-reversed order completes the classes one
        after another, and each complete class runs ``Q + 1`` jobs, one per
        component. A job rotates the bins by the pilot code, takes a
-       ``W``-point inverse transform and adds the result, times
+       ``E``-point inverse transform and adds the result, times
        ``exp(+j 2 pi (c - q) t / N)``, into the projection workspace.
    * - Gram sums
      - ``sum_(t<L') conj(V_a(t)) V_b(t)`` for the 10 entries of the
@@ -65,7 +65,9 @@ arrival of the symbol.
      - ``N/4`` beats of ``1/H_k`` and CSI in natural order.
 
 The transform size ``W`` is the window ``L' = L + b`` rounded up to a power
-of two, at least 32 and at most 128 and ``N/2``.
+of two, at least 32 and at most 128 and ``N/2``. The engine transforms
+``E = min(W, 64)`` points, so a window of 128 taps runs every class twice
+(Section 5.1).
 
 2. Ports
 ========
@@ -256,9 +258,9 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
    * - ``ks_joint_est_feed``
      - Projection jobs, 16 bin reads per cycle and the pilot rotation
    * - ``ks_joint_est_engine``
-     - 16-lane ``W``-point inverse transform: a 16-point transform across
-       the lanes with constant multipliers, 15 twiddle multipliers, then
-       radix-2 delay-feedback stages of span 1, 2 and 4 in each lane
+     - 16-lane 32- or 64-point inverse transform: a 16-point transform
+       across the lanes with constant multipliers, 15 twiddle multipliers,
+       then radix-2 delay-feedback stages of span 1 and 2 in each lane
    * - ``ks_joint_est_sdf``
      - One delay-feedback stage on 16 lanes
    * - ``ks_joint_est_combine``
@@ -279,10 +281,23 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
        widths, latency ``CMUL_LATENCY`` of ``ks_joint_est_pkg``
 
 The lane count is ``ENGINE_LANES`` of ``ks_joint_est_pkg``. A job of the
-engine is one ``W``-point transform of one residue class for one component.
-It enters as ``W/16`` consecutive steps of 16 elements, and lane ``l`` of
+engine is one ``E``-point transform of one residue class for one component.
+It enters as ``E/16`` consecutive steps of 16 elements, and lane ``l`` of
 step ``s`` holds sequence position ``16 s + l`` of the class. The output
 holds tap ``t = l + 16 s'`` in lane ``l`` of output step ``s'``.
+
+A window of 128 taps runs on the 64-point engine with ``D = N/64`` classes.
+Each class job is issued twice on consecutive cycles, as steps 0 to 3 and
+as steps 4 to 7, and the engine transforms both alike because it reads only
+the low two step bits. In the projections the second run gives taps 64 to
+127, because a 64-point inverse transform is periodic in ``t``, so the
+class twiddle ``exp(+j 2 pi (c - q) t / N)`` and the workspace word are
+taken with ``t = 16 s + l`` for ``s`` up to 7. In the channel pass the first
+run takes taps 0 to 63 and the second taps 64 to 127, each turned by
+``exp(-j 2 pi d t / N)``. The combining adds the engine output of the
+second run to that of the first, 4 cycles earlier, which gives the 128-tap
+transform. The sum is bounded by 128 taps, so it keeps the output width.
+Only the sums are written back.
 
 5.2 Workspaces
 --------------
@@ -313,10 +328,11 @@ covers every access of the unit, which are listed below.
      - Consecutive taps of one component
    * - Channel pass reads
      - 16
-     - Taps ``W/16`` apart (bit-reversed step order)
+     - Taps ``E/16`` apart (bit-reversed step order), plus 64 in the
+       second run of a 128-tap window
    * - Channel write-back
      - 16
-     - Bins ``D`` apart, ``D = N / W``
+     - Bins ``D`` apart, ``D = N / E``
    * - Reciprocal reads
      - 4
      - Consecutive bins
@@ -365,7 +381,7 @@ assertion checks every enabled lane against it.
 A projection sum reads a word and writes it back 2 cycles later. The next
 read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
 (at least 6 cycles for ``Q`` of 2 and 4) or, at ``Q = 0``, with the next
-class, which is complete no sooner than ``W/4`` beats after the previous
+class, which is complete no sooner than ``E/4`` beats after the previous
 one.
 
 The read access of the macro takes about 5.1 ns of the 10.4 ns period at
@@ -495,13 +511,13 @@ delays its side information by that constant.
 
 The schedule below counts cycles from the last FFT bin of the symbol. The
 pipeline of a projection job is the feed (2 cycles), the engine and the
-combining (9 cycles). The engine's latency depends on ``W`` as given in the
+combining (9 cycles). The engine's latency depends on ``E`` as given in the
 following table.
 
 .. list-table:: Engine latency
    :header-rows: 1
 
-   * - ``W``
+   * - ``E``
      - Lane transform and twiddles
      - Delay-feedback stages
      - Engine
@@ -516,14 +532,9 @@ following table.
      - 6
      - 23
      - 34
-   * - 128
-     - 16
-     - 14
-     - 31
-     - 42
 
 The engine figure includes its input and output registers. With
-``S = Q + 1`` slots, ``D = N / W`` classes and ``G = ceil(L'/16)`` tap
+``S = Q + 1`` slots, ``D = N / E`` classes and ``G = ceil(L'/16)`` tap
 groups, the steps take the times given in the following table.
 
 .. list-table:: Step times
@@ -534,9 +545,9 @@ groups, the steps take the times given in the following table.
      - Cycles after the previous step
      - Basis
    * - Projections
-     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the projection
+     - ``max(E/4 + D (S W/16 - E/4), S W/16)`` plus the projection
        pipeline
-     - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
+     - Class ``b`` is complete after ``(b + 1) E/4`` beats, and its jobs
        take ``S W/16`` cycles
    * - Gram sums
      - ``G R + 11``
@@ -550,7 +561,7 @@ groups, the steps take the times given in the following table.
      - One slot per cycle, then rounding and the write. The tap energy is
        formed after the channel pass has taken its inputs (Section 7.2).
    * - Channel pass
-     - ``N/16 + 7`` plus the engine, 5 and the drain
+     - ``(W/E) N/16 + 7`` plus the engine, 5 and the drain
      - The drain is what the pilot classes leave queued after the last
        class (Section 5.5)
    * - Hand-offs
@@ -606,13 +617,13 @@ than now, so they are one or two cycles high.
      - 188
      - 320
    * - 512, 4, 128, 32
-     - 106
+     - 242
      - 131
      - 50
      - 49
-     - 83
-     - 427
-     - 400
+     - 107
+     - 587
+     - 530
      - 750
    * - 64, 4, 16, 8
      - 42
@@ -870,6 +881,14 @@ step kept the limits of ``make test-joint_est`` and
      - 731,854
      - 60,901
      - 0.07
+   * - Estimate fallback and failure carried to the record
+     - 737,098
+     - 60,903
+     - 0.18
+   * - 128-tap windows on the 64-point engine
+     - 683,548
+     - 55,860
+     - 0.13
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -884,7 +903,7 @@ Rounding by 8 bits also passed, but it raised the worst component error
 from 1.6e-4 to 3.1e-4 and the channel's distance from the model from -75.3
 to -71.0 dB, and 10 bits failed the test.
 
-The last step was synthesized again with every module kept
+The twiddle-table step was synthesized again with every module kept
 (``make synth-joint_est SYNTH_KEEP=all``). Its cells are given in the
 following table, with the multipliers, delay-feedback stages, reciprocals
 and RAM wrappers counted in the module that holds them.
@@ -950,6 +969,58 @@ Section 6 needs the 31 multipliers of the engine and the combining, about
 transform's delay lines and tables, the sums, the power profile, the
 writer and the solve. The unit is over the 250,000-cell limit of
 ``make pnr-joint_est`` and is not laid out.
+
+7.4 Area pass
+-------------
+
+The last rows of the sizing table, from the estimate fallback on, belong
+to an area pass on the engine, the combining and the Gram path. The first
+of them is the unit as that pass found it. The kept-module run of that
+unit gave the cells of the following table for the modules of the
+transform path, each without the instances inside it.
+
+.. list-table:: Transform path at the start of the area pass
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - ``ks_joint_est_engine``, own logic
+     - 79,846
+   * - Delay-feedback stages of span 1, 2 and 4
+     - 10,777, 11,872 and 14,515
+   * - 15 engine multipliers
+     - about 6,750 each, 101,000
+   * - ``ks_joint_est_combine``, own logic
+     - 84,565
+   * - 16 combining multipliers
+     - about 6,730 each, 108,000
+   * - ``ks_joint_est_gram``
+     - 44,177
+   * - ``ks_joint_est_banks``, both instances
+     - 30,941
+   * - ``ks_joint_est_feed``
+     - 12,715
+
+The 128-point transform went first. A window of more than 64 taps arises
+only at ``N`` = 512 with ``C`` = 128, and the engine now runs it as two
+64-point jobs per class (Section 5.1). The span-4 stage, the 32 constant
+products of its twiddles and the 128-point rows of the lane tables are
+gone, and the combining holds 4 steps of engine output for the sum. The
+step saves 53,550 cells. The setting ``N`` = 512, ``Q`` = 4, ``L'`` = 128
+takes 530 cycles to the last coefficient instead of 400 and 699 to the
+last reciprocal instead of 545. Every other row of ``make test-joint_est``
+gives the same cycles and the same errors as before.
+
+Three other structures were measured and not taken. The delay-feedback
+lines are 1, 2 and 4 elements deep and 16 lanes wide, so the span-4 line
+alone would take 38 of the 64 x 22 two-port macros, 1.50 mm2 against
+0.16 mm2 of flops, and no line is smaller as a macro. Eight lanes instead
+of 16 would halve the multipliers, but the projections would end about
+160 cycles later and the Gram sums and taps 80 cycles later, about 526
+cycles against 352 at the setting that sizes the unit. Lane twiddles by
+CORDIC rotators of 18 micro-rotations take 5,543 cells a lane against
+6,247 for the multiplier synthesized alone in the same way, which saves
+too little for the added latency and rounding.
 
 8. Verification
 ===============

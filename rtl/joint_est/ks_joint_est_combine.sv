@@ -84,6 +84,43 @@ module ks_joint_est_combine
   assign class_step = 9'(in_tag.cls) - 9'(in_tag.slot) + 9'd2;
   assign last_step  = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
+  // A 128-tap window runs on the 64-point engine, each class twice. Steps 4
+  // to 7 are the second run, taps 64 to 127 in the projections.
+  logic [       2:0] size_log;
+  logic [STEP_W-1:0] step_mask;
+  logic              fold;
+
+  assign size_log  = wlog > 3'd6 ? 3'd6 : wlog;
+  assign step_mask = STEP_W'((1 << (4'(size_log) - 4'(LANE_BITS))) - 1);
+  assign fold      = wlog > 3'd6;
+
+  // In the channel pass the second run of a class follows the first on
+  // consecutive cycles, so the engine output of 4 cycles before is the
+  // first run's at the same step. Their sum is the 128-tap transform and
+  // stays within the output width, because it is bounded by 128 taps.
+  localparam int HOLD = 4;
+
+  logic                  upper;
+  out_lanes_t            hold_data  [HOLD];
+  logic       [HOLD-1:0] hold_valid;
+  job_tag_t              hold_tag   [HOLD];
+
+  assign upper = in_valid && fold && in_tag.hpass && in_tag.step[2];
+
+  always_ff @(posedge clk) begin
+    hold_data[0] <= in_data;
+    hold_tag[0]  <= in_tag;
+    for (int s = 1; s < HOLD; s++) begin
+      hold_data[s] <= hold_data[s-1];
+      hold_tag[s]  <= hold_tag[s-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_valid <= '0;
+    else hold_valid <= {hold_valid[HOLD-2:0], in_valid};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
     else in_valid_q <= in_valid;
@@ -132,8 +169,15 @@ module ks_joint_est_combine
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      in_tag_q  <= in_tag;
-      in_data_q <= in_data;
+      in_tag_q <= in_tag;
+      for (int l = 0; l < L; l++) begin
+        if (upper) begin
+          in_data_q[l].re <= in_data[l].re + hold_data[HOLD-1][l].re;
+          in_data_q[l].im <= in_data[l].im + hold_data[HOLD-1][l].im;
+        end else begin
+          in_data_q[l] <= in_data[l];
+        end
+      end
     end
     for (int l = 0; l < L; l++) begin
       if (ext_angle_valid) angle_q[l] <= ext_angle[l];
@@ -350,8 +394,8 @@ module ks_joint_est_combine
   logic        [       3:0]              channel_drop;
   logic signed [WIDE_W-1:0]              channel_half;
 
-  assign channel_q    = in_valid_q & in_tag_q.hpass;
-  assign class_bits   = log2n - 4'(wlog);
+  assign channel_q    = in_valid_q & in_tag_q.hpass & (~fold | in_tag_q.step[2]);
+  assign class_bits   = log2n - 4'(size_log);
   assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
   assign channel_half = channel_drop == '0 ? '0 : WIDE_W'(1) <<< (channel_drop - 4'd1);
 
@@ -368,9 +412,9 @@ module ks_joint_est_combine
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
-      wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
-      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step, 4'(l)} << class_bits);
+      wide_re[l] = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
+      wide_im[l] = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
+      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step & step_mask, 4'(l)} << class_bits);
     end
   end
 
@@ -541,6 +585,11 @@ module ks_joint_est_combine
 
   a_multipliers_shared_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && ext_valid));
+
+  a_halves_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upper |-> hold_valid[HOLD-1] && hold_tag[HOLD-1].hpass && hold_tag[HOLD-1].cls == in_tag.cls
+              && hold_tag[HOLD-1].step == (in_tag.step ^ STEP_W'(4)));
 
   a_angles_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ext_angle_valid && in_valid && !in_tag.hpass));

@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_engine.sv
-// Sixteen-lane W-point inverse transform, bit-reversed input
+// Sixteen-lane 32- or 64-point inverse transform
 // =============================================================================
 module ks_joint_est_engine
   import ks_joint_est_pkg::*;
@@ -17,6 +17,7 @@ module ks_joint_est_engine
 );
 
   localparam int L = ENGINE_LANES;
+  localparam int SIZE_LOG_MAX = 6;
   localparam int W1 = IN_W + 1;
   localparam int W2 = IN_W + 2;
   localparam int W3 = IN_W + 3;
@@ -24,7 +25,6 @@ module ks_joint_est_engine
   localparam int W5 = LANE_W;
   localparam int S1_W = W5 + 1;
   localparam int S2_W = W5 + 2;
-  localparam int S3_W = W5 + 3;
   localparam int ROOT_W = 18;
   localparam int ROOT_FRAC = 16;
   localparam int TW_ROUND = 1 << (TW_FRAC - 1);
@@ -34,6 +34,12 @@ module ks_joint_est_engine
   localparam logic signed [ROOT_W-1:0] ROOT_HALF = 18'sd46341;
   localparam logic signed [ROOT_W-1:0] COS_EIGHTH = 18'sd60547;
   localparam logic signed [ROOT_W-1:0] SIN_EIGHTH = 18'sd25080;
+
+  // A 128-tap window runs as two 64-point jobs per class, the second with
+  // steps 4 to 7, and the transform reads only the low step bits
+  logic [2:0] size_log;
+
+  assign size_log = wlog > 3'(SIZE_LOG_MAX) ? 3'(SIZE_LOG_MAX) : wlog;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -263,7 +269,7 @@ module ks_joint_est_engine
   logic signed [         W5-1:0] spin_re     [           L];
   logic signed [         W5-1:0] spin_im     [           L];
   twiddle_t                      spin_factor [           L];
-  logic        [            2:0] spin_point;
+  logic        [            1:0] spin_point;
   logic signed [      W5+TW_W:0] spin_prod_re[           L];
   logic signed [      W5+TW_W:0] spin_prod_im[           L];
   logic signed [         W5-1:0] spin_hold_re[CMUL_LATENCY];
@@ -271,26 +277,26 @@ module ks_joint_est_engine
   logic signed [         W5-1:0] f_re        [           L];
   logic signed [         W5-1:0] f_im        [           L];
 
-  assign spin_point = 3'(reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS)));
+  assign spin_point = 2'(reverse_bits(
+    9'(lane_tag[LANE_STAGES-1].step), 4'(size_log) - 4'(LANE_BITS)
+  ));
 
-  // Lane l takes one of at most 8 factors for each W, so each lane has a
-  // small table of constants in place of the quarter-wave table. The fourth
-  // row is never used and keeps every index of the table defined.
-  localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
-  localparam int ROWS = 4;
+  // Lane l takes one of at most 4 factors for each size, so each lane has a
+  // small table of constants in place of the quarter-wave table
+  localparam int SIZES = SIZE_LOG_MAX - WLOG_MIN + 1;
+  localparam int POINTS = 1 << (SIZE_LOG_MAX - LANE_BITS);
 
-  logic [1:0] spin_size;
+  logic spin_size;
 
-  assign spin_size = 2'(wlog - 3'(WLOG_MIN));
+  assign spin_size = size_log != 3'(WLOG_MIN);
 
-  twiddle_t [ROWS-1:0][7:0] spin_table[L];
+  twiddle_t [SIZES-1:0][POINTS-1:0] spin_table[L];
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      for (int size = 0; size < ROWS; size++) begin
-        for (int point = 0; point < 8; point++) begin
-          spin_table[l][size][point] = size < SIZES ?
-            twiddle(9'((point * l) << (9 - WLOG_MIN - size))) : '0;
+      for (int size = 0; size < SIZES; size++) begin
+        for (int point = 0; point < POINTS; point++) begin
+          spin_table[l][size][point] = twiddle(9'((point * l) << (9 - WLOG_MIN - size)));
         end
       end
     end
@@ -382,7 +388,7 @@ module ks_joint_est_engine
   logic signed [S2_W-1:0] s2_re    [L];
   logic signed [S2_W-1:0] s2_im    [L];
 
-  assign use2 = wlog >= 3'd6;
+  assign use2 = size_log == 3'(SIZE_LOG_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r2_valid <= 1'b0;
@@ -441,113 +447,18 @@ module ks_joint_est_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Delay-feedback stage, span 4
-  // ---------------------------------------------------------------------------
-  // Second-half elements take exp(+j pi (step mod 4) / 4)
-  localparam int R4_W = S2_W + 1 + ROOT_W;
-
-  logic                   use4;
-  logic        [     2:0] r4_valid;
-  job_tag_t               r4_tag    [3];
-  logic        [     1:0] r4_kind   [2];
-  logic signed [  S2_W:0] r4_a_re   [L];
-  logic signed [  S2_W:0] r4_a_im   [L];
-  logic signed [R4_W-1:0] r4_prod_re[L];
-  logic signed [R4_W-1:0] r4_prod_im[L];
-  logic signed [  S2_W:0] r4_b_re   [L];
-  logic signed [  S2_W:0] r4_b_im   [L];
-  logic signed [S2_W-1:0] r4_re     [L];
-  logic signed [S2_W-1:0] r4_im     [L];
-  logic                   s3_valid;
-  job_tag_t               s3_tag;
-  logic signed [S3_W-1:0] s3_re     [L];
-  logic signed [S3_W-1:0] s3_im     [L];
-
-  assign use4 = wlog == 3'd7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r4_valid <= '0;
-    else r4_valid <= {r4_valid[1:0], x2_valid & use4};
-  end
-
-  always_ff @(posedge clk) begin
-    r4_tag[0]  <= x2_tag;
-    r4_tag[1]  <= r4_tag[0];
-    r4_tag[2]  <= r4_tag[1];
-    r4_kind[0] <= x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0;
-    r4_kind[1] <= r4_kind[0];
-    for (int l = 0; l < L; l++) begin
-      case (x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0)
-        2'd1: begin
-          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) + (S2_W + 1)'(x2_im[l]);
-        end
-        2'd2: begin
-          r4_a_re[l] <= -(S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]);
-        end
-        2'd3: begin
-          r4_a_re[l] <= -(S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-        end
-        default: begin
-          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_im[l]);
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      r4_b_re[l]    <= r4_a_re[l];
-      r4_b_im[l]    <= r4_a_im[l];
-      r4_prod_re[l] <= r4_a_re[l] * ROOT_HALF;
-      r4_prod_im[l] <= r4_a_im[l] * ROOT_HALF;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      if (r4_kind[1][0]) begin
-        r4_re[l] <= S2_W'((r4_prod_re[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-        r4_im[l] <= S2_W'((r4_prod_im[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-      end else begin
-        r4_re[l] <= S2_W'(r4_b_re[l]);
-        r4_im[l] <= S2_W'(r4_b_im[l]);
-      end
-    end
-  end
-
-  ks_joint_est_sdf #(
-    .SPAN (4),
-    .IN_DW(S2_W)
-  ) u_span4 (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (r4_valid[2]),
-    .in_tag   (r4_tag[2]),
-    .in_re    (r4_re),
-    .in_im    (r4_im),
-    .out_valid(s3_valid),
-    .out_tag  (s3_tag),
-    .out_re   (s3_re),
-    .out_im   (s3_im)
-  );
-
-  // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= use4 ? s3_valid : x2_valid;
+    else out_valid <= x2_valid;
   end
 
   always_ff @(posedge clk) begin
-    out_tag <= use4 ? s3_tag : x2_tag;
+    out_tag <= x2_tag;
     for (int l = 0; l < L; l++) begin
-      out_data[l].re <= use4 ? OUT_W'(s3_re[l]) : OUT_W'(x2_re[l]);
-      out_data[l].im <= use4 ? OUT_W'(s3_im[l]) : OUT_W'(x2_im[l]);
+      out_data[l].re <= OUT_W'(x2_re[l]);
+      out_data[l].im <= OUT_W'(x2_im[l]);
     end
   end
 
@@ -560,6 +471,10 @@ module ks_joint_est_engine
 
   a_size_stable :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_q || out_valid |-> $stable(wlog));
+
+  a_upper_half_wide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_tag.step[2] |-> wlog > 3'(SIZE_LOG_MAX));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

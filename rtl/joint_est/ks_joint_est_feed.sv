@@ -40,19 +40,25 @@ module ks_joint_est_feed
   logic [ SLOT_W-1:0] last_slot;
   logic [ STEP_W-1:0] last_step;
   logic [        3:0] class_bits;
+  logic [        2:0] size_log;
+  logic [ STEP_W-1:0] step_mask;
   logic [   BEAT_W:0] needed;
   logic               ready;
   logic               issue;
   logic               issue_q;
 
-  assign class_bits = log2n - 4'(wlog);
+  // A 128-tap window takes 64-bin classes and reads each class twice, as
+  // steps 0 to 3 and 4 to 7
+  assign size_log = wlog > 3'd6 ? 3'd6 : wlog;
+  assign step_mask = STEP_W'((1 << (4'(size_log) - 4'(LANE_BITS))) - 1);
+  assign class_bits = log2n - 4'(size_log);
   assign last_block = CLASS_W'((1 << class_bits) - 1);
   assign first_slot = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot = SLOT_W'(2) + SLOT_W'(qhalf);
   assign last_step = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
   // Block b is complete once (b + 1) W / 4 beats are written
-  assign needed = (BEAT_W + 1)'((9'(block) + 9'd1) << (wlog - 3'd2));
+  assign needed = (BEAT_W + 1)'((9'(block) + 9'd1) << (size_log - 3'd2));
   assign ready = captured >= needed;
   assign issue = running && (ready || step != '0 || slot != first_slot);
 
@@ -98,7 +104,7 @@ module ks_joint_est_feed
 
   always_comb begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      index[l]   = 9'((9'(block) << wlog) + {1'b0, step, 4'(l)});
+      index[l]   = 9'((9'(block) << size_log) + {1'b0, step & step_mask, 4'(l)});
       bin[l]     = reverse_bits(index[l], log2n);
       rd_en[l]   = issue;
       rd_bank[l] = ws_bank_of(index[l]);

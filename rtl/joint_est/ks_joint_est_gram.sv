@@ -140,13 +140,19 @@ module ks_joint_est_gram
   logic  [     CLASS_W-1:0] last_job;
   logic  [      STEP_W-1:0] last_step;
   logic  [             3:0] class_bits;
+  logic  [             2:0] size_log;
+  logic  [      STEP_W-1:0] step_mask;
 
+  // A 128-tap window runs each class twice on the 64-point engine, taps 0 to
+  // 63 as steps 0 to 3 and taps 64 to 127 as steps 4 to 7
+  assign size_log    = wlog > 3'd6 ? 3'd6 : wlog;
+  assign step_mask   = STEP_W'((1 << (4'(size_log) - 4'(LANE_BITS))) - 1);
   assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
   assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES) : GRAM_INDEX_W'(5);
   assign gram_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS);
   assign tap_groups  = gram_groups;
-  assign class_bits  = log2n - 4'(wlog);
+  assign class_bits  = log2n - 4'(size_log);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
   assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
@@ -281,7 +287,8 @@ module ks_joint_est_gram
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      if (mode == MODE_CHANNEL) read_tap[l] = 7'(reverse_bits({1'b0, step, 4'(l)}, 4'(wlog)));
+      if (mode == MODE_CHANNEL)
+        read_tap[l] = {step[2], 6'(reverse_bits({1'b0, step & step_mask, 4'(l)}, 4'(size_log)))};
       else read_tap[l] = {group[2:0], 4'(l)};
       rd_en[l]   = gram_issue | tap_issue | channel_issue | energy_issue;
       rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
