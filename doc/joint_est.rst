@@ -502,9 +502,12 @@ one a cycle, lowest pilot index first among those ready.
 5.8 Complex multiplier
 ----------------------
 
-``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
-Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``, and every user
-delays its side information by that constant.
+``ks_joint_est_cmul`` takes the operand widths ``A_W`` and ``B_W`` and
+``DROP``, the number of low product bits that its output sum rounds away
+(round half up). Its outputs are ``A_W + B_W + 1 - DROP`` bits wide. The
+engine takes ``DROP`` of 16, the twiddle's fraction, and the combining and
+the solve take 0. Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``,
+and every user delays its side information by that constant.
 
 6. Latency
 ==========
@@ -523,15 +526,15 @@ following table.
      - Engine
      - Projection pipeline
    * - 32
-     - 16
+     - 11
      - 2
-     - 19
-     - 30
+     - 14
+     - 25
    * - 64
-     - 16
-     - 6
-     - 23
-     - 34
+     - 11
+     - 5
+     - 17
+     - 28
 
 The engine figure includes its input and output registers. With
 ``S = Q + 1`` slots, ``D = N / E`` classes and ``G = ceil(L'/16)`` tap
@@ -590,58 +593,58 @@ than now, so they are one or two cycles high.
      - Measured
      - Budget
    * - 512, 4, 64, 32
-     - 82
+     - 76
      - 71
      - 50
      - 29
-     - 71
-     - 311
-     - 286
+     - 65
+     - 299
+     - 274
      - 352
    * - 512, 4, 64, 32 in one class
-     - 82
+     - 76
      - 71
      - 50
      - 29
-     - 71
-     - 311
-     - 284
+     - 65
+     - 299
+     - 272
      - 352
    * - 512, 2, 64, 16
-     - 46
+     - 40
      - 35
      - 24
      - 21
-     - 71
-     - 205
-     - 188
+     - 65
+     - 193
+     - 176
      - 320
    * - 512, 4, 128, 32
-     - 242
+     - 236
      - 131
      - 50
      - 49
-     - 107
-     - 587
-     - 530
+     - 101
+     - 575
+     - 518
      - 750
    * - 64, 4, 16, 8
-     - 42
+     - 37
      - 26
      - 50
      - 14
-     - 39
-     - 179
-     - 156
+     - 34
+     - 169
+     - 146
      - 200
    * - 64, 4, 16, 16 in one class
-     - 42
+     - 37
      - 26
      - 50
      - 14
-     - 51
-     - 191
-     - 164
+     - 46
+     - 181
+     - 154
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
@@ -889,6 +892,10 @@ step kept the limits of ``make test-joint_est`` and
      - 683,548
      - 55,860
      - 0.13
+   * - Engine stages merged, rounding in the twiddle multiplier
+     - 678,999
+     - 51,571
+     - 0.30
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -1010,6 +1017,15 @@ step saves 53,550 cells. The setting ``N`` = 512, ``Q`` = 4, ``L'`` = 128
 takes 530 cycles to the last coefficient instead of 400 and 699 to the
 last reciprocal instead of 545. Every other row of ``make test-joint_est``
 gives the same cycles and the same errors as before.
+
+The engine's pipeline registers went next. Stages 1 and 2 of the lane
+transform share a cycle, the constant products are rounded ahead of the
+butterflies that follow them, the twiddle multiplier takes its operands
+straight into its own input register and rounds in its output sum, and the
++j stage feeds the span-2 butterfly directly. The arithmetic is unchanged,
+and every error figure of ``make test-joint_est`` repeats. The engine takes
+14 and 17 cycles instead of 19 and 23, so each row gains 10 to 12 cycles
+(Section 6), and the step saves 4,549 cells and 4,289 registers.
 
 Three other structures were measured and not taken. The delay-feedback
 lines are 1, 2 and 4 elements deep and 16 lanes wide, so the span-4 line

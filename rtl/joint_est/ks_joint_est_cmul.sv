@@ -5,21 +5,25 @@
 module ks_joint_est_cmul
   import ks_joint_est_pkg::*;
 #(
-  parameter int A_W = 18,
-  parameter int B_W = 18
+  parameter int A_W  = 18,
+  parameter int B_W  = 18,
+  // Low product bits rounded away in the output sum
+  parameter int DROP = 0
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    en,
-  input  logic signed [  A_W-1:0] a_re,
-  input  logic signed [  A_W-1:0] a_im,
-  input  logic signed [  B_W-1:0] b_re,
-  input  logic signed [  B_W-1:0] b_im,
-  output logic signed [A_W+B_W:0] p_re,
-  output logic signed [A_W+B_W:0] p_im
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  logic                         en,
+  input  logic signed [       A_W-1:0] a_re,
+  input  logic signed [       A_W-1:0] a_im,
+  input  logic signed [       B_W-1:0] b_re,
+  input  logic signed [       B_W-1:0] b_im,
+  output logic signed [A_W+B_W-DROP:0] p_re,
+  output logic signed [A_W+B_W-DROP:0] p_im
 );
 
   localparam int P_W = A_W + B_W + 2;
+  localparam int PRODUCT_W = A_W + B_W + 1 - DROP;
+  localparam logic signed [P_W-1:0] HALF = DROP == 0 ? '0 : P_W'(1) <<< (DROP - 1);
 
   // Three products, c (a + b), a (d - c) and b (c + d), for (a + jb)(c + jd)
   logic        [    1:0] en_q;
@@ -62,8 +66,8 @@ module ks_joint_est_cmul
   // Output sums
   always_ff @(posedge clk) begin
     if (en_q[1]) begin
-      p_re <= (A_W + B_W + 1)'(both_q - imag_q);
-      p_im <= (A_W + B_W + 1)'(both_q + real_q);
+      p_re <= PRODUCT_W'((both_q - imag_q + HALF) >>> DROP);
+      p_im <= PRODUCT_W'((both_q + real_q + HALF) >>> DROP);
     end
   end
 

@@ -27,7 +27,6 @@ module ks_joint_est_engine
   localparam int S2_W = W5 + 2;
   localparam int ROOT_W = 18;
   localparam int ROOT_FRAC = 16;
-  localparam int TW_ROUND = 1 << (TW_FRAC - 1);
   localparam int ROOT_ROUND = 1 << (ROOT_FRAC - 1);
 
   // round(2^16 / sqrt(2)), round(2^16 cos(pi/8)), round(2^16 sin(pi/8))
@@ -67,7 +66,7 @@ module ks_joint_est_engine
   // ---------------------------------------------------------------------------
   // Lane l holds point bitrev4(l) of the 16-point transform, so the four
   // stages are in decimation-in-time order and the result is in lane order.
-  localparam int LANE_STAGES = 9;
+  localparam int LANE_STAGES = 6;
 
   logic     [LANE_STAGES-1:0] lane_valid;
   job_tag_t                   lane_tag   [LANE_STAGES];
@@ -87,12 +86,13 @@ module ks_joint_est_engine
   logic signed [W2-1:0] b_re[L];
   logic signed [W2-1:0] b_im[L];
 
-  always_ff @(posedge clk) begin
+  // Stages 1 and 2 share a cycle
+  always_comb begin
     for (int i = 0; i < L; i += 2) begin
-      a_re[i]   <= W1'(x_re[i]) + W1'(x_re[i+1]);
-      a_im[i]   <= W1'(x_im[i]) + W1'(x_im[i+1]);
-      a_re[i+1] <= W1'(x_re[i]) - W1'(x_re[i+1]);
-      a_im[i+1] <= W1'(x_im[i]) - W1'(x_im[i+1]);
+      a_re[i]   = W1'(x_re[i]) + W1'(x_re[i+1]);
+      a_im[i]   = W1'(x_im[i]) + W1'(x_im[i+1]);
+      a_re[i+1] = W1'(x_re[i]) - W1'(x_re[i+1]);
+      a_im[i+1] = W1'(x_im[i]) - W1'(x_im[i+1]);
     end
   end
 
@@ -158,14 +158,15 @@ module ks_joint_est_engine
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The products are rounded ahead of the butterfly in the same cycle
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (l % 8 == 5 || l % 8 == 7) begin
-        t_re[l] <= W3'((root_re[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
-        t_im[l] <= W3'((root_im[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        t_re[l] = W3'((root_re[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        t_im[l] = W3'((root_im[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
       end else begin
-        t_re[l] <= d_re[l];
-        t_im[l] <= d_im[l];
+        t_re[l] = d_re[l];
+        t_im[l] = d_im[l];
       end
     end
   end
@@ -233,18 +234,19 @@ module ks_joint_est_engine
     end
   end
 
-  // (a + jb)(c + js) = (ac - bs) + j(as + bc), rounded back to Q.0
-  always_ff @(posedge clk) begin
+  // (a + jb)(c + js) = (ac - bs) + j(as + bc), rounded back to Q.0 ahead of
+  // the butterfly in the same cycle
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (l == 12) begin
-        g_re[l] <= -f_hold_im[l];
-        g_im[l] <= f_hold_re[l];
+        g_re[l] = -f_hold_im[l];
+        g_im[l] = f_hold_re[l];
       end else if (l > 8) begin
-        g_re[l] <= W4'((f_ac[l] - f_bs[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-        g_im[l] <= W4'((f_as[l] + f_bc[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        g_re[l] = W4'((f_ac[l] - f_bs[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        g_im[l] = W4'((f_as[l] + f_bc[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
       end else begin
-        g_re[l] <= f_hold_re[l];
-        g_im[l] <= f_hold_im[l];
+        g_re[l] = f_hold_re[l];
+        g_im[l] = f_hold_im[l];
       end
     end
   end
@@ -262,16 +264,17 @@ module ks_joint_est_engine
   // Lane twiddles
   // ---------------------------------------------------------------------------
   // Lane t0 of element m1 = bitrev(step) takes exp(+j 2 pi m1 t0 / W)
-  localparam int SPIN_STAGES = CMUL_LATENCY + 2;
+  // The multiplier takes h and the table entry into its own input register
+  // and rounds away the twiddle's fraction in its output sum
+  localparam int SPIN_STAGES = CMUL_LATENCY;
+  localparam int SPIN_W = W5 + TW_W + 1 - TW_FRAC;
 
   logic        [SPIN_STAGES-1:0] spin_valid;
   job_tag_t                      spin_tag    [ SPIN_STAGES];
-  logic signed [         W5-1:0] spin_re     [           L];
-  logic signed [         W5-1:0] spin_im     [           L];
   twiddle_t                      spin_factor [           L];
   logic        [            1:0] spin_point;
-  logic signed [      W5+TW_W:0] spin_prod_re[           L];
-  logic signed [      W5+TW_W:0] spin_prod_im[           L];
+  logic signed [     SPIN_W-1:0] spin_prod_re[           L];
+  logic signed [     SPIN_W-1:0] spin_prod_im[           L];
   logic signed [         W5-1:0] spin_hold_re[CMUL_LATENCY];
   logic signed [         W5-1:0] spin_hold_im[CMUL_LATENCY];
   logic signed [         W5-1:0] f_re        [           L];
@@ -307,14 +310,15 @@ module ks_joint_est_engine
     else spin_valid <= {spin_valid[SPIN_STAGES-2:0], lane_valid[LANE_STAGES-1]};
   end
 
+  always_comb begin
+    for (int l = 0; l < L; l++) spin_factor[l] = spin_table[l][spin_size][spin_point];
+  end
+
   always_ff @(posedge clk) begin
     spin_tag[0] <= lane_tag[LANE_STAGES-1];
     for (int s = 1; s < SPIN_STAGES; s++) spin_tag[s] <= spin_tag[s-1];
-    spin_re <= h_re;
-    spin_im <= h_im;
-    for (int l = 0; l < L; l++) spin_factor[l] <= spin_table[l][spin_size][spin_point];
-    spin_hold_re[0] <= spin_re[0];
-    spin_hold_im[0] <= spin_im[0];
+    spin_hold_re[0] <= h_re[0];
+    spin_hold_im[0] <= h_im[0];
     for (int s = 1; s < CMUL_LATENCY; s++) begin
       spin_hold_re[s] <= spin_hold_re[s-1];
       spin_hold_im[s] <= spin_hold_im[s-1];
@@ -323,14 +327,15 @@ module ks_joint_est_engine
 
   for (genvar l = 1; l < L; l++) begin : g_spin
     ks_joint_est_cmul #(
-      .A_W(W5),
-      .B_W(TW_W)
+      .A_W (W5),
+      .B_W (TW_W),
+      .DROP(TW_FRAC)
     ) u_cmul (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (spin_valid[0]),
-      .a_re (spin_re[l]),
-      .a_im (spin_im[l]),
+      .en   (lane_valid[LANE_STAGES-1]),
+      .a_re (h_re[l]),
+      .a_im (h_im[l]),
       .b_re (spin_factor[l].re),
       .b_im (spin_factor[l].im),
       .p_re (spin_prod_re[l]),
@@ -341,12 +346,12 @@ module ks_joint_est_engine
   assign spin_prod_re[0] = '0;
   assign spin_prod_im[0] = '0;
 
-  always_ff @(posedge clk) begin
-    f_re[0] <= spin_hold_re[CMUL_LATENCY-1];
-    f_im[0] <= spin_hold_im[CMUL_LATENCY-1];
+  always_comb begin
+    f_re[0] = spin_hold_re[CMUL_LATENCY-1];
+    f_im[0] = spin_hold_im[CMUL_LATENCY-1];
     for (int l = 1; l < L; l++) begin
-      f_re[l] <= W5'((spin_prod_re[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
-      f_im[l] <= W5'((spin_prod_im[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
+      f_re[l] = W5'(spin_prod_re[l]);
+      f_im[l] = W5'(spin_prod_im[l]);
     end
   end
 
@@ -390,20 +395,17 @@ module ks_joint_est_engine
 
   assign use2 = size_log == 3'(SIZE_LOG_MAX);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r2_valid <= 1'b0;
-    else r2_valid <= s1_valid & use2;
-  end
+  assign r2_valid = s1_valid & use2;
+  assign r2_tag = s1_tag;
 
-  always_ff @(posedge clk) begin
-    r2_tag <= s1_tag;
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (s1_tag.step[1] && s1_tag.step[0]) begin
-        r2_re[l] <= -s1_im[l];
-        r2_im[l] <= s1_re[l];
+        r2_re[l] = -s1_im[l];
+        r2_im[l] = s1_re[l];
       end else begin
-        r2_re[l] <= s1_re[l];
-        r2_im[l] <= s1_im[l];
+        r2_re[l] = s1_re[l];
+        r2_im[l] = s1_im[l];
       end
     end
   end
