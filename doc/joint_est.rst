@@ -896,6 +896,10 @@ step kept the limits of ``make test-joint_est`` and
      - 678,999
      - 51,571
      - 0.30
+   * - One output scaler for both passes of the combining
+     - 668,475
+     - 50,902
+     - 0.22
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -1026,6 +1030,14 @@ straight into its own input register and rounds in its output sum, and the
 and every error figure of ``make test-joint_est`` repeats. The engine takes
 14 and 17 cycles instead of 19 and 23, so each row gains 10 to 12 cycles
 (Section 6), and the step saves 4,549 cells and 4,289 registers.
+
+The combining then lost one of its two sets of output shifters. The
+projections scale the engine output by ``2^(2 - sc)`` and the channel pass
+by ``2^(4 + sc - n)`` with the imaginary part negated. Both happen in the
+same pipeline stage and never in the same cycle, so one rounding shifter
+per lane and part serves both, with the shift chosen by the pass, and its
+register holds the class input or the channel value. The results are bit
+for bit those of the two shifters, and the step saves 10,524 cells.
 
 Three other structures were measured and not taken. The delay-feedback
 lines are 1, 2 and 4 elements deep and 16 lanes wide, so the span-4 line

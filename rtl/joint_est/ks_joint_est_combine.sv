@@ -62,7 +62,7 @@ module ks_joint_est_combine
   localparam int NARROW_W = V_W + 1 + GUARD;
   localparam int PROD_W = NARROW_W + TW_W + 1;
   localparam int SUM_W = V_W + 1;
-  localparam int WIDE_W = OUT_W + H_FRAC + 1;
+  localparam int SCALER_W = OUT_W + H_FRAC + 6;
 
   // The running sum is read as the products leave the multiplier, and the
   // scaled product meets it one stage later
@@ -134,28 +134,46 @@ module ks_joint_est_combine
     else scale_q <= scale;
   end
 
-  // The class sums are bounded below 2^16 after the scale, so the engine
-  // output is scaled by 2^(GUARD - scale) ahead of the twiddle, which keeps
-  // the multiplier at 21 bits and two bits below the stored LSB
-  function automatic logic signed [NARROW_W-1:0] prescale(input logic signed [OUT_W-1:0] value);
-    logic signed [OUT_W+GUARD:0] wide;
-    logic signed [OUT_W+GUARD:0] rounded;
-    wide = (OUT_W + GUARD + 1)'(value) <<< GUARD;
-    if (scale_q == '0) rounded = wide;
-    else rounded = (wide + ((OUT_W + GUARD + 1)'(1) <<< (scale_q - 1'b1))) >>> scale_q;
-    if (rounded > (OUT_W + GUARD + 1)'((1 << (NARROW_W - 1)) - 1))
-      return NARROW_W'((1 << (NARROW_W - 1)) - 1);
-    if (rounded < -(OUT_W + GUARD + 1)'(1 << (NARROW_W - 1)))
-      return NARROW_W'(-(1 << (NARROW_W - 1)));
+  // ---------------------------------------------------------------------------
+  // Output scaling
+  // ---------------------------------------------------------------------------
+  // One rounding shifter per lane and part serves both passes, which never
+  // meet. The class sums are bounded below 2^16 after the scale, so the
+  // projections take the engine output times 2^(GUARD - scale), which keeps
+  // the multiplier at 21 bits and two bits below the stored LSB. The channel
+  // pass takes 2^(H_FRAC + scale - n), conjugated.
+  if (NARROW_W != H_W) begin : g_scaled_width_check
+    $error("ks_joint_est_combine: the projection and channel scalings share one width");
+  end
+
+  logic                       channel_q;
+  logic        [         3:0] channel_drop;
+  logic        [         5:0] shift;
+  logic signed [SCALER_W-1:0] shift_half;
+
+  assign channel_q = in_valid_q & in_tag_q.hpass & (~fold | in_tag_q.step[2]);
+  assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
+  assign shift = in_tag_q.hpass ? 6'(channel_drop) : 6'(scale_q) + 6'(H_FRAC - GUARD);
+  assign shift_half = shift == '0 ? '0 : SCALER_W'(1) <<< (shift - 6'd1);
+
+  function automatic logic signed [NARROW_W-1:0] scaled(input logic signed [OUT_W-1:0] value,
+                                                        input logic negate);
+    logic signed [SCALER_W-1:0] wide;
+    logic signed [SCALER_W-1:0] rounded;
+    wide    = SCALER_W'(value) <<< H_FRAC;
+    rounded = ((negate ? -wide : wide) + shift_half) >>> shift;
+    if (rounded > SCALER_W'((1 << (NARROW_W - 1)) - 1)) return NARROW_W'((1 << (NARROW_W - 1)) - 1);
+    if (rounded < -SCALER_W'(1 << (NARROW_W - 1))) return NARROW_W'(-(1 << (NARROW_W - 1)));
     return NARROW_W'(rounded);
   endfunction
+
+  logic signed [NARROW_W-1:0]      scaled_re_q   [L];
+  logic signed [NARROW_W-1:0]      scaled_im_q   [L];
 
   // The angle is registered before the table read
   logic        [       L-1:0][8:0] angle_q;
   logic                            class_valid_q;
   job_tag_t                        class_tag_q;
-  logic signed [NARROW_W-1:0]      class_re_q    [L];
-  logic signed [NARROW_W-1:0]      class_im_q    [L];
 
   // The channel pass input takes its twiddles from the same tables, one
   // cycle after its angle, so its angle wins over an engine output of the
@@ -192,11 +210,11 @@ module ks_joint_est_combine
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid_q && !in_tag_q.hpass) begin
-      class_tag_q <= in_tag_q;
+    if (in_valid_q && !in_tag_q.hpass) class_tag_q <= in_tag_q;
+    if ((in_valid_q && !in_tag_q.hpass) || channel_q) begin
       for (int l = 0; l < L; l++) begin
-        class_re_q[l] <= prescale(in_data_q[l].re);
-        class_im_q[l] <= prescale(in_data_q[l].im);
+        scaled_re_q[l] <= scaled(in_data_q[l].re, 1'b0);
+        scaled_im_q[l] <= scaled(in_data_q[l].im, in_tag_q.hpass);
       end
     end
     if ((in_valid_q && !in_tag_q.hpass) || ext_angle_q) begin
@@ -227,8 +245,8 @@ module ks_joint_est_combine
   always_comb begin
     for (int l = 0; l < L; l++) begin
       if (project_q) begin
-        mul_a_re[l] = MUL_A_W'(class_re_q[l]);
-        mul_a_im[l] = MUL_A_W'(class_im_q[l]);
+        mul_a_re[l] = MUL_A_W'(scaled_re_q[l]);
+        mul_a_im[l] = MUL_A_W'(scaled_im_q[l]);
         mul_b_re[l] = MUL_B_W'(factor_q[l].re);
         mul_b_im[l] = MUL_B_W'(factor_q[l].im);
       end else begin
@@ -383,37 +401,23 @@ module ks_joint_est_combine
   // ---------------------------------------------------------------------------
   // The engine returns conj(sum_t h(t) W^(kt)) for k = d + D (8 step + l).
   // H in FFT units with H_FRAC fraction bits is that sum times 2^(scale-n).
-  logic                                  channel_q;
-  logic                                  store_q;
-  logic                                  store_last_q;
-  h_cplx_t     [     L-1:0]              channel_value_q;
-  logic        [     L-1:0][        8:0] channel_bin_q;
-  logic        [     L-1:0]              pilot_q;
-  logic        [     L-1:0][PILOT_W-1:0] pilot_index_q;
-  logic        [       3:0]              class_bits;
-  logic        [       3:0]              channel_drop;
-  logic signed [WIDE_W-1:0]              channel_half;
+  logic                         store_q;
+  logic                         store_last_q;
+  h_cplx_t [L-1:0]              channel_value;
+  logic    [L-1:0][        8:0] channel_bin_q;
+  logic    [L-1:0]              pilot_q;
+  logic    [L-1:0][PILOT_W-1:0] pilot_index_q;
+  logic    [  3:0]              class_bits;
 
-  assign channel_q    = in_valid_q & in_tag_q.hpass & (~fold | in_tag_q.step[2]);
-  assign class_bits   = log2n - 4'(size_log);
-  assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
-  assign channel_half = channel_drop == '0 ? '0 : WIDE_W'(1) <<< (channel_drop - 4'd1);
+  assign class_bits = log2n - 4'(size_log);
 
-  function automatic logic signed [H_W-1:0] saturate_h(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'((1 << (H_W - 1)) - 1)) return H_W'((1 << (H_W - 1)) - 1);
-    if (value < -WIDE_W'(1 << (H_W - 1))) return H_W'(-(1 << (H_W - 1)));
-    return H_W'(value);
-  endfunction
-
-  occ_entry_t               lane_entry [L];
-  logic signed [WIDE_W-1:0] wide_re    [L];
-  logic signed [WIDE_W-1:0] wide_im    [L];
-  logic        [       8:0] channel_bin[L];
+  occ_entry_t       lane_entry [L];
+  logic       [8:0] channel_bin[L];
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      wide_re[l] = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
-      wide_im[l] = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
+      channel_value[l].re = scaled_re_q[l];
+      channel_value[l].im = scaled_im_q[l];
       channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step & step_mask, 4'(l)} << class_bits);
     end
   end
@@ -466,11 +470,9 @@ module ks_joint_est_combine
   always_ff @(posedge clk) begin
     if (channel_q) begin
       for (int l = 0; l < L; l++) begin
-        channel_value_q[l].re <= saturate_h((wide_re[l] + channel_half) >>> channel_drop);
-        channel_value_q[l].im <= saturate_h((wide_im[l] + channel_half) >>> channel_drop);
-        channel_bin_q[l]      <= channel_bin[l];
-        pilot_q[l]            <= lane_entry[l].kind == SC_PILOT;
-        pilot_index_q[l]      <= lane_entry[l].pilot;
+        channel_bin_q[l] <= channel_bin[l];
+        pilot_q[l]       <= lane_entry[l].kind == SC_PILOT;
+        pilot_index_q[l] <= lane_entry[l].pilot;
       end
     end
   end
@@ -480,7 +482,7 @@ module ks_joint_est_combine
       h_wr_en[l]   = store_q;
       h_wr_bank[l] = ws_bank_of(channel_bin_q[l]);
       h_wr_addr[l] = WS_ADDR_W'(channel_bin_q[l][8:LANE_BITS]);
-      h_wr_data[l] = channel_value_q[l];
+      h_wr_data[l] = channel_value[l];
     end
   end
 
@@ -527,20 +529,20 @@ module ks_joint_est_combine
     for (int l = 0; l < L; l++) begin
       case (pilot_table[pilot_index_q[l]].value)
         2'd0: begin
-          turned_re[l] = (H_W + 1)'(channel_value_q[l].re);
-          turned_im[l] = -(H_W + 1)'(channel_value_q[l].im);
+          turned_re[l] = (H_W + 1)'(channel_value[l].re);
+          turned_im[l] = -(H_W + 1)'(channel_value[l].im);
         end
         2'd1: begin
-          turned_re[l] = -(H_W + 1)'(channel_value_q[l].im);
-          turned_im[l] = -(H_W + 1)'(channel_value_q[l].re);
+          turned_re[l] = -(H_W + 1)'(channel_value[l].im);
+          turned_im[l] = -(H_W + 1)'(channel_value[l].re);
         end
         2'd2: begin
-          turned_re[l] = (H_W + 1)'(channel_value_q[l].im);
-          turned_im[l] = (H_W + 1)'(channel_value_q[l].re);
+          turned_re[l] = (H_W + 1)'(channel_value[l].im);
+          turned_im[l] = (H_W + 1)'(channel_value[l].re);
         end
         default: begin
-          turned_re[l] = -(H_W + 1)'(channel_value_q[l].re);
-          turned_im[l] = (H_W + 1)'(channel_value_q[l].im);
+          turned_re[l] = -(H_W + 1)'(channel_value[l].re);
+          turned_im[l] = (H_W + 1)'(channel_value[l].im);
         end
       endcase
     end
