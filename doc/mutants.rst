@@ -263,7 +263,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M13
      - ``joint_est``
-     - ``ks_joint_est_feed.sv:74``
+     - ``ks_joint_est_feed.sv:80``
      - ``slot <= slot + 1'b1;``
      - ``slot <= slot - 1'b1;``
      - ``joint_est``
