@@ -636,7 +636,7 @@ reviewed before its RTL was written. Its findings are listed below.
        tables and the interface's figure for the slowest setting would no
        longer describe the unit.
      - Minor
-     - Sections 1, 5.1, 5.2 and 6 of the joint estimator follow the
-       128-tap step with the measured row, and the interface's Section 4.3
-       gives the new figure of 699 cycles and the gap margin.
+     - Sections 1, 5.1, 5.2, 5.8 and 6 of the joint estimator follow each
+       step with its measured rows, and the interface's Section 4.3 gives
+       the new figure of 687 cycles and the gap margin.
      - ``joint_est`` (budget rows), text

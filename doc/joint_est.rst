@@ -1050,6 +1050,56 @@ CORDIC rotators of 18 micro-rotations take 5,543 cells a lane against
 6,247 for the multiplier synthesized alone in the same way, which saves
 too little for the added latency and rounding.
 
+Three smaller changes kept every figure of ``make test-joint_est`` but were
+not taken, because synthesis gave more cells and missed 96 MHz by the
+layout estimate. Their figures are given in the following table, measured
+on the unit of the last sizing row with the change applied.
+
+.. list-table:: Changes measured and not taken
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Change
+     - Cells
+     - Slack (ns)
+     - Cycles gained
+   * - Full-pilot codes read as one column of 16 in the feed
+     - 674,929
+     - -0.52
+     - 0
+   * - The same with the engine's input register and the span-2 output
+       register dropped
+     - 670,041
+     - -0.43
+     - 2 to 4
+   * - The same with three constant products in place of four in the last
+       stage of the lane transform
+     - 674,062
+     - -0.32
+     - 2 to 4
+
+The first row was synthesized with 3 threads and the others with 4. The
+second change gave the same figure with 3 and with 4 threads, and the unit
+of the last sizing row gave its figure again on a second run, so the runs
+repeat. Their worst paths lie in the engine's twiddle multipliers and at
+the power profile's input, away from the changes.
+
+The cap is still missed, by 268,475 cells. The 31 general multipliers that
+the throughput of Section 6 needs take about 209,000 cells, and the solve,
+writer, power profile and top about 238,000 in the kept-module run, so
+these two alone come to 447,000 before any other logic of the engine,
+combining, Gram path, banks and feed. The throughput cannot be lowered
+within the latency budgets, as the figure for eight lanes shows, so at this
+structure the cap and the latency budgets conflict. The known issue
+``estimator-budget`` states it.
+
+The last step was run at the top level as well. ``make test-top-smoke``
+and ``make test-top-back-to-back-512``, which has windows of 128 taps,
+pass. ``make test-top-latency-sweep-nobuf`` passes with its worst data
+symbol at 570 cycles against 582 before the pass, and
+``make test-top-latency-sweep-buf`` meets its latency at 680 cycles and
+fails only on its listed EVM check. The whole ``make test`` was not run.
+
 8. Verification
 ===============
 
