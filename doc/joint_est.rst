@@ -1050,7 +1050,7 @@ CORDIC rotators of 18 micro-rotations take 5,543 cells a lane against
 6,247 for the multiplier synthesized alone in the same way, which saves
 too little for the added latency and rounding.
 
-Three smaller changes kept every figure of ``make test-joint_est`` but were
+Four smaller changes kept every figure of ``make test-joint_est`` but were
 not taken, because synthesis gave more cells and missed 96 MHz by the
 layout estimate. Their figures are given in the following table, measured
 on the unit of the last sizing row with the change applied.
@@ -1063,6 +1063,10 @@ on the unit of the last sizing row with the change applied.
      - Cells
      - Slack (ns)
      - Cycles gained
+   * - Engine's input register and span-2 output register dropped
+     - 674,622
+     - -0.35
+     - 2 to 4
    * - Full-pilot codes read as one column of 16 in the feed
      - 674,929
      - -0.52
@@ -1078,11 +1082,12 @@ on the unit of the last sizing row with the change applied.
      - -0.32
      - 2 to 4
 
-The first row was synthesized with 3 threads and the others with 4. The
-second change gave the same figure with 3 and with 4 threads, and the unit
+The second row was synthesized with 3 threads and the others with 4. The
+third change gave the same figure with 3 and with 4 threads, and the unit
 of the last sizing row gave its figure again on a second run, so the runs
 repeat. Their worst paths lie in the engine's twiddle multipliers and at
-the power profile's input, away from the changes.
+the power profile's input, away from the changes, so for changes of a few
+thousand cells the spread of the synthesis is larger than the saving.
 
 The cap is still missed, by 268,475 cells. The 31 general multipliers that
 the throughput of Section 6 needs take about 209,000 cells, and the solve,
