@@ -651,13 +651,13 @@ with failing cases. They and their tests are listed below.
        ``joint_est_offset`` (a symbol one subcarrier off falls back at
        ``Q`` = 2 and 4, known issue on its value limits)
 
-8. Estimator area pass
-======================
+8. Solve and writer area pass
+=============================
 
 The plan of the area pass on the solve, the writer and the power profile
 was reviewed before its RTL was written. The findings are listed below.
 
-.. list-table:: Area pass findings
+.. list-table:: Solve and writer area pass findings
    :header-rows: 1
    :widths: 6 34 8 30 22
 
@@ -736,3 +736,46 @@ was reviewed before its RTL was written. The findings are listed below.
      - Minor
      - Sections 5.2, 5.6, 5.7, 5.9 and 7.4 were updated with each step.
      - None, text only
+
+9. Engine and combining area pass
+=================================
+
+The area pass on the estimator's engine, combining and Gram path was
+reviewed before its RTL was written. Its findings are listed below.
+
+.. list-table:: Engine and combining area pass findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A8
+     - Any setting. The engine, combining, Gram path, banks and feed held
+       about 494,000 cells, and after the planned steps still about
+       440,000, so the unit stays over 400,000 even with the solve, writer,
+       power profile and top at no cells.
+     - Serious
+     - Not fixed. The cap and the throughput of the joint estimator's
+       Section 6 conflict at 16 lanes, and its Section 7.5 gives the
+       arithmetic. The known issue ``estimator-budget`` keeps it.
+     - ``make synth-joint_est`` (known issue ``estimator-budget``)
+   * - A9
+     - The plan put the 4-step hold of the 128-tap channel pass, its adders
+       and control at about 5,000 cells, where the flops alone are 3,328
+       and the adders about 3,000 more.
+     - Minor
+     - The sizing row gives the measured net figure of the step, 53,550
+       cells saved.
+     - ``make synth-joint_est``
+   * - A10
+     - After each step the joint estimator's structure, latency and cycle
+       tables and the interface's figure for the slowest setting would no
+       longer describe the unit.
+     - Minor
+     - Sections 1, 5.1, 5.2, 5.8 and 6 of the joint estimator follow each
+       step with its measured rows, and the interface's Section 4.3 gives
+       the new figure of 687 cycles and the gap margin.
+     - ``joint_est`` (budget rows), text
