@@ -724,11 +724,11 @@ was reviewed before its RTL was written. The findings are listed below.
      - With the writer reading the channel back, the combining's
        coefficient values and their rotations are left unread.
      - Minor
-     - Not fixed in this change. The combining belongs to the other area
-       pass, which removes the output. Until then it is unread, with a lint
-       waiver, and synthesis removes it (known issue
-       ``combine-coef-unread``).
-     - ``make lint``, ``make synth-joint_est``
+     - Removed once both area passes were merged. The combining now gives
+       the writer only which pilots are written, two cycles after the
+       write-back as before, and the lint waiver is gone.
+     - ``joint_est`` (the same cycles and errors as before the removal),
+       ``make lint``
    * - A7
      - The plan updated only the sizing table, while Sections 5.2, 5.6 and
        5.7 of the estimator's description describe the store, the read

@@ -270,7 +270,7 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
      - One delay-feedback stage on 16 lanes
    * - ``ks_joint_est_combine``
      - 16 complex multipliers for the class twiddles, shared with the Gram
-       path, projection sums, channel write-back and pilot coefficients
+       path, projection sums, channel write-back and the written pilots
    * - ``ks_joint_est_gram``
      - Operands and sums of the Gram entries, the taps, the channel pass
        input and the tap energy, on the multipliers of the combining
@@ -278,7 +278,8 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
      - Matrix formation and the ``LDL^H`` solve on two complex
        multiply-adds and one ``ks_recip``
    * - ``ks_joint_est_writer``
-     - Coefficient store and drain, 4-lane reciprocal and CSI stream
+     - Pilot coefficients read back from the bin workspace, 4-lane
+       reciprocal and CSI stream
    * - ``ks_joint_est_banks``
      - 16 banks of two-port SRAM macros with the lane-to-bank networks
    * - ``ks_joint_est_cmul``
@@ -1098,8 +1099,10 @@ write lanes. The pass made the following changes.
 * The solve forms its matrix entries two a cycle in the load cycles
   instead of all 14 at once (Section 5.6).
 * The writer reads each pilot's channel back from the bin workspace and
-  forms its coefficient, so the store is gone, and the combining's 16
-  coefficient rotations are unread and removed by synthesis (Section 5.7).
+  forms its coefficient, so the store is gone (Section 5.7). The
+  combining's 16 coefficient rotations were left unread, and synthesis
+  removed them. They and the combining's coefficient output were taken
+  out of the RTL after the merge with the pass of Section 7.5.
 * Each operand port of the solve selects only among the registers that its
   field names, and the lower lane skips the limit ops. This step saved
   little, because synthesis had already pruned most of the unused inputs.

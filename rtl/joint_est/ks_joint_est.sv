@@ -365,11 +365,6 @@ module ks_joint_est
   h_cplx_t     [ENGINE_LANES-1:0]                combine_h_wr_data;
   logic        [ENGINE_LANES-1:0]                coef_en;
   logic        [ENGINE_LANES-1:0][  PILOT_W-1:0] coef_pilot;
-  // The writer forms the coefficients from the stored channel, so the
-  // combining's own values are not read. They go with its next change.
-  // verilator lint_off UNUSEDSIGNAL
-  bin_t        [ENGINE_LANES-1:0]                coef_value;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                          projection_done;
   logic                                          channel_done;
   logic                                          combine_busy;
@@ -402,7 +397,6 @@ module ks_joint_est
     .wlog           (wlog_q),
     .scale          (scale_q),
     .occ_table      (occ_table),
-    .pilot_table    (pilot_table),
     .in_valid       (engine_valid),
     .in_tag         (engine_tag),
     .in_data        (engine_data),
@@ -420,7 +414,6 @@ module ks_joint_est
     .h_wr_data      (combine_h_wr_data),
     .coef_en        (coef_en),
     .coef_pilot     (coef_pilot),
-    .coef_value     (coef_value),
     .projection_done(projection_done),
     .channel_done   (channel_done),
     .busy           (combine_busy)

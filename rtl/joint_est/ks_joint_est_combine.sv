@@ -6,13 +6,12 @@ module ks_joint_est_combine
   import ks_pkg::*;
   import ks_joint_est_pkg::*;
 (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic         [        3:0] log2n,
-  input logic         [        2:0] wlog,
-  input logic         [SCALE_W-1:0] scale,
-  input occ_table_t                 occ_table,
-  input pilot_table_t               pilot_table,
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic       [        3:0] log2n,
+  input logic       [        2:0] wlog,
+  input logic       [SCALE_W-1:0] scale,
+  input occ_table_t               occ_table,
 
   // Shared multipliers, for the Gram path while no projection runs
   input  logic                      ext_valid,
@@ -50,7 +49,6 @@ module ks_joint_est_combine
   // Pilot coefficients
   output logic [ENGINE_LANES-1:0]              coef_en,
   output logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
-  output bin_t [ENGINE_LANES-1:0]              coef_value,
 
   output logic projection_done,
   output logic channel_done,
@@ -489,82 +487,41 @@ module ks_joint_est_combine
   // ---------------------------------------------------------------------------
   // Pilot coefficients
   // ---------------------------------------------------------------------------
-  // conj(H x) = conj(H') e^(j pi/4) conj(x), and e^(j pi/4) conj(x) is 1, -j,
-  // +j or -1 for codes 0 to 3, where H' is the stored value.
-  logic signed [H_W:0] turned_re   [L];
-  logic signed [H_W:0] turned_im   [L];
-  logic                coef_last_q;
-
-  function automatic logic signed [BIN_W-1:0] round_bin(input logic signed [H_W:0] value);
-    logic signed [H_W:0] rounded;
-    rounded = (value + (H_W + 1)'(1 << (H_FRAC - 1))) >>> H_FRAC;
-    if (rounded > (H_W + 1)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
-    if (rounded < -(H_W + 1)'(1 << (BIN_W - 1))) return BIN_W'(-(1 << (BIN_W - 1)));
-    return BIN_W'(rounded);
-  endfunction
-
-  // The rotation is registered before the rounding, to keep the table read,
-  // the negation and the saturation out of one cycle
-  logic        [L-1:0]              turn_en;
-  logic        [L-1:0][PILOT_W-1:0] turn_pilot;
-  logic signed [H_W:0]              turn_re     [L];
-  logic signed [H_W:0]              turn_im     [L];
-  logic                             turn_last_q;
+  // The writer forms each coefficient from the channel that it reads back, so
+  // only the pilot flags leave here. They trail the write-back by two cycles,
+  // which the writer's reads and channel_done are timed from.
+  logic [L-1:0]              flag_en;
+  logic [L-1:0][PILOT_W-1:0] flag_pilot;
+  logic                      flag_last_q;
+  logic                      coef_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_en     <= '0;
-      turn_last_q <= 1'b0;
+      flag_en     <= '0;
+      flag_last_q <= 1'b0;
       coef_en     <= '0;
       coef_last_q <= 1'b0;
     end else begin
-      turn_en     <= store_q ? pilot_q : '0;
-      turn_last_q <= store_last_q;
-      coef_en     <= turn_en;
-      coef_last_q <= turn_last_q;
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < L; l++) begin
-      case (pilot_table[pilot_index_q[l]].value)
-        2'd0: begin
-          turned_re[l] = (H_W + 1)'(channel_value[l].re);
-          turned_im[l] = -(H_W + 1)'(channel_value[l].im);
-        end
-        2'd1: begin
-          turned_re[l] = -(H_W + 1)'(channel_value[l].im);
-          turned_im[l] = -(H_W + 1)'(channel_value[l].re);
-        end
-        2'd2: begin
-          turned_re[l] = (H_W + 1)'(channel_value[l].im);
-          turned_im[l] = (H_W + 1)'(channel_value[l].re);
-        end
-        default: begin
-          turned_re[l] = -(H_W + 1)'(channel_value[l].re);
-          turned_im[l] = (H_W + 1)'(channel_value[l].im);
-        end
-      endcase
+      flag_en     <= store_q ? pilot_q : '0;
+      flag_last_q <= store_last_q;
+      coef_en     <= flag_en;
+      coef_last_q <= flag_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
       if (store_q && pilot_q[l]) begin
-        turn_pilot[l] <= pilot_index_q[l];
-        turn_re[l]    <= turned_re[l];
-        turn_im[l]    <= turned_im[l];
+        flag_pilot[l] <= pilot_index_q[l];
       end
-      if (turn_en[l]) begin
-        coef_pilot[l]   <= turn_pilot[l];
-        coef_value[l].i <= round_bin(turn_re[l]);
-        coef_value[l].q <= round_bin(turn_im[l]);
+      if (flag_en[l]) begin
+        coef_pilot[l] <= flag_pilot[l];
       end
     end
   end
 
   assign channel_done = coef_last_q;
-  assign busy = in_valid_q | class_valid_q | (|acc_valid) | write_q | store_q | (|turn_en) | turn_last_q | (|coef_en)
+  assign busy = in_valid_q | class_valid_q | (|acc_valid) | write_q | store_q | (|flag_en) | flag_last_q | (|coef_en)
               | coef_last_q;
 
   // ---------------------------------------------------------------------------
