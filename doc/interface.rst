@@ -314,13 +314,13 @@ and the minimum gap below, and limits ``SETTLE`` to 11.
 
 The estimator bounds the minimum gap from below. At the slowest setting
 (``N`` = 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) it writes its last
-channel entry 687 cycles after the last FFT bin of the full-pilot symbol
-(``make test-joint_est``), which is about 943 cycles (3,770 samples) after
+channel entry 691 cycles after the last FFT bin of the full-pilot symbol
+(``make test-joint_est``), which is about 947 cycles (3,790 samples) after
 the symbol's last sample. The next confirmation comes no sooner than the
 header and one data symbol (1,280 samples), the gap, the short training
 (1,024), the next prefix (128) and the detection delay (about 190) later, so
-the gap must exceed about 1,150 samples. The gap stays at 3,072 samples, the
-figure at which back-to-back packets are tested, which leaves about 480
+the gap must exceed about 1,170 samples. The gap stays at 3,072 samples, the
+figure at which back-to-back packets are tested, which leaves about 475
 cycles of margin for the estimator. At that gap the previous packet has
 also drained its store slots and released its context.
 

@@ -1005,6 +1005,10 @@ step kept the limits of ``make test-joint_est`` and
      - 668,475
      - 50,902
      - 0.22
+   * - Both passes merged, coefficient output of the combining removed
+     - 632,122
+     - 48,017
+     - -0.30
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -1285,6 +1289,85 @@ pass. ``make test-top-latency-sweep-nobuf`` passes with its worst data
 symbol at 570 cycles against 582 before the pass, and
 ``make test-top-latency-sweep-buf`` meets its latency at 680 cycles and
 fails only on its listed EVM check. The whole ``make test`` was not run.
+
+7.6 Merged unit
+---------------
+
+The last row of the sizing table is the unit with both area passes, after
+the combining's unread coefficient output and its 16 rotations were taken
+out. Removing them changed no cycle count and no error figure of
+``make test-joint_est``. On this unit ``make test-joint_est`` measures 283,
+281, 179, 524, 152 and 160 cycles to the last coefficient in the rows of
+Section 6, and 691 cycles to the last reciprocal at ``N`` = 512, ``Q`` = 4,
+``L'`` = 128. ``make test-joint_est_solve`` gives 41 cycles for the solve
+at ``Q = 4`` and 22 at ``Q = 2``.
+
+The flat run of ``make synth-joint_est`` gives 632,122 cells, 48,017
+registers and 10.4 mm2 with the macros. It misses 96 MHz by 0.30 ns by the
+layout estimate, on a path inside one of the engine's twiddle multipliers,
+and runs on 4 and on 8 threads gave the same figures. The kept-module run
+(``make synth-joint_est SYNTH_KEEP=all``, 4 threads) meets the clock by
+0.06 ns. Its cells are given in the following table, counted as in
+Section 7.3.
+
+.. list-table:: Cells of the merged unit by module
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 181,008
+     - 12,248
+   * - ``ks_joint_est_engine``
+     - 15 ``cmul``, 2 ``sdf``
+     - 160,680
+     - 14,470
+   * - ``ks_joint_est_power``
+     -
+     - 69,443
+     - 3,670
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 68,659
+     - 4,172
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 58,918
+     - 5,744
+   * - ``ks_joint_est_gram``
+     -
+     - 43,888
+     - 6,924
+   * - ``ks_joint_est_banks``
+     - 2, with 64 macros
+     - 31,718
+     - 11
+   * - ``ks_joint_est_feed``
+     -
+     - 12,873
+     - 648
+   * - ``ks_joint_est`` (top)
+     -
+     - 6,218
+     - 81
+   * - Total
+     -
+     - 633,405
+     - 47,968
+
+The two passes together take 99,732 cells off the 731,854 of Section 7.3,
+and the cap of 400,000 cells is still missed, by 232,122 cells. The unit is
+over the 250,000-cell limit of ``make pnr-joint_est`` and is not laid out.
+
+At the top level ``make test-top-smoke`` and
+``make test-top-back-to-back-512`` pass on the merged unit.
+``make test-top-latency-sweep-nobuf`` passes with its worst data symbol at
+576 cycles against the target of 640. ``make test-top-latency-sweep-buf``
+meets its latency at 680 cycles against 784 and still fails only on its
+listed EVM check. The whole ``make test`` was not run.
 
 8. Verification
 ===============

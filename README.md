@@ -56,7 +56,7 @@ The figures below were measured by the make targets named in each row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 582 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
+| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 576 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
 | Latency, buffered build, same sweep | 784 cycles | worst 680 over 21 settings (the run fails on a listed EVM check, not on latency) | `make test-top-latency-sweep-buf` |
 | Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.21 and 14.80 dB), all 200 packets received; the no-buffer build gave the same figure again with the idle-listen clock gates | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
 | Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
@@ -64,18 +64,18 @@ The figures below were measured by the make targets named in each row.
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
 | Model against expression (22), buffered build | within 1 dB | -3.34 dB (known issue: an exact calculation puts the model within 0.22 dB and shows (22) optimistic, `doc/algorithm.rst`) | `make test-model-buffered-asymptotic` |
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
-| Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 286 / 400 / 156 cycles | `make test-joint_est` |
-| Estimator area, synthesized alone | at most 400,000 cells | 731,854 cells (known issue) | `make synth-joint_est` |
+| Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 283 / 524 / 152 cycles | `make test-joint_est` |
+| Estimator area, synthesized alone | at most 400,000 cells | 632,122 cells (known issue) | `make synth-joint_est` |
 | Line and branch coverage | 90 % | 96.4 % lines, 92.1 % branches, every cover point hit; three runs fail in Verilator only and are listed (known issues) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 42 rows (three draws and replacements): 35 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 9 jobs pass, two bounded; the whole span from detection to record is undecided and checked in simulation only (known issue) | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit and both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit but the estimator, which misses it by 0.30 ns after its area passes (known issue), and in both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells, not synthesized again since those passes) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (slow and fast corners, DRC, routing) | every unit and the whole receiver clean | 10 of 11 units pass at both corners, the five units with new clock gates laid out again; the estimator is over the layout size limit and is not laid out; the whole receiver is laid out unit by unit only: its second attempt finished detailed placement and was ended for lack of memory in clock-tree synthesis (known issue) | `make pnr-<unit>`, `make pnr-nobuf` |
 | Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every laid-out unit proven (the equalizer, the estimator and the routed FFT now too); the builds are checked only in parts on a netlist that keeps its units, and its top-level part ended undecided (known issue) | `make equiv-<unit>`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds pass both checks on the current RTL, the smoke test also with the energy gate set; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
-The area of each unit and of both builds is given below, from `make synth-<unit>` and `make synth-<build>` on the current RTL (the units that this change left alone keep the figures of the last `make synth` run). The area holds the cells and the SRAM macros.
+The area of each unit and of both builds is given below, from `make synth-<unit>` and `make synth-<build>` on the current RTL (the units that this change left alone keep the figures of the last `make synth` run, and the builds were not synthesized again after the estimator's area passes). The area holds the cells and the SRAM macros.
 
 | Unit | Cells | Registers | Area (mm2) | SRAM macros |
 |---|---|---|---|---|
@@ -84,7 +84,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 | `sync` | 125,915 | 12,396 | 1.67 | 0 |
 | `derot_framer` | 38,051 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
-| `joint_est` | 731,854 | 60,901 | 11.94 | 64 |
+| `joint_est` | 632,122 | 48,017 | 10.38 | 64 |
 | `cpe_interp` | 69,158 | 5,706 | 0.88 | 0 |
 | `pn_eq` | 200,203 | 12,512 | 5.57 | 19 |
 | `demapper` | 84,346 | 4,656 | 1.75 | 8 |
@@ -99,4 +99,4 @@ The test suite (`make test`) runs 88 tests: 81 pass and 7 fail as listed known i
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test` and its failure is reported without failing the target. The main open points are the estimator's area (731,854 cells against 400,000, so it is not laid out), the layout of the whole receiver (laid out unit by unit only, so the power figures come from the synthesized netlist), the equivalence of the two builds (checked only in parts, undecided), the record-span proof, a first path 10 dB under a later one, the record CFO at low SNR against the test plan's tolerance, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test` and its failure is reported without failing the target. The main open points are the estimator's area (632,122 cells against 400,000, so it is not laid out) and its timing (96 MHz missed by 0.30 ns when synthesized alone), the layout of the whole receiver (laid out unit by unit only, so the power figures come from the synthesized netlist), the equivalence of the two builds (checked only in parts, undecided), the record-span proof, a first path 10 dB under a later one, the record CFO at low SNR against the test plan's tolerance, and an RF settle time of at most 44 samples within the 1,024-sample training.
