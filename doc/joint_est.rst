@@ -36,11 +36,11 @@ arrival of the symbol.
      - The FFT bins of the symbol are written to the bin workspace in the
        order they arrive.
    * - Projections
-     - The bins are split into ``D = N / W`` classes of ``W`` bins by
+     - The bins are split into ``D = N / E`` classes of ``E`` bins by
        ``k mod D``. The FFT's bit-reversed order completes the classes one
        after another, and each complete class runs ``Q + 1`` jobs, one per
        component. A job rotates the bins by the pilot code, takes a
-       ``W``-point inverse transform and adds the result, times
+       ``E``-point inverse transform and adds the result, times
        ``exp(+j 2 pi (c - q) t / N)``, into the projection workspace.
    * - Gram sums
      - ``sum_(t<L') conj(V_a(t)) V_b(t)`` for the 10 entries of the
@@ -65,7 +65,9 @@ arrival of the symbol.
      - ``N/4`` beats of ``1/H_k`` and CSI in natural order.
 
 The transform size ``W`` is the window ``L' = L + b`` rounded up to a power
-of two, at least 32 and at most 128 and ``N/2``.
+of two, at least 32 and at most 128 and ``N/2``. The engine transforms
+``E = min(W, 64)`` points, so a window of 128 taps runs every class twice
+(Section 5.1).
 
 2. Ports
 ========
@@ -261,14 +263,14 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
    * - ``ks_joint_est_feed``
      - Projection jobs, 16 bin reads per cycle and the pilot rotation
    * - ``ks_joint_est_engine``
-     - 16-lane ``W``-point inverse transform: a 16-point transform across
-       the lanes with constant multipliers, 15 twiddle multipliers, then
-       radix-2 delay-feedback stages of span 1, 2 and 4 in each lane
+     - 16-lane 32- or 64-point inverse transform: a 16-point transform
+       across the lanes with constant multipliers, 15 twiddle multipliers,
+       then radix-2 delay-feedback stages of span 1 and 2 in each lane
    * - ``ks_joint_est_sdf``
      - One delay-feedback stage on 16 lanes
    * - ``ks_joint_est_combine``
      - 16 complex multipliers for the class twiddles, shared with the Gram
-       path, projection sums, channel write-back and pilot coefficients
+       path, projection sums, channel write-back and the written pilots
    * - ``ks_joint_est_gram``
      - Operands and sums of the Gram entries, the taps, the channel pass
        input and the tap energy, on the multipliers of the combining
@@ -276,7 +278,8 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
      - Matrix formation and the ``LDL^H`` solve on two complex
        multiply-adds and one ``ks_recip``
    * - ``ks_joint_est_writer``
-     - Coefficient store and drain, 4-lane reciprocal and CSI stream
+     - Pilot coefficients read back from the bin workspace, 4-lane
+       reciprocal and CSI stream
    * - ``ks_joint_est_banks``
      - 16 banks of two-port SRAM macros with the lane-to-bank networks
    * - ``ks_joint_est_cmul``
@@ -284,10 +287,23 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
        widths, latency ``CMUL_LATENCY`` of ``ks_joint_est_pkg``
 
 The lane count is ``ENGINE_LANES`` of ``ks_joint_est_pkg``. A job of the
-engine is one ``W``-point transform of one residue class for one component.
-It enters as ``W/16`` consecutive steps of 16 elements, and lane ``l`` of
+engine is one ``E``-point transform of one residue class for one component.
+It enters as ``E/16`` consecutive steps of 16 elements, and lane ``l`` of
 step ``s`` holds sequence position ``16 s + l`` of the class. The output
 holds tap ``t = l + 16 s'`` in lane ``l`` of output step ``s'``.
+
+A window of 128 taps runs on the 64-point engine with ``D = N/64`` classes.
+Each class job is issued twice on consecutive cycles, as steps 0 to 3 and
+as steps 4 to 7, and the engine transforms both alike because it reads only
+the low two step bits. In the projections the second run gives taps 64 to
+127, because a 64-point inverse transform is periodic in ``t``, so the
+class twiddle ``exp(+j 2 pi (c - q) t / N)`` and the workspace word are
+taken with ``t = 16 s + l`` for ``s`` up to 7. In the channel pass the first
+run takes taps 0 to 63 and the second taps 64 to 127, each turned by
+``exp(-j 2 pi d t / N)``. The combining adds the engine output of the
+second run to that of the first, 4 cycles earlier, which gives the 128-tap
+transform. The sum is bounded by 128 taps, so it keeps the output width.
+Only the sums are written back.
 
 5.2 Workspaces
 --------------
@@ -318,10 +334,11 @@ covers every access of the unit, which are listed below.
      - Consecutive taps of one component
    * - Channel pass reads
      - 16
-     - Taps ``W/16`` apart (bit-reversed step order)
+     - Taps ``E/16`` apart (bit-reversed step order), plus 64 in the
+       second run of a 128-tap window
    * - Channel write-back
      - 16
-     - Bins ``D`` apart, ``D = N / W``
+     - Bins ``D`` apart, ``D = N / E``
    * - Coefficient reads
      - 4
      - The aligned group of four bins that holds the pilot
@@ -373,7 +390,7 @@ assertion checks every enabled lane against it.
 A projection sum reads a word and writes it back 2 cycles later. The next
 read of the same word comes ``(Q + 1) W / 16`` cycles later within a class
 (at least 6 cycles for ``Q`` of 2 and 4) or, at ``Q = 0``, with the next
-class, which is complete no sooner than ``W/4`` beats after the previous
+class, which is complete no sooner than ``E/4`` beats after the previous
 one.
 
 The read access of the macro takes about 5.1 ns of the 10.4 ns period at
@@ -532,9 +549,12 @@ after the last coefficient has left the writer.
 5.8 Complex multiplier
 ----------------------
 
-``ks_joint_est_cmul`` keeps its parameters (``A_W``, ``B_W``) and ports.
-Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``, and every user
-delays its side information by that constant.
+``ks_joint_est_cmul`` takes the operand widths ``A_W`` and ``B_W`` and
+``DROP``, the number of low product bits that its output sum rounds away
+(round half up). Its outputs are ``A_W + B_W + 1 - DROP`` bits wide. The
+engine takes ``DROP`` of 16, the twiddle's fraction, and the combining and
+the solve take 0. Its latency is ``CMUL_LATENCY`` of ``ks_joint_est_pkg``,
+and every user delays its side information by that constant.
 
 5.9 Estimate checks
 -------------------
@@ -583,35 +603,30 @@ the pivot check has a determinant far above 256.
 
 The schedule below counts cycles from the last FFT bin of the symbol. The
 pipeline of a projection job is the feed (2 cycles), the engine and the
-combining (9 cycles). The engine's latency depends on ``W`` as given in the
+combining (9 cycles). The engine's latency depends on ``E`` as given in the
 following table.
 
 .. list-table:: Engine latency
    :header-rows: 1
 
-   * - ``W``
+   * - ``E``
      - Lane transform and twiddles
      - Delay-feedback stages
      - Engine
      - Projection pipeline
    * - 32
-     - 16
+     - 11
      - 2
-     - 19
-     - 30
-   * - 64
-     - 16
-     - 6
-     - 23
-     - 34
-   * - 128
-     - 16
      - 14
-     - 31
-     - 42
+     - 25
+   * - 64
+     - 11
+     - 5
+     - 17
+     - 28
 
 The engine figure includes its input and output registers. With
-``S = Q + 1`` slots, ``D = N / W`` classes and ``G = ceil(L'/16)`` tap
+``S = Q + 1`` slots, ``D = N / E`` classes and ``G = ceil(L'/16)`` tap
 groups, the steps take the times given in the following table.
 
 .. list-table:: Step times
@@ -622,9 +637,9 @@ groups, the steps take the times given in the following table.
      - Cycles after the previous step
      - Basis
    * - Projections
-     - ``max(W/4 + D (S W/16 - W/4), S W/16)`` plus the projection
+     - ``max(E/4 + D (S W/16 - E/4), S W/16)`` plus the projection
        pipeline
-     - Class ``b`` is complete after ``(b + 1) W/4`` beats, and its jobs
+     - Class ``b`` is complete after ``(b + 1) E/4`` beats, and its jobs
        take ``S W/16`` cycles
    * - Gram sums
      - ``G R + 11``
@@ -638,7 +653,7 @@ groups, the steps take the times given in the following table.
      - One slot per cycle, then rounding and the write. The tap energy is
        formed after the channel pass has taken its inputs (Section 7.2).
    * - Channel pass
-     - ``N/16 + 7`` plus the engine, 5 and the drain
+     - ``(W/E) N/16 + 7`` plus the engine, 5 and the drain
      - The drain is what the pilot classes leave queued after the last
        class (Section 5.5)
    * - Hand-offs
@@ -667,58 +682,58 @@ than now, so they are one or two cycles high.
      - Measured
      - Budget
    * - 512, 4, 64, 32
-     - 82
+     - 76
      - 71
      - 50
      - 29
-     - 71
-     - 311
-     - 295
+     - 65
+     - 299
+     - 283
      - 352
    * - 512, 4, 64, 32 in one class
-     - 82
+     - 76
      - 71
      - 50
      - 29
-     - 71
-     - 311
-     - 293
+     - 65
+     - 299
+     - 281
      - 352
    * - 512, 2, 64, 16
-     - 46
+     - 40
      - 35
      - 24
      - 21
-     - 71
-     - 205
-     - 191
+     - 65
+     - 193
+     - 179
      - 320
    * - 512, 4, 128, 32
-     - 106
+     - 236
      - 131
      - 50
      - 49
-     - 83
-     - 427
-     - 408
+     - 101
+     - 575
+     - 524
      - 750
    * - 64, 4, 16, 8
-     - 42
+     - 37
      - 26
      - 50
      - 14
-     - 39
-     - 179
-     - 162
+     - 34
+     - 169
+     - 152
      - 200
    * - 64, 4, 16, 16 in one class
-     - 42
+     - 37
      - 26
      - 50
      - 14
-     - 51
-     - 191
-     - 170
+     - 46
+     - 181
+     - 160
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
@@ -974,6 +989,26 @@ step kept the limits of ``make test-joint_est`` and
      - 690,703
      - 57,610
      - 0.06
+   * - Estimate fallback and failure carried to the record
+     - 737,098
+     - 60,903
+     - 0.18
+   * - 128-tap windows on the 64-point engine
+     - 683,548
+     - 55,860
+     - 0.13
+   * - Engine stages merged, rounding in the twiddle multiplier
+     - 678,999
+     - 51,571
+     - 0.30
+   * - One output scaler for both passes of the combining
+     - 668,475
+     - 50,902
+     - 0.22
+   * - Both passes merged, coefficient output of the combining removed
+     - 632,122
+     - 48,017
+     - -0.30
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -988,7 +1023,7 @@ Rounding by 8 bits also passed, but it raised the worst component error
 from 1.6e-4 to 3.1e-4 and the channel's distance from the model from -75.3
 to -71.0 dB, and 10 bits failed the test.
 
-The last step was synthesized again with every module kept
+The twiddle-table step was synthesized again with every module kept
 (``make synth-joint_est SYNTH_KEEP=all``). Its cells are given in the
 following table, with the multipliers, delay-feedback stages, reciprocals
 and RAM wrappers counted in the module that holds them.
@@ -1058,8 +1093,8 @@ writer and the solve. The unit is over the 250,000-cell limit of
 7.4 Solve and writer
 --------------------
 
-The last three rows of the sizing table come from a pass on the solve and
-the writer. Each module was first synthesized alone with the same script,
+The three rows of the sizing table after the estimate checks come from a
+pass on the solve and the writer. Each module was first synthesized alone with the same script,
 which put the solve at 85,918 cells, of which about 31,900 formed the
 matrix entries and about 28,200 were its second lane, and the writer at
 78,495, of which about 21,600 were the coefficient store with its 16
@@ -1068,8 +1103,10 @@ write lanes. The pass made the following changes.
 * The solve forms its matrix entries two a cycle in the load cycles
   instead of all 14 at once (Section 5.6).
 * The writer reads each pilot's channel back from the bin workspace and
-  forms its coefficient, so the store is gone, and the combining's 16
-  coefficient rotations are unread and removed by synthesis (Section 5.7).
+  forms its coefficient, so the store is gone (Section 5.7). The
+  combining's 16 coefficient rotations were left unread, and synthesis
+  removed them. They and the combining's coefficient output were taken
+  out of the RTL after the merge with the pass of Section 7.5.
 * Each operand port of the solve selects only among the registers that its
   field names, and the lower lane skips the limit ops. This step saved
   little, because synthesis had already pruned most of the unused inputs.
@@ -1078,11 +1115,11 @@ The pass takes 45,880 cells and 3,851 registers off the unit. It costs
 cycles as follows, as measured by ``make test-joint_est`` and
 ``make test-joint_est_solve``. The solve takes 41 cycles at ``Q = 4`` (38
 before, limit 50) and 22 at ``Q = 2`` (21 before, limit 24). The last
-coefficient comes 295, 293, 191, 408, 162 and 170 cycles after the last
+coefficient came 295, 293, 191, 408, 162 and 170 cycles after the last
 bin in the rows of Section 6 (287, 285, 188, 401, 157 and 165 before),
 because of the longer solve, the read of each coefficient and the cycles
 in which a read waits for the write-back. The worst first data symbol of
-``make test-top-latency-sweep-nobuf`` comes 588 cycles after its last
+``make test-top-latency-sweep-nobuf`` came 588 cycles after its last
 input sample, against 582 before and the target of 640.
 
 The pass was synthesized again with every module kept
@@ -1127,6 +1164,210 @@ The following candidates were measured or modelled and not taken.
   symbol would have to be kept for the second pass, and no workspace space
   is free for them then, so three more SRAM macros would take about the
   area of the 20,000 cells saved.
+
+7.5 Engine, combining and Gram path
+-----------------------------------
+
+The sizing rows from the estimate fallback to the shared output scaler
+belong to an area pass on the engine, the combining and the Gram path. That
+pass was made on the unit without the estimate checks and without the pass
+of Section 7.4, and its first row is the unit as it found it. The
+kept-module run of that unit gave the cells of the following table for the
+modules of the transform path, each without the instances inside it.
+
+.. list-table:: Transform path at the start of the area pass
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - ``ks_joint_est_engine``, own logic
+     - 79,846
+   * - Delay-feedback stages of span 1, 2 and 4
+     - 10,777, 11,872 and 14,515
+   * - 15 engine multipliers
+     - about 6,750 each, 101,000
+   * - ``ks_joint_est_combine``, own logic
+     - 84,565
+   * - 16 combining multipliers
+     - about 6,730 each, 108,000
+   * - ``ks_joint_est_gram``
+     - 44,177
+   * - ``ks_joint_est_banks``, both instances
+     - 30,941
+   * - ``ks_joint_est_feed``
+     - 12,715
+
+The 128-point transform went first. A window of more than 64 taps arises
+only at ``N`` = 512 with ``C`` = 128, and the engine now runs it as two
+64-point jobs per class (Section 5.1). The span-4 stage, the 32 constant
+products of its twiddles and the 128-point rows of the lane tables are
+gone, and the combining holds 4 steps of engine output for the sum. The
+step saves 53,550 cells. The setting ``N`` = 512, ``Q`` = 4, ``L'`` = 128
+takes 530 cycles to the last coefficient instead of 400 and 699 to the
+last reciprocal instead of 545. Every other row of ``make test-joint_est``
+gives the same cycles and the same errors as before.
+
+The engine's pipeline registers went next. Stages 1 and 2 of the lane
+transform share a cycle, the constant products are rounded ahead of the
+butterflies that follow them, the twiddle multiplier takes its operands
+straight into its own input register and rounds in its output sum, and the
++j stage feeds the span-2 butterfly directly. The arithmetic is unchanged,
+and every error figure of ``make test-joint_est`` repeats. The engine takes
+14 and 17 cycles instead of 19 and 23, so each row gains 10 to 12 cycles
+(Section 6), and the step saves 4,549 cells and 4,289 registers.
+
+The combining then lost one of its two sets of output shifters. The
+projections scale the engine output by ``2^(2 - sc)`` and the channel pass
+by ``2^(4 + sc - n)`` with the imaginary part negated. Both happen in the
+same pipeline stage and never in the same cycle, so one rounding shifter
+per lane and part serves both, with the shift chosen by the pass, and its
+register holds the class input or the channel value. The results are bit
+for bit those of the two shifters, and the step saves 10,524 cells.
+
+Three other structures were measured and not taken. The delay-feedback
+lines are 1, 2 and 4 elements deep and 16 lanes wide, so the span-4 line
+alone would take 38 of the 64 x 22 two-port macros, 1.50 mm2 against
+0.16 mm2 of flops, and no line is smaller as a macro. Eight lanes instead
+of 16 would halve the multipliers, but the projections would end about
+160 cycles later and the Gram sums and taps 80 cycles later, about 526
+cycles against 352 at the setting that sizes the unit. Lane twiddles by
+CORDIC rotators of 18 micro-rotations take 5,543 cells a lane against
+6,247 for the multiplier synthesized alone in the same way, which saves
+too little for the added latency and rounding.
+
+Four smaller changes kept every figure of ``make test-joint_est`` but were
+not taken, because synthesis gave more cells and missed 96 MHz by the
+layout estimate. Their figures are given in the following table, measured
+on the unit of the last sizing row with the change applied.
+
+.. list-table:: Changes measured and not taken
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Change
+     - Cells
+     - Slack (ns)
+     - Cycles gained
+   * - Engine's input register and span-2 output register dropped
+     - 674,622
+     - -0.35
+     - 2 to 4
+   * - Full-pilot codes read as one column of 16 in the feed
+     - 674,929
+     - -0.52
+     - 0
+   * - The same with the engine's input register and the span-2 output
+       register dropped
+     - 670,041
+     - -0.43
+     - 2 to 4
+   * - The same with three constant products in place of four in the last
+       stage of the lane transform
+     - 674,062
+     - -0.32
+     - 2 to 4
+
+The second row was synthesized with 3 threads and the others with 4. The
+third change gave the same figure with 3 and with 4 threads, and the unit
+of the last sizing row gave its figure again on a second run, so the runs
+repeat. Their worst paths lie in the engine's twiddle multipliers and at
+the power profile's input, away from the changes, so for changes of a few
+thousand cells the spread of the synthesis is larger than the saving.
+
+The cap is still missed, by 268,475 cells. The 31 general multipliers that
+the throughput of Section 6 needs take about 209,000 cells, and the solve,
+writer, power profile and top about 238,000 in the kept-module run, so
+these two alone come to 447,000 before any other logic of the engine,
+combining, Gram path, banks and feed. The throughput cannot be lowered
+within the latency budgets, as the figure for eight lanes shows, so at this
+structure the cap and the latency budgets conflict. The known issue
+``estimator-budget`` states it.
+
+The last step was run at the top level as well. ``make test-top-smoke``
+and ``make test-top-back-to-back-512``, which has windows of 128 taps,
+pass. ``make test-top-latency-sweep-nobuf`` passes with its worst data
+symbol at 570 cycles against 582 before the pass, and
+``make test-top-latency-sweep-buf`` meets its latency at 680 cycles and
+fails only on its listed EVM check. The whole ``make test`` was not run.
+
+7.6 Merged unit
+---------------
+
+The last row of the sizing table is the unit with both area passes, after
+the combining's unread coefficient output and its 16 rotations were taken
+out. Removing them changed no cycle count and no error figure of
+``make test-joint_est``. On this unit ``make test-joint_est`` measures 283,
+281, 179, 524, 152 and 160 cycles to the last coefficient in the rows of
+Section 6, and 691 cycles to the last reciprocal at ``N`` = 512, ``Q`` = 4,
+``L'`` = 128. ``make test-joint_est_solve`` gives 41 cycles for the solve
+at ``Q = 4`` and 22 at ``Q = 2``.
+
+The flat run of ``make synth-joint_est`` gives 632,122 cells, 48,017
+registers and 10.4 mm2 with the macros. It misses 96 MHz by 0.30 ns by the
+layout estimate, on a path inside one of the engine's twiddle multipliers,
+and runs on 4 and on 8 threads gave the same figures. The kept-module run
+(``make synth-joint_est SYNTH_KEEP=all``, 4 threads) meets the clock by
+0.06 ns. Its cells are given in the following table, counted as in
+Section 7.3.
+
+.. list-table:: Cells of the merged unit by module
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Cells
+     - Registers
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 181,008
+     - 12,248
+   * - ``ks_joint_est_engine``
+     - 15 ``cmul``, 2 ``sdf``
+     - 160,680
+     - 14,470
+   * - ``ks_joint_est_power``
+     -
+     - 69,443
+     - 3,670
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 68,659
+     - 4,172
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 58,918
+     - 5,744
+   * - ``ks_joint_est_gram``
+     -
+     - 43,888
+     - 6,924
+   * - ``ks_joint_est_banks``
+     - 2, with 64 macros
+     - 31,718
+     - 11
+   * - ``ks_joint_est_feed``
+     -
+     - 12,873
+     - 648
+   * - ``ks_joint_est`` (top)
+     -
+     - 6,218
+     - 81
+   * - Total
+     -
+     - 633,405
+     - 47,968
+
+The two passes together take 99,732 cells off the 731,854 of Section 7.3,
+and the cap of 400,000 cells is still missed, by 232,122 cells. The unit is
+over the 250,000-cell limit of ``make pnr-joint_est`` and is not laid out.
+
+At the top level ``make test-top-smoke`` and
+``make test-top-back-to-back-512`` pass on the merged unit.
+``make test-top-latency-sweep-nobuf`` passes with its worst data symbol at
+576 cycles against the target of 640. ``make test-top-latency-sweep-buf``
+meets its latency at 680 cycles against 784 and still fails only on its
+listed EVM check. The whole ``make test`` was not run.
 
 8. Verification
 ===============

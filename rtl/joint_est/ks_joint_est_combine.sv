@@ -6,13 +6,12 @@ module ks_joint_est_combine
   import ks_pkg::*;
   import ks_joint_est_pkg::*;
 (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic         [        3:0] log2n,
-  input logic         [        2:0] wlog,
-  input logic         [SCALE_W-1:0] scale,
-  input occ_table_t                 occ_table,
-  input pilot_table_t               pilot_table,
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic       [        3:0] log2n,
+  input logic       [        2:0] wlog,
+  input logic       [SCALE_W-1:0] scale,
+  input occ_table_t               occ_table,
 
   // Shared multipliers, for the Gram path while no projection runs
   input  logic                      ext_valid,
@@ -50,7 +49,6 @@ module ks_joint_est_combine
   // Pilot coefficients
   output logic [ENGINE_LANES-1:0]              coef_en,
   output logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
-  output bin_t [ENGINE_LANES-1:0]              coef_value,
 
   output logic projection_done,
   output logic channel_done,
@@ -62,7 +60,7 @@ module ks_joint_est_combine
   localparam int NARROW_W = V_W + 1 + GUARD;
   localparam int PROD_W = NARROW_W + TW_W + 1;
   localparam int SUM_W = V_W + 1;
-  localparam int WIDE_W = OUT_W + H_FRAC + 1;
+  localparam int SCALER_W = OUT_W + H_FRAC + 6;
 
   // The running sum is read as the products leave the multiplier, and the
   // scaled product meets it one stage later
@@ -84,6 +82,43 @@ module ks_joint_est_combine
   assign class_step = 9'(in_tag.cls) - 9'(in_tag.slot) + 9'd2;
   assign last_step  = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
 
+  // A 128-tap window runs on the 64-point engine, each class twice. Steps 4
+  // to 7 are the second run, taps 64 to 127 in the projections.
+  logic [       2:0] size_log;
+  logic [STEP_W-1:0] step_mask;
+  logic              fold;
+
+  assign size_log  = wlog > 3'd6 ? 3'd6 : wlog;
+  assign step_mask = STEP_W'((1 << (4'(size_log) - 4'(LANE_BITS))) - 1);
+  assign fold      = wlog > 3'd6;
+
+  // In the channel pass the second run of a class follows the first on
+  // consecutive cycles, so the engine output of 4 cycles before is the
+  // first run's at the same step. Their sum is the 128-tap transform and
+  // stays within the output width, because it is bounded by 128 taps.
+  localparam int HOLD = 4;
+
+  logic                  upper;
+  out_lanes_t            hold_data  [HOLD];
+  logic       [HOLD-1:0] hold_valid;
+  job_tag_t              hold_tag   [HOLD];
+
+  assign upper = in_valid && fold && in_tag.hpass && in_tag.step[2];
+
+  always_ff @(posedge clk) begin
+    hold_data[0] <= in_data;
+    hold_tag[0]  <= in_tag;
+    for (int s = 1; s < HOLD; s++) begin
+      hold_data[s] <= hold_data[s-1];
+      hold_tag[s]  <= hold_tag[s-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_valid <= '0;
+    else hold_valid <= {hold_valid[HOLD-2:0], in_valid};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
     else in_valid_q <= in_valid;
@@ -97,28 +132,46 @@ module ks_joint_est_combine
     else scale_q <= scale;
   end
 
-  // The class sums are bounded below 2^16 after the scale, so the engine
-  // output is scaled by 2^(GUARD - scale) ahead of the twiddle, which keeps
-  // the multiplier at 21 bits and two bits below the stored LSB
-  function automatic logic signed [NARROW_W-1:0] prescale(input logic signed [OUT_W-1:0] value);
-    logic signed [OUT_W+GUARD:0] wide;
-    logic signed [OUT_W+GUARD:0] rounded;
-    wide = (OUT_W + GUARD + 1)'(value) <<< GUARD;
-    if (scale_q == '0) rounded = wide;
-    else rounded = (wide + ((OUT_W + GUARD + 1)'(1) <<< (scale_q - 1'b1))) >>> scale_q;
-    if (rounded > (OUT_W + GUARD + 1)'((1 << (NARROW_W - 1)) - 1))
-      return NARROW_W'((1 << (NARROW_W - 1)) - 1);
-    if (rounded < -(OUT_W + GUARD + 1)'(1 << (NARROW_W - 1)))
-      return NARROW_W'(-(1 << (NARROW_W - 1)));
+  // ---------------------------------------------------------------------------
+  // Output scaling
+  // ---------------------------------------------------------------------------
+  // One rounding shifter per lane and part serves both passes, which never
+  // meet. The class sums are bounded below 2^16 after the scale, so the
+  // projections take the engine output times 2^(GUARD - scale), which keeps
+  // the multiplier at 21 bits and two bits below the stored LSB. The channel
+  // pass takes 2^(H_FRAC + scale - n), conjugated.
+  if (NARROW_W != H_W) begin : g_scaled_width_check
+    $error("ks_joint_est_combine: the projection and channel scalings share one width");
+  end
+
+  logic                       channel_q;
+  logic        [         3:0] channel_drop;
+  logic        [         5:0] shift;
+  logic signed [SCALER_W-1:0] shift_half;
+
+  assign channel_q = in_valid_q & in_tag_q.hpass & (~fold | in_tag_q.step[2]);
+  assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
+  assign shift = in_tag_q.hpass ? 6'(channel_drop) : 6'(scale_q) + 6'(H_FRAC - GUARD);
+  assign shift_half = shift == '0 ? '0 : SCALER_W'(1) <<< (shift - 6'd1);
+
+  function automatic logic signed [NARROW_W-1:0] scaled(input logic signed [OUT_W-1:0] value,
+                                                        input logic negate);
+    logic signed [SCALER_W-1:0] wide;
+    logic signed [SCALER_W-1:0] rounded;
+    wide    = SCALER_W'(value) <<< H_FRAC;
+    rounded = ((negate ? -wide : wide) + shift_half) >>> shift;
+    if (rounded > SCALER_W'((1 << (NARROW_W - 1)) - 1)) return NARROW_W'((1 << (NARROW_W - 1)) - 1);
+    if (rounded < -SCALER_W'(1 << (NARROW_W - 1))) return NARROW_W'(-(1 << (NARROW_W - 1)));
     return NARROW_W'(rounded);
   endfunction
+
+  logic signed [NARROW_W-1:0]      scaled_re_q   [L];
+  logic signed [NARROW_W-1:0]      scaled_im_q   [L];
 
   // The angle is registered before the table read
   logic        [       L-1:0][8:0] angle_q;
   logic                            class_valid_q;
   job_tag_t                        class_tag_q;
-  logic signed [NARROW_W-1:0]      class_re_q    [L];
-  logic signed [NARROW_W-1:0]      class_im_q    [L];
 
   // The channel pass input takes its twiddles from the same tables, one
   // cycle after its angle, so its angle wins over an engine output of the
@@ -132,8 +185,15 @@ module ks_joint_est_combine
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      in_tag_q  <= in_tag;
-      in_data_q <= in_data;
+      in_tag_q <= in_tag;
+      for (int l = 0; l < L; l++) begin
+        if (upper) begin
+          in_data_q[l].re <= in_data[l].re + hold_data[HOLD-1][l].re;
+          in_data_q[l].im <= in_data[l].im + hold_data[HOLD-1][l].im;
+        end else begin
+          in_data_q[l] <= in_data[l];
+        end
+      end
     end
     for (int l = 0; l < L; l++) begin
       if (ext_angle_valid) angle_q[l] <= ext_angle[l];
@@ -148,11 +208,11 @@ module ks_joint_est_combine
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid_q && !in_tag_q.hpass) begin
-      class_tag_q <= in_tag_q;
+    if (in_valid_q && !in_tag_q.hpass) class_tag_q <= in_tag_q;
+    if ((in_valid_q && !in_tag_q.hpass) || channel_q) begin
       for (int l = 0; l < L; l++) begin
-        class_re_q[l] <= prescale(in_data_q[l].re);
-        class_im_q[l] <= prescale(in_data_q[l].im);
+        scaled_re_q[l] <= scaled(in_data_q[l].re, 1'b0);
+        scaled_im_q[l] <= scaled(in_data_q[l].im, in_tag_q.hpass);
       end
     end
     if ((in_valid_q && !in_tag_q.hpass) || ext_angle_q) begin
@@ -183,8 +243,8 @@ module ks_joint_est_combine
   always_comb begin
     for (int l = 0; l < L; l++) begin
       if (project_q) begin
-        mul_a_re[l] = MUL_A_W'(class_re_q[l]);
-        mul_a_im[l] = MUL_A_W'(class_im_q[l]);
+        mul_a_re[l] = MUL_A_W'(scaled_re_q[l]);
+        mul_a_im[l] = MUL_A_W'(scaled_im_q[l]);
         mul_b_re[l] = MUL_B_W'(factor_q[l].re);
         mul_b_im[l] = MUL_B_W'(factor_q[l].im);
       end else begin
@@ -339,38 +399,24 @@ module ks_joint_est_combine
   // ---------------------------------------------------------------------------
   // The engine returns conj(sum_t h(t) W^(kt)) for k = d + D (8 step + l).
   // H in FFT units with H_FRAC fraction bits is that sum times 2^(scale-n).
-  logic                                  channel_q;
-  logic                                  store_q;
-  logic                                  store_last_q;
-  h_cplx_t     [     L-1:0]              channel_value_q;
-  logic        [     L-1:0][        8:0] channel_bin_q;
-  logic        [     L-1:0]              pilot_q;
-  logic        [     L-1:0][PILOT_W-1:0] pilot_index_q;
-  logic        [       3:0]              class_bits;
-  logic        [       3:0]              channel_drop;
-  logic signed [WIDE_W-1:0]              channel_half;
+  logic                         store_q;
+  logic                         store_last_q;
+  h_cplx_t [L-1:0]              channel_value;
+  logic    [L-1:0][        8:0] channel_bin_q;
+  logic    [L-1:0]              pilot_q;
+  logic    [L-1:0][PILOT_W-1:0] pilot_index_q;
+  logic    [  3:0]              class_bits;
 
-  assign channel_q    = in_valid_q & in_tag_q.hpass;
-  assign class_bits   = log2n - 4'(wlog);
-  assign channel_drop = 4'(scale_q) > log2n ? 4'd0 : log2n - 4'(scale_q);
-  assign channel_half = channel_drop == '0 ? '0 : WIDE_W'(1) <<< (channel_drop - 4'd1);
+  assign class_bits = log2n - 4'(size_log);
 
-  function automatic logic signed [H_W-1:0] saturate_h(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'((1 << (H_W - 1)) - 1)) return H_W'((1 << (H_W - 1)) - 1);
-    if (value < -WIDE_W'(1 << (H_W - 1))) return H_W'(-(1 << (H_W - 1)));
-    return H_W'(value);
-  endfunction
-
-  occ_entry_t               lane_entry [L];
-  logic signed [WIDE_W-1:0] wide_re    [L];
-  logic signed [WIDE_W-1:0] wide_im    [L];
-  logic        [       8:0] channel_bin[L];
+  occ_entry_t       lane_entry [L];
+  logic       [8:0] channel_bin[L];
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      wide_re[l]     = WIDE_W'(in_data_q[l].re) <<< H_FRAC;
-      wide_im[l]     = -(WIDE_W'(in_data_q[l].im) <<< H_FRAC);
-      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step, 4'(l)} << class_bits);
+      channel_value[l].re = scaled_re_q[l];
+      channel_value[l].im = scaled_im_q[l];
+      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step & step_mask, 4'(l)} << class_bits);
     end
   end
 
@@ -422,11 +468,9 @@ module ks_joint_est_combine
   always_ff @(posedge clk) begin
     if (channel_q) begin
       for (int l = 0; l < L; l++) begin
-        channel_value_q[l].re <= saturate_h((wide_re[l] + channel_half) >>> channel_drop);
-        channel_value_q[l].im <= saturate_h((wide_im[l] + channel_half) >>> channel_drop);
-        channel_bin_q[l]      <= channel_bin[l];
-        pilot_q[l]            <= lane_entry[l].kind == SC_PILOT;
-        pilot_index_q[l]      <= lane_entry[l].pilot;
+        channel_bin_q[l] <= channel_bin[l];
+        pilot_q[l]       <= lane_entry[l].kind == SC_PILOT;
+        pilot_index_q[l] <= lane_entry[l].pilot;
       end
     end
   end
@@ -436,89 +480,48 @@ module ks_joint_est_combine
       h_wr_en[l]   = store_q;
       h_wr_bank[l] = ws_bank_of(channel_bin_q[l]);
       h_wr_addr[l] = WS_ADDR_W'(channel_bin_q[l][8:LANE_BITS]);
-      h_wr_data[l] = channel_value_q[l];
+      h_wr_data[l] = channel_value[l];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Pilot coefficients
   // ---------------------------------------------------------------------------
-  // conj(H x) = conj(H') e^(j pi/4) conj(x), and e^(j pi/4) conj(x) is 1, -j,
-  // +j or -1 for codes 0 to 3, where H' is the stored value.
-  logic signed [H_W:0] turned_re   [L];
-  logic signed [H_W:0] turned_im   [L];
-  logic                coef_last_q;
-
-  function automatic logic signed [BIN_W-1:0] round_bin(input logic signed [H_W:0] value);
-    logic signed [H_W:0] rounded;
-    rounded = (value + (H_W + 1)'(1 << (H_FRAC - 1))) >>> H_FRAC;
-    if (rounded > (H_W + 1)'((1 << (BIN_W - 1)) - 1)) return BIN_W'((1 << (BIN_W - 1)) - 1);
-    if (rounded < -(H_W + 1)'(1 << (BIN_W - 1))) return BIN_W'(-(1 << (BIN_W - 1)));
-    return BIN_W'(rounded);
-  endfunction
-
-  // The rotation is registered before the rounding, to keep the table read,
-  // the negation and the saturation out of one cycle
-  logic        [L-1:0]              turn_en;
-  logic        [L-1:0][PILOT_W-1:0] turn_pilot;
-  logic signed [H_W:0]              turn_re     [L];
-  logic signed [H_W:0]              turn_im     [L];
-  logic                             turn_last_q;
+  // The writer forms each coefficient from the channel that it reads back, so
+  // only the pilot flags leave here. They trail the write-back by two cycles,
+  // which the writer's reads and channel_done are timed from.
+  logic [L-1:0]              flag_en;
+  logic [L-1:0][PILOT_W-1:0] flag_pilot;
+  logic                      flag_last_q;
+  logic                      coef_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_en     <= '0;
-      turn_last_q <= 1'b0;
+      flag_en     <= '0;
+      flag_last_q <= 1'b0;
       coef_en     <= '0;
       coef_last_q <= 1'b0;
     end else begin
-      turn_en     <= store_q ? pilot_q : '0;
-      turn_last_q <= store_last_q;
-      coef_en     <= turn_en;
-      coef_last_q <= turn_last_q;
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < L; l++) begin
-      case (pilot_table[pilot_index_q[l]].value)
-        2'd0: begin
-          turned_re[l] = (H_W + 1)'(channel_value_q[l].re);
-          turned_im[l] = -(H_W + 1)'(channel_value_q[l].im);
-        end
-        2'd1: begin
-          turned_re[l] = -(H_W + 1)'(channel_value_q[l].im);
-          turned_im[l] = -(H_W + 1)'(channel_value_q[l].re);
-        end
-        2'd2: begin
-          turned_re[l] = (H_W + 1)'(channel_value_q[l].im);
-          turned_im[l] = (H_W + 1)'(channel_value_q[l].re);
-        end
-        default: begin
-          turned_re[l] = -(H_W + 1)'(channel_value_q[l].re);
-          turned_im[l] = (H_W + 1)'(channel_value_q[l].im);
-        end
-      endcase
+      flag_en     <= store_q ? pilot_q : '0;
+      flag_last_q <= store_last_q;
+      coef_en     <= flag_en;
+      coef_last_q <= flag_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < L; l++) begin
       if (store_q && pilot_q[l]) begin
-        turn_pilot[l] <= pilot_index_q[l];
-        turn_re[l]    <= turned_re[l];
-        turn_im[l]    <= turned_im[l];
+        flag_pilot[l] <= pilot_index_q[l];
       end
-      if (turn_en[l]) begin
-        coef_pilot[l]   <= turn_pilot[l];
-        coef_value[l].i <= round_bin(turn_re[l]);
-        coef_value[l].q <= round_bin(turn_im[l]);
+      if (flag_en[l]) begin
+        coef_pilot[l] <= flag_pilot[l];
       end
     end
   end
 
   assign channel_done = coef_last_q;
-  assign busy = in_valid_q | class_valid_q | (|acc_valid) | write_q | store_q | (|turn_en) | turn_last_q | (|coef_en)
+  assign busy = in_valid_q | class_valid_q | (|acc_valid) | write_q | store_q | (|flag_en) | flag_last_q | (|coef_en)
               | coef_last_q;
 
   // ---------------------------------------------------------------------------
@@ -541,6 +544,11 @@ module ks_joint_est_combine
 
   a_multipliers_shared_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(project_q && ext_valid));
+
+  a_halves_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upper |-> hold_valid[HOLD-1] && hold_tag[HOLD-1].hpass && hold_tag[HOLD-1].cls == in_tag.cls
+              && hold_tag[HOLD-1].step == (in_tag.step ^ STEP_W'(4)));
 
   a_angles_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ext_angle_valid && in_valid && !in_tag.hpass));

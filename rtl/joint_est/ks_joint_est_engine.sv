@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_joint_est_engine.sv
-// Sixteen-lane W-point inverse transform, bit-reversed input
+// Sixteen-lane 32- or 64-point inverse transform
 // =============================================================================
 module ks_joint_est_engine
   import ks_joint_est_pkg::*;
@@ -17,6 +17,7 @@ module ks_joint_est_engine
 );
 
   localparam int L = ENGINE_LANES;
+  localparam int SIZE_LOG_MAX = 6;
   localparam int W1 = IN_W + 1;
   localparam int W2 = IN_W + 2;
   localparam int W3 = IN_W + 3;
@@ -24,16 +25,20 @@ module ks_joint_est_engine
   localparam int W5 = LANE_W;
   localparam int S1_W = W5 + 1;
   localparam int S2_W = W5 + 2;
-  localparam int S3_W = W5 + 3;
   localparam int ROOT_W = 18;
   localparam int ROOT_FRAC = 16;
-  localparam int TW_ROUND = 1 << (TW_FRAC - 1);
   localparam int ROOT_ROUND = 1 << (ROOT_FRAC - 1);
 
   // round(2^16 / sqrt(2)), round(2^16 cos(pi/8)), round(2^16 sin(pi/8))
   localparam logic signed [ROOT_W-1:0] ROOT_HALF = 18'sd46341;
   localparam logic signed [ROOT_W-1:0] COS_EIGHTH = 18'sd60547;
   localparam logic signed [ROOT_W-1:0] SIN_EIGHTH = 18'sd25080;
+
+  // A 128-tap window runs as two 64-point jobs per class, the second with
+  // steps 4 to 7, and the transform reads only the low step bits
+  logic [2:0] size_log;
+
+  assign size_log = wlog > 3'(SIZE_LOG_MAX) ? 3'(SIZE_LOG_MAX) : wlog;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -61,7 +66,7 @@ module ks_joint_est_engine
   // ---------------------------------------------------------------------------
   // Lane l holds point bitrev4(l) of the 16-point transform, so the four
   // stages are in decimation-in-time order and the result is in lane order.
-  localparam int LANE_STAGES = 9;
+  localparam int LANE_STAGES = 6;
 
   logic     [LANE_STAGES-1:0] lane_valid;
   job_tag_t                   lane_tag   [LANE_STAGES];
@@ -81,12 +86,13 @@ module ks_joint_est_engine
   logic signed [W2-1:0] b_re[L];
   logic signed [W2-1:0] b_im[L];
 
-  always_ff @(posedge clk) begin
+  // Stages 1 and 2 share a cycle
+  always_comb begin
     for (int i = 0; i < L; i += 2) begin
-      a_re[i]   <= W1'(x_re[i]) + W1'(x_re[i+1]);
-      a_im[i]   <= W1'(x_im[i]) + W1'(x_im[i+1]);
-      a_re[i+1] <= W1'(x_re[i]) - W1'(x_re[i+1]);
-      a_im[i+1] <= W1'(x_im[i]) - W1'(x_im[i+1]);
+      a_re[i]   = W1'(x_re[i]) + W1'(x_re[i+1]);
+      a_im[i]   = W1'(x_im[i]) + W1'(x_im[i+1]);
+      a_re[i+1] = W1'(x_re[i]) - W1'(x_re[i+1]);
+      a_im[i+1] = W1'(x_im[i]) - W1'(x_im[i+1]);
     end
   end
 
@@ -152,14 +158,15 @@ module ks_joint_est_engine
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The products are rounded ahead of the butterfly in the same cycle
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (l % 8 == 5 || l % 8 == 7) begin
-        t_re[l] <= W3'((root_re[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
-        t_im[l] <= W3'((root_im[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        t_re[l] = W3'((root_re[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
+        t_im[l] = W3'((root_im[l] + (W3 + ROOT_W)'(ROOT_ROUND)) >>> ROOT_FRAC);
       end else begin
-        t_re[l] <= d_re[l];
-        t_im[l] <= d_im[l];
+        t_re[l] = d_re[l];
+        t_im[l] = d_im[l];
       end
     end
   end
@@ -227,18 +234,19 @@ module ks_joint_est_engine
     end
   end
 
-  // (a + jb)(c + js) = (ac - bs) + j(as + bc), rounded back to Q.0
-  always_ff @(posedge clk) begin
+  // (a + jb)(c + js) = (ac - bs) + j(as + bc), rounded back to Q.0 ahead of
+  // the butterfly in the same cycle
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (l == 12) begin
-        g_re[l] <= -f_hold_im[l];
-        g_im[l] <= f_hold_re[l];
+        g_re[l] = -f_hold_im[l];
+        g_im[l] = f_hold_re[l];
       end else if (l > 8) begin
-        g_re[l] <= W4'((f_ac[l] - f_bs[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-        g_im[l] <= W4'((f_as[l] + f_bc[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        g_re[l] = W4'((f_ac[l] - f_bs[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
+        g_im[l] = W4'((f_as[l] + f_bc[l] + C8_W'(ROOT_ROUND)) >>> ROOT_FRAC);
       end else begin
-        g_re[l] <= f_hold_re[l];
-        g_im[l] <= f_hold_im[l];
+        g_re[l] = f_hold_re[l];
+        g_im[l] = f_hold_im[l];
       end
     end
   end
@@ -256,41 +264,42 @@ module ks_joint_est_engine
   // Lane twiddles
   // ---------------------------------------------------------------------------
   // Lane t0 of element m1 = bitrev(step) takes exp(+j 2 pi m1 t0 / W)
-  localparam int SPIN_STAGES = CMUL_LATENCY + 2;
+  // The multiplier takes h and the table entry into its own input register
+  // and rounds away the twiddle's fraction in its output sum
+  localparam int SPIN_STAGES = CMUL_LATENCY;
+  localparam int SPIN_W = W5 + TW_W + 1 - TW_FRAC;
 
   logic        [SPIN_STAGES-1:0] spin_valid;
   job_tag_t                      spin_tag    [ SPIN_STAGES];
-  logic signed [         W5-1:0] spin_re     [           L];
-  logic signed [         W5-1:0] spin_im     [           L];
   twiddle_t                      spin_factor [           L];
-  logic        [            2:0] spin_point;
-  logic signed [      W5+TW_W:0] spin_prod_re[           L];
-  logic signed [      W5+TW_W:0] spin_prod_im[           L];
+  logic        [            1:0] spin_point;
+  logic signed [     SPIN_W-1:0] spin_prod_re[           L];
+  logic signed [     SPIN_W-1:0] spin_prod_im[           L];
   logic signed [         W5-1:0] spin_hold_re[CMUL_LATENCY];
   logic signed [         W5-1:0] spin_hold_im[CMUL_LATENCY];
   logic signed [         W5-1:0] f_re        [           L];
   logic signed [         W5-1:0] f_im        [           L];
 
-  assign spin_point = 3'(reverse_bits(9'(lane_tag[LANE_STAGES-1].step), 4'(wlog) - 4'(LANE_BITS)));
+  assign spin_point = 2'(reverse_bits(
+    9'(lane_tag[LANE_STAGES-1].step), 4'(size_log) - 4'(LANE_BITS)
+  ));
 
-  // Lane l takes one of at most 8 factors for each W, so each lane has a
-  // small table of constants in place of the quarter-wave table. The fourth
-  // row is never used and keeps every index of the table defined.
-  localparam int SIZES = WLOG_MAX - WLOG_MIN + 1;
-  localparam int ROWS = 4;
+  // Lane l takes one of at most 4 factors for each size, so each lane has a
+  // small table of constants in place of the quarter-wave table
+  localparam int SIZES = SIZE_LOG_MAX - WLOG_MIN + 1;
+  localparam int POINTS = 1 << (SIZE_LOG_MAX - LANE_BITS);
 
-  logic [1:0] spin_size;
+  logic spin_size;
 
-  assign spin_size = 2'(wlog - 3'(WLOG_MIN));
+  assign spin_size = size_log != 3'(WLOG_MIN);
 
-  twiddle_t [ROWS-1:0][7:0] spin_table[L];
+  twiddle_t [SIZES-1:0][POINTS-1:0] spin_table[L];
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      for (int size = 0; size < ROWS; size++) begin
-        for (int point = 0; point < 8; point++) begin
-          spin_table[l][size][point] = size < SIZES ?
-            twiddle(9'((point * l) << (9 - WLOG_MIN - size))) : '0;
+      for (int size = 0; size < SIZES; size++) begin
+        for (int point = 0; point < POINTS; point++) begin
+          spin_table[l][size][point] = twiddle(9'((point * l) << (9 - WLOG_MIN - size)));
         end
       end
     end
@@ -301,14 +310,15 @@ module ks_joint_est_engine
     else spin_valid <= {spin_valid[SPIN_STAGES-2:0], lane_valid[LANE_STAGES-1]};
   end
 
+  always_comb begin
+    for (int l = 0; l < L; l++) spin_factor[l] = spin_table[l][spin_size][spin_point];
+  end
+
   always_ff @(posedge clk) begin
     spin_tag[0] <= lane_tag[LANE_STAGES-1];
     for (int s = 1; s < SPIN_STAGES; s++) spin_tag[s] <= spin_tag[s-1];
-    spin_re <= h_re;
-    spin_im <= h_im;
-    for (int l = 0; l < L; l++) spin_factor[l] <= spin_table[l][spin_size][spin_point];
-    spin_hold_re[0] <= spin_re[0];
-    spin_hold_im[0] <= spin_im[0];
+    spin_hold_re[0] <= h_re[0];
+    spin_hold_im[0] <= h_im[0];
     for (int s = 1; s < CMUL_LATENCY; s++) begin
       spin_hold_re[s] <= spin_hold_re[s-1];
       spin_hold_im[s] <= spin_hold_im[s-1];
@@ -317,14 +327,15 @@ module ks_joint_est_engine
 
   for (genvar l = 1; l < L; l++) begin : g_spin
     ks_joint_est_cmul #(
-      .A_W(W5),
-      .B_W(TW_W)
+      .A_W (W5),
+      .B_W (TW_W),
+      .DROP(TW_FRAC)
     ) u_cmul (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (spin_valid[0]),
-      .a_re (spin_re[l]),
-      .a_im (spin_im[l]),
+      .en   (lane_valid[LANE_STAGES-1]),
+      .a_re (h_re[l]),
+      .a_im (h_im[l]),
       .b_re (spin_factor[l].re),
       .b_im (spin_factor[l].im),
       .p_re (spin_prod_re[l]),
@@ -335,12 +346,12 @@ module ks_joint_est_engine
   assign spin_prod_re[0] = '0;
   assign spin_prod_im[0] = '0;
 
-  always_ff @(posedge clk) begin
-    f_re[0] <= spin_hold_re[CMUL_LATENCY-1];
-    f_im[0] <= spin_hold_im[CMUL_LATENCY-1];
+  always_comb begin
+    f_re[0] = spin_hold_re[CMUL_LATENCY-1];
+    f_im[0] = spin_hold_im[CMUL_LATENCY-1];
     for (int l = 1; l < L; l++) begin
-      f_re[l] <= W5'((spin_prod_re[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
-      f_im[l] <= W5'((spin_prod_im[l] + (W5 + TW_W + 1)'(TW_ROUND)) >>> TW_FRAC);
+      f_re[l] = W5'(spin_prod_re[l]);
+      f_im[l] = W5'(spin_prod_im[l]);
     end
   end
 
@@ -382,22 +393,19 @@ module ks_joint_est_engine
   logic signed [S2_W-1:0] s2_re    [L];
   logic signed [S2_W-1:0] s2_im    [L];
 
-  assign use2 = wlog >= 3'd6;
+  assign use2 = size_log == 3'(SIZE_LOG_MAX);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r2_valid <= 1'b0;
-    else r2_valid <= s1_valid & use2;
-  end
+  assign r2_valid = s1_valid & use2;
+  assign r2_tag = s1_tag;
 
-  always_ff @(posedge clk) begin
-    r2_tag <= s1_tag;
+  always_comb begin
     for (int l = 0; l < L; l++) begin
       if (s1_tag.step[1] && s1_tag.step[0]) begin
-        r2_re[l] <= -s1_im[l];
-        r2_im[l] <= s1_re[l];
+        r2_re[l] = -s1_im[l];
+        r2_im[l] = s1_re[l];
       end else begin
-        r2_re[l] <= s1_re[l];
-        r2_im[l] <= s1_im[l];
+        r2_re[l] = s1_re[l];
+        r2_im[l] = s1_im[l];
       end
     end
   end
@@ -441,113 +449,18 @@ module ks_joint_est_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Delay-feedback stage, span 4
-  // ---------------------------------------------------------------------------
-  // Second-half elements take exp(+j pi (step mod 4) / 4)
-  localparam int R4_W = S2_W + 1 + ROOT_W;
-
-  logic                   use4;
-  logic        [     2:0] r4_valid;
-  job_tag_t               r4_tag    [3];
-  logic        [     1:0] r4_kind   [2];
-  logic signed [  S2_W:0] r4_a_re   [L];
-  logic signed [  S2_W:0] r4_a_im   [L];
-  logic signed [R4_W-1:0] r4_prod_re[L];
-  logic signed [R4_W-1:0] r4_prod_im[L];
-  logic signed [  S2_W:0] r4_b_re   [L];
-  logic signed [  S2_W:0] r4_b_im   [L];
-  logic signed [S2_W-1:0] r4_re     [L];
-  logic signed [S2_W-1:0] r4_im     [L];
-  logic                   s3_valid;
-  job_tag_t               s3_tag;
-  logic signed [S3_W-1:0] s3_re     [L];
-  logic signed [S3_W-1:0] s3_im     [L];
-
-  assign use4 = wlog == 3'd7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r4_valid <= '0;
-    else r4_valid <= {r4_valid[1:0], x2_valid & use4};
-  end
-
-  always_ff @(posedge clk) begin
-    r4_tag[0]  <= x2_tag;
-    r4_tag[1]  <= r4_tag[0];
-    r4_tag[2]  <= r4_tag[1];
-    r4_kind[0] <= x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0;
-    r4_kind[1] <= r4_kind[0];
-    for (int l = 0; l < L; l++) begin
-      case (x2_tag.step[2] ? x2_tag.step[1:0] : 2'd0)
-        2'd1: begin
-          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) + (S2_W + 1)'(x2_im[l]);
-        end
-        2'd2: begin
-          r4_a_re[l] <= -(S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]);
-        end
-        2'd3: begin
-          r4_a_re[l] <= -(S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_re[l]) - (S2_W + 1)'(x2_im[l]);
-        end
-        default: begin
-          r4_a_re[l] <= (S2_W + 1)'(x2_re[l]);
-          r4_a_im[l] <= (S2_W + 1)'(x2_im[l]);
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      r4_b_re[l]    <= r4_a_re[l];
-      r4_b_im[l]    <= r4_a_im[l];
-      r4_prod_re[l] <= r4_a_re[l] * ROOT_HALF;
-      r4_prod_im[l] <= r4_a_im[l] * ROOT_HALF;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) begin
-      if (r4_kind[1][0]) begin
-        r4_re[l] <= S2_W'((r4_prod_re[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-        r4_im[l] <= S2_W'((r4_prod_im[l] + R4_W'(ROOT_ROUND)) >>> ROOT_FRAC);
-      end else begin
-        r4_re[l] <= S2_W'(r4_b_re[l]);
-        r4_im[l] <= S2_W'(r4_b_im[l]);
-      end
-    end
-  end
-
-  ks_joint_est_sdf #(
-    .SPAN (4),
-    .IN_DW(S2_W)
-  ) u_span4 (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (r4_valid[2]),
-    .in_tag   (r4_tag[2]),
-    .in_re    (r4_re),
-    .in_im    (r4_im),
-    .out_valid(s3_valid),
-    .out_tag  (s3_tag),
-    .out_re   (s3_re),
-    .out_im   (s3_im)
-  );
-
-  // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= use4 ? s3_valid : x2_valid;
+    else out_valid <= x2_valid;
   end
 
   always_ff @(posedge clk) begin
-    out_tag <= use4 ? s3_tag : x2_tag;
+    out_tag <= x2_tag;
     for (int l = 0; l < L; l++) begin
-      out_data[l].re <= use4 ? OUT_W'(s3_re[l]) : OUT_W'(x2_re[l]);
-      out_data[l].im <= use4 ? OUT_W'(s3_im[l]) : OUT_W'(x2_im[l]);
+      out_data[l].re <= OUT_W'(x2_re[l]);
+      out_data[l].im <= OUT_W'(x2_im[l]);
     end
   end
 
@@ -560,6 +473,10 @@ module ks_joint_est_engine
 
   a_size_stable :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_q || out_valid |-> $stable(wlog));
+
+  a_upper_half_wide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_tag.step[2] |-> wlog > 3'(SIZE_LOG_MAX));
   // verilator lint_on SYNCASYNCNET
 
 endmodule
