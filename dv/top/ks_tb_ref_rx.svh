@@ -14,6 +14,13 @@ class ks_tb_reception;
 
   int              exponents[];
   cplx_t           comps_est[];
+
+  // Estimate checks of interface.rst Section 8.1. The margin is set when a
+  // checked value lies within the 1 % band in which either outcome is allowed.
+  bit              fallback;
+  bit              fallback_margin;
+  real             pivot_ratio;
+  real             component_peak;
   cplx_t           taps[];
   cplx_t           response[];
   real             csi[];
@@ -196,7 +203,16 @@ class ks_tb_ref_rx;
       end
       solution = solve_complex(reduced, rhs);
       foreach (rows[r]) pbar[rows[r]] = solution[r];
+      check_estimate(reduced, solution, result);
+    end else begin
+      result.fallback        = 1'b0;
+      result.fallback_margin = 1'b0;
+      result.pivot_ratio     = 1.0;
+      result.component_peak  = 0.0;
     end
+
+    // A fallback estimate keeps the unit centre component alone
+    if (result.fallback) foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
     result.comps_est = new[q_count];
     foreach (pbar[a]) result.comps_est[a] = cconj(pbar[a]);
 
@@ -214,6 +230,51 @@ class ks_tb_ref_rx;
     ks_fft::transform(result.response, 1'b0);
     result.csi = new[n];
     foreach (result.csi[k]) result.csi[k] = cabs2(result.response[k]) / result.tap_energy;
+  endfunction
+
+  // Pivot and component-bound checks on the reduced system. The pivots are
+  // those of LDL^H with the unknowns in ascending order of q.
+  function void check_estimate(cplx_t reduced[][], cplx_t solution[], ks_tb_reception result);
+    int size = solution.size();
+    real pivots[] = new[size];
+    cplx_t factors[][] = new[size];
+    real largest = 0.0;
+    real limit = 4.0;
+    bit pivot_low = 1'b0;
+    bit pivot_near = 1'b0;
+    bit bound_hit = 1'b0;
+    bit bound_near = 1'b0;
+
+    for (int i = 0; i < size; i++) begin
+      factors[i] = new[size];
+      if (reduced[i][i].re > largest) largest = reduced[i][i].re;
+    end
+    result.pivot_ratio = 1.0e30;
+    for (int j = 0; j < size; j++) begin
+      real pivot = reduced[j][j].re;
+      for (int k = 0; k < j; k++) pivot -= cabs2(factors[j][k]) * pivots[k];
+      pivots[j] = pivot;
+      for (int i = j + 1; i < size; i++) begin
+        cplx_t sum = reduced[i][j];
+        for (int k = 0; k < j; k++) sum = csub(sum, cscale(cmul(factors[i][k], cconj(factors[j][k])), pivots[k]));
+        factors[i][j] = pivot != 0.0 ? cscale(sum, 1.0 / pivot) : cx(0.0);
+      end
+      if (largest > 0.0 && pivot / largest < result.pivot_ratio) result.pivot_ratio = pivot / largest;
+    end
+    if (largest <= 0.0 || result.pivot_ratio < 1.0 / 16.0) pivot_low = 1'b1;
+    if (largest > 0.0 && abs_real(result.pivot_ratio * 16.0 - 1.0) < 0.01) pivot_near = 1'b1;
+
+    result.component_peak = 0.0;
+    foreach (solution[i]) begin
+      real peak = abs_real(solution[i].re) > abs_real(solution[i].im) ?
+                  abs_real(solution[i].re) : abs_real(solution[i].im);
+      if (peak > result.component_peak) result.component_peak = peak;
+    end
+    if (result.component_peak >= limit - 0.5 / 65536.0) bound_hit = 1'b1;
+    if (abs_real(result.component_peak / limit - 1.0) < 0.01) bound_near = 1'b1;
+
+    result.fallback        = pivot_low || bound_hit;
+    result.fallback_margin = pivot_near || bound_near;
   endfunction
 
   // Dirichlet kernel as a product of cosines

@@ -372,6 +372,7 @@ class ks_tb_scoreboard;
                int'(record.timing) + source.reset_base - packet.air_fp_body,
                (real'(record.cfo) / 4294967296.0 - packet.pkt.cfo_hz / SAMPLE_RATE) * packet.cfg.n,
                record.gain, $signed(record.snr) / 256.0, record.evm / 65536.0, reference.evm());
+      check_fallback(entry, reference);
       check_quality(entry, reference);
       check_llrs(entry, reference, delivered);
       measure_latency(entry, delivered);
@@ -379,6 +380,7 @@ class ks_tb_scoreboard;
         measure_accuracy(entry, reference, delivered);
       end
     end
+    if (record.outcome == OUT_HEADER_ERROR && entry.outcome == EXPECT_OK) explain_header(entry);
     if (record.outcome == OUT_OK) packets_ok++;
     sample_cover(entry, reference);
   endfunction
@@ -410,6 +412,30 @@ class ks_tb_scoreboard;
                  packet.pkt.q, packet.pkt.fp_count(), entry.item.record.outcome,
                  packet.header_nsym, packet.pkt.chan_len + packet.cfg.backoff == packet.cfg.prefix,
                  cpe_wrap, stalled, partial_abort, packet.pkt.scenario);
+  endfunction
+
+  // Reference decode of a header that the design refused
+  function void explain_header(ks_tb_expected entry);
+    ks_tb_packet packet = entry.packet;
+    ks_tb_static_cfg cfg = packet.cfg;
+    ks_tb_reception reference = receive(entry, 1'b1);
+    int wrong = 0;
+    int used = 0;
+    real weakest = 1.0e30;
+    real strongest = 0.0;
+
+    // Raw BPSK decisions of the subcarriers the decoder reads
+    foreach (cfg.data_pos[d]) begin
+      int k = cfg.data_pos[d];
+      if (cfg.n >= 256 && k >= cfg.n / 2) continue;
+      used++;
+      if ((reference.equalized[0][k].re > 0.0) != (packet.header_coded[d % HDR_CODED] == 1)) wrong++;
+      if (reference.csi[k] < weakest) weakest = reference.csi[k];
+      if (reference.csi[k] > strongest) strongest = reference.csi[k];
+    end
+    $display("  %s: the reference decodes nsym %0d flags %0d, CRC %s, EVM %0.3g, %0d of %0d raw header decisions wrong, CSI %0.3g to %0.3g, from the design's timing and CFO",
+             packet.describe(), reference.nsym, reference.flags, reference.crc_ok ? "ok" : "bad",
+             reference.evm(), wrong, used, weakest, strongest);
   endfunction
 
   // Reference reception with the design's timing and CFO, or the true ones
@@ -483,8 +509,9 @@ class ks_tb_scoreboard;
     // Measurements
     if (!timing_ok(packet, timing_error)) begin
       fail($sformatf(
-          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window",
-          name, record.timing, timing_error, packet.lost_energy(timing_error)));
+          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window (b %0d, taps %s dB)",
+          name, record.timing, timing_error, packet.lost_energy(timing_error), packet.cfg.backoff,
+          packet.tap_profile()));
     end
     cfo_limit = CFO_TOLERANCE / packet.cfg.n
               + 4.0 * $sqrt(2.0 * PI * packet.pkt.pn_bandwidth / SAMPLE_RATE * 512.0)
@@ -681,6 +708,16 @@ class ks_tb_scoreboard;
         fail($sformatf("%s: SINR from LLRs %0.2f dB, reference %0.2f dB", name, dut_db, ref_db));
       end
     end
+  endfunction
+
+  // The record's fallback flag against the reference's estimate checks, unless
+  // a checked value lies in the band where either outcome is allowed
+  function void check_fallback(ks_tb_expected entry, ks_tb_reception reference);
+    status_t record = entry.item.record;
+    if (reference.fallback_margin || record.est_fallback == reference.fallback) return;
+    fail($sformatf("%s: record est_fallback %0d, reference %0d (smallest pivot %0.3g of the largest diagonal entry, largest component part %0.3g)",
+                   entry.packet.describe(), record.est_fallback, reference.fallback,
+                   reference.pivot_ratio, reference.component_peak));
   endfunction
 
   // Pilot EVM and SNR of the record against the reference pilots. A pilot in

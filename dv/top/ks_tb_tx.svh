@@ -203,6 +203,18 @@ class ks_tb_packet;
     return lost / total;
   endfunction
 
+  // Tap powers in dB against the strongest tap, for failure messages
+  function string tap_profile();
+    real strongest = 0.0;
+    string text = "";
+    foreach (taps[t]) if (cabs2(taps[t]) > strongest) strongest = cabs2(taps[t]);
+    foreach (taps[t]) begin
+      text = {text, $sformatf("%s%0.1f", t == 0 ? "" : " ",
+                              10.0 * $log10(cabs2(taps[t]) / strongest + 1.0e-30))};
+    end
+    return text;
+  endfunction
+
   function int beats_per_symbol();
     return (cfg.data_count() * pkt.bits() + LLRS_PER_BEAT - 1) / LLRS_PER_BEAT;
   endfunction
