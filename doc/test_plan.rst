@@ -82,7 +82,10 @@ unit-energy constellation, so its amplitude is the noise RMS times
 complex Gaussian and normalized to unit total power, or one tap of unit
 magnitude and random phase (flat). An echo channel has a direct path and a
 single echo on its last tap, ``echo_db`` below the direct path, with random
-phases and unit total power. A channel can span fewer taps than the
+phases and unit total power. The echo's phase can instead be set so that the
+deepest null falls on a chosen subcarrier. A peak channel has equal taps
+that add in phase on a chosen subcarrier, whose CSI weight is then the tap
+count. A channel can span fewer taps than the
 packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
 Section 5 can take a sidelobe up to 15 lags before the first path, so the
 tests that are not about the window edge keep the channel 15 taps shorter
@@ -204,6 +207,11 @@ its LLR stream have arrived. The checks are listed below.
      - Within 3 dB of minus the reference pilot EVM in dB, or at least
        37 dB when that EVM is below ``10^-4``. With a pilot below a CSI
        weight of 0.1, within 3 dB of minus the record's own EVM in dB.
+   * - ``est_fallback``
+     - Equal to the reference's flag, which applies the pivot and
+       component-bound checks of ``interface.rst`` Section 8.1 to its own
+       solve, unless a pivot ratio or a component lies within 1 % of its
+       limit. After a fallback the reference uses the unit centre component.
    * - Reserved bits
      - Zero.
    * - Sideband
@@ -378,6 +386,27 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``snr`` are compared with the reference, and a packet that is not
        compared fails. The difference of each packet and its mean per SNR
        are printed.
+   * - ``test-top-deep-fade``
+     - no-buffer
+     - At ``N`` = 64 (``C`` = 16, ``b`` = 2, 6 pilots) and ``N`` = 512
+       (``C`` = 64, ``b`` = 8, 16 pilots), six packets each on a direct
+       path and an echo 0.1 to 1 dB under it, whose null of 19 to 39 dB
+       falls alternately on a pilot and on a data subcarrier. 40 dB SNR,
+       every ``Q``, QPSK to 64-QAM, the echo ``EARLY_LAGS`` taps inside
+       the window above ``N`` = 64. Every packet ok.
+   * - ``test-top-strong-subcarrier``
+     - no-buffer
+     - ``N`` = 64, ``C`` = 16, ``b`` = 2, 6 pilots, ``Q`` = 0, one
+       full-pilot symbol, 40 dB SNR. Seven peak channels of 2 to 8 taps on
+       a data subcarrier. Every packet ok and no header error counted.
+   * - ``test-top-random-cfo``
+     - no-buffer
+     - ``test-top-random`` with every CFO drawn up to 5 MHz, the
+       acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-random-seedS``, ``test-top-random-wide-seedS``
+     - no-buffer
+     - The random tests again with seed ``S``, one row for each seed that
+       found a design fault.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
@@ -657,6 +686,46 @@ listed below.
        buffered short packets, back-off and accuracy
    * - ``modulation_q``
      - Cross of modulation and ``Q``
+
+8.1 Settings the random draw does not reach
+-------------------------------------------
+
+The two random tests draw their settings as in Section 5. The run-time
+settings of ``interface.rst`` Section 4.1 that they leave to directed tests,
+or that no test reaches, are listed below.
+
+.. list-table:: Settings outside the random draw
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Setting
+     - Where it is reached
+   * - ``Q`` of 2 and 4 at ``N`` = 64
+     - Only in the back-to-back, low-order, buffered-short, back-off and
+       deep-fade tests, with fixed channel shapes. ``test-top-random``
+       draws ``Q`` = 0 only.
+   * - ``b`` over ``C/4`` above ``N`` = 64
+     - Only ``b`` = 64 and 32 at ``C`` = 128 in the back-off and
+       back-to-back tests.
+   * - More than 24 data symbols above ``N`` = 64
+     - No test. The long packets (200 and 255 symbols) run at ``N`` = 64.
+   * - ``max_nsym`` below 255
+     - Only the header-error test, at ``N`` = 64.
+   * - Input gaps above ``N`` = 64
+     - Only the gating tests at ``N`` = 512. The random gaps are drawn in
+       one setting of ``test-top-random``.
+   * - Buffered build
+     - No random test runs in the make target. The directed buffered tests
+       use echo channels without phase noise.
+   * - CFO over 300 kHz
+     - ``test-top-random-cfo`` at ``N`` = 64 only. The same draw above
+       ``N`` = 64 fails on the timing of dispersive channels (known issues)
+       before the CFO can be judged.
+   * - Front-end loops with random packets
+     - Only the loop tests of Section 9, at fixed settings per test.
+
+``N`` = 64 with more than 15 pilots is not a gap, because at least 48
+subcarriers must be data.
 
 9. Front-end loops
 ==================

@@ -52,14 +52,31 @@ class ks_tb_channel;
   endfunction
 
   // Direct path and one echo at delay count - 1, so the channel spans exactly
-  // count taps, unit total power
-  function cplx_array_t draw_echo(int count, real echo_db);
+  // count taps, unit total power. With notch set, the echo's phase puts the
+  // deepest fade of the response on subcarrier notch of an n-point symbol.
+  function cplx_array_t draw_echo(int count, real echo_db, int notch = -1, int n = 64);
     cplx_t taps[] = new[count];
     real echo = count > 1 ? from_db20(echo_db) : 0.0;
     real scale = 1.0 / $sqrt(1.0 + echo * echo);
+    real direct_phase;
+    real echo_phase;
     foreach (taps[t]) taps[t] = cx(0.0);
-    taps[0] = cscale(cexpj(rng.range(-PI, PI)), scale);
-    if (count > 1) taps[count-1] = cscale(cexpj(rng.range(-PI, PI)), echo * scale);
+    direct_phase = rng.range(-PI, PI);
+    taps[0] = cscale(cexpj(direct_phase), scale);
+    if (count > 1) begin
+      echo_phase = rng.range(-PI, PI);
+      if (notch >= 0) echo_phase = direct_phase + PI + 2.0 * PI * notch * (count - 1) / n;
+      taps[count-1] = cscale(cexpj(echo_phase), echo * scale);
+    end
+    return taps;
+  endfunction
+
+  // Equal taps that add in phase on subcarrier peak of an n-point symbol, so
+  // that its power is count times the mean, unit total power
+  function cplx_array_t draw_peak(int count, int peak, int n);
+    cplx_t taps[] = new[count];
+    real phase = rng.range(-PI, PI);
+    foreach (taps[t]) taps[t] = cscale(cexpj(phase + 2.0 * PI * peak * t / n), 1.0 / $sqrt(count));
     return taps;
   endfunction
 
@@ -80,7 +97,8 @@ class ks_tb_channel;
   // multipath tail runs into the following gap.
   function void append_packet(ks_tb_packet packet);
     ks_tb_pkt_cfg pkt = packet.pkt;
-    cplx_t taps[] = pkt.echo ? draw_echo(pkt.channel_span(), pkt.echo_db) :
+    cplx_t taps[] = pkt.echo ? draw_echo(pkt.channel_span(), pkt.echo_db, pkt.notch, packet.cfg.n) :
+        pkt.peak >= 0 ? draw_peak(pkt.channel_span(), pkt.peak, packet.cfg.n) :
         draw_taps(pkt.channel_span(), pkt.decay, pkt.flat);
     real amplitude = noise_rms * from_db20(pkt.snr_db) * from_db20(pkt.level_db);
     real cfo = pkt.cfo_hz / SAMPLE_RATE;

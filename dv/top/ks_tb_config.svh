@@ -14,6 +14,7 @@ localparam int SAMPLE_PEAK      = 2047;
 localparam int EXPONENT_MAX     = 3;
 localparam int LLR_MAX          = 31;
 localparam int BUILD_LATENCY[2] = '{640, 784};
+localparam real CFO_RANGE      = 5.0e6;
 
 // Above N = 64 the timing rule of interface.rst Section 5 can pick a sidelobe
 // up to 15 lags before the first path, so channels are kept this far inside
@@ -243,6 +244,8 @@ class ks_tb_pkt_cfg;
   bit            echo;
   real           echo_db;
   int            span;
+  int            notch;
+  int            peak;
   real           level_db;
   int            gap;
   header_fault_e fault;
@@ -274,6 +277,8 @@ class ks_tb_pkt_cfg;
     this.echo         = 1'b0;
     this.echo_db      = -10.0;
     this.span         = 0;
+    this.notch        = -1;
+    this.peak         = -1;
     this.level_db     = 0.0;
     this.gap          = MIN_GAP;
     this.fault        = HEADER_GOOD;
@@ -304,7 +309,11 @@ class ks_tb_pkt_cfg;
   endfunction
 
   function string channel_name();
+    if (echo && notch >= 0) begin
+      return $sformatf("echo=%0.1f dB at %0d, null on %0d", echo_db, channel_span() - 1, notch);
+    end
     if (echo) return $sformatf("echo=%0.1f dB at %0d", echo_db, channel_span() - 1);
+    if (peak >= 0) return $sformatf("%0d equal taps, in phase on %0d", channel_span(), peak);
     if (flat) return "flat";
     return $sformatf("decay=%0.1f over %0d", decay, channel_span());
   endfunction

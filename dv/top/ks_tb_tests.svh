@@ -15,6 +15,8 @@ class ks_tb_tests;
       "smoke":         smoke();
       "random":        random_packets();
       "random_wide":   random_wide();
+      "random_cfo":    random_packets(CFO_RANGE);
+      "random_wide_cfo": random_wide(CFO_RANGE);
       "header_error":  header_error();
       "overflow":      overflow();
       "timeout":       timeout();
@@ -85,7 +87,7 @@ class ks_tb_tests;
   // ---------------------------------------------------------------------------
   // Random packets at N = 64, Q = 0
   // ---------------------------------------------------------------------------
-  task automatic random_packets();
+  task automatic random_packets(real cfo_max = 200.0e3);
     ks_tb_packet sent[$];
     for (int batch = 0; batch < 3; batch++) begin
       int prefix = env.rng.coin() ? 16 : 8;
@@ -115,7 +117,7 @@ class ks_tb_tests;
         if (!pkt.randomize() with {q == 0;}) $fatal(1, "packet settings did not randomize");
         pkt.snr_db       = env.rng.range(25.0, 45.0);
         pkt.pn_bandwidth = env.rng.coin() ? 0.0 : env.rng.range(1.0e3, 30.0e3);
-        pkt.cfo_hz       = env.rng.range(-200.0e3, 200.0e3);
+        pkt.cfo_hz       = env.rng.range(-cfo_max, cfo_max);
         pkt.flat         = env.rng.integer_in(0, 3) == 0;
         pkt.decay        = env.rng.range(0.5, 1.0) * pkt.chan_len;
         pkt.gap          = MIN_GAP + 4 * env.rng.integer_in(0, 512);
@@ -129,7 +131,7 @@ class ks_tb_tests;
       pkt.nsym       = 8;
       pkt.llr_scale  = 255;
       pkt.snr_db     = 15.0;
-      pkt.cfo_hz     = env.rng.range(-200.0e3, 200.0e3);
+      pkt.cfo_hz     = env.rng.range(-cfo_max, cfo_max);
       list.push_back(pkt);
       outcomes.push_back(EXPECT_OK);
       pkt = env.new_pkt();
@@ -160,7 +162,7 @@ class ks_tb_tests;
   // ---------------------------------------------------------------------------
   // Random packets at N = 128 to 512 with every Q
   // ---------------------------------------------------------------------------
-  task automatic random_wide();
+  task automatic random_wide(real cfo_max = 300.0e3);
     ks_tb_packet sent[$];
     for (int batch = 0; batch < 3; batch++) begin
       int n = 128 << batch;
@@ -180,7 +182,7 @@ class ks_tb_tests;
         if (!pkt.randomize()) $fatal(1, "packet settings did not randomize");
         pkt.snr_db       = env.rng.range(28.0, 45.0);
         pkt.pn_bandwidth = env.rng.coin() ? 0.0 : env.rng.range(1.0e3, 20.0e3);
-        pkt.cfo_hz       = env.rng.range(-300.0e3, 300.0e3);
+        pkt.cfo_hz       = env.rng.range(-cfo_max, cfo_max);
         pkt.flat         = env.rng.integer_in(0, 3) == 0;
         pkt.decay        = env.rng.range(0.2, 0.5) * pkt.chan_len;
         pkt.gap          = MIN_GAP + 4 * env.rng.integer_in(0, 512);

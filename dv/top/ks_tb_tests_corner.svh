@@ -43,6 +43,8 @@ class ks_tb_corner_tests extends ks_tb_tests;
       "false_trigger_low_snr": false_trigger_low_snr();
       "first_path":            first_path();
       "evm":                   evm_snr();
+      "deep_fade":             deep_fade();
+      "strong_subcarrier":     strong_subcarrier();
       default:                 known = 1'b0;
     endcase
   endtask
@@ -254,6 +256,79 @@ class ks_tb_corner_tests extends ks_tb_tests;
       total += list.size();
     end
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Deep fades on pilots and data subcarriers
+  // ---------------------------------------------------------------------------
+  // A direct path and an echo 0.1 to 1 dB under it put a null of 19 to 39 dB
+  // on a chosen subcarrier, alternately a pilot and a data subcarrier. Above
+  // N = 64 the echo stays EARLY_LAGS taps inside the window.
+  task automatic deep_fade();
+    int sizes[2] = '{64, 512};
+    int prefixes[2] = '{16, 64};
+    int backoffs[2] = '{2, 8};
+    int pilots[2] = '{6, 16};
+    int guards[2] = '{2, 16};
+    int total = 0;
+
+    foreach (sizes[c]) begin
+      ks_tb_pkt_cfg list[$];
+      expect_e outcomes[$];
+      ks_tb_packet sent[$];
+
+      env.configure(env.new_cfg(sizes[c], prefixes[c], backoffs[c], pilots[c], guards[c]));
+      for (int p = 0; p < 6; p++) begin
+        int delay = env.rng.integer_in(1, sizes[c] > 64 ? 8 : prefixes[c] - backoffs[c] - 1);
+        int length = sizes[c] > 64 ? delay + 1 + EARLY_LAGS : delay + 1;
+        ks_tb_pkt_cfg pkt = echo_packet(env.rng.integer_in(MOD_QPSK, MOD_QAM64), 2 * (p % 3),
+                                        length, 3, SCENARIO_NONE);
+        pkt.span    = delay + 1;
+        pkt.echo_db = -env.rng.range(0.1, 1.0);
+        pkt.snr_db  = 40.0;
+        pkt.notch   = p % 2 == 0 ?
+            env.cfg.pilot_pos[env.rng.integer_in(0, pilots[c] - 1)] :
+            env.cfg.data_pos[env.rng.integer_in(0, env.cfg.data_count() - 1)];
+        list.push_back(pkt);
+        outcomes.push_back(EXPECT_OK);
+      end
+      env.send(list, outcomes, 512, 4096, sent);
+      env.drain();
+      total += list.size();
+    end
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One subcarrier far above the mean channel power
+  // ---------------------------------------------------------------------------
+  // Two to eight equal taps add in phase on one data subcarrier, whose CSI
+  // weight is then the tap count, at N = 64 with Q = 0 and one full-pilot
+  // symbol.
+  task automatic strong_subcarrier();
+    ks_tb_pkt_cfg list[$];
+    expect_e outcomes[$];
+    ks_tb_packet sent[$];
+
+    env.configure(env.new_cfg(64, 16, 2, 6, 2));
+    for (int count = 2; count <= 8; count++) begin
+      ks_tb_pkt_cfg pkt = env.new_pkt();
+      pkt.modulation = env.rng.integer_in(MOD_QPSK, MOD_QAM64);
+      pkt.chan_len   = count;
+      pkt.flat       = 1'b0;
+      pkt.peak       = env.cfg.data_pos[env.rng.integer_in(0, env.cfg.data_count() - 1)];
+      pkt.nsym       = 3;
+      pkt.flags      = env.rng.integer_in(0, 3);
+      pkt.llr_scale  = env.rng.integer_in(16, 64);
+      pkt.snr_db     = 40.0;
+      pkt.cfo_hz     = env.rng.range(-100.0e3, 100.0e3);
+      list.push_back(pkt);
+      outcomes.push_back(EXPECT_OK);
+    end
+    env.send(list, outcomes, 512, 4096, sent);
+    env.drain();
+    env.expect_counter(COUNT_PACKETS, list.size(), list.size(), "CNT_PACKETS");
+    env.expect_counter(COUNT_HEADER_ERRORS, 0, 0, "CNT_HEADER_ERRORS");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -52,6 +52,21 @@ TOP_RUNS += \
   top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
   top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
 
+# Deep fades, a strong subcarrier and the full CFO range
+TOP_RUNS += \
+  top-deep-fade:top_nobuf:deep_fade:101 \
+  top-strong-subcarrier:top_nobuf:strong_subcarrier:101 \
+  top-random-cfo:top_nobuf:random_cfo:104
+
+# Random tests again with seeds that found design faults
+TOP_RUNS += \
+  top-random-seed101:top_nobuf:random:101 \
+  top-random-seed105:top_nobuf:random:105 \
+  top-random-seed113:top_nobuf:random:113 \
+  top-random-wide-seed106:top_nobuf:random_wide:106 \
+  top-random-wide-seed113:top_nobuf:random_wide:113 \
+  top-random-wide-seed120:top_nobuf:random_wide:120
+
 # Idle listening, and the gated design against test_mode high in one bench
 TOP_RUNS += \
   top-idle-listen:top_nobuf:idle_listen:70 \
