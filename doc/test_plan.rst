@@ -229,7 +229,9 @@ its LLR stream have arrived. The checks are listed below.
      - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
        ``hi`` is the range of the unrounded reference LLR when each axis of
        the equalized value moves by up to ``0.02 / sqrt(w_k)`` and the CSI
-       weight by 5 %.
+       weight by 5 %. In the buffered build the last symbol delivered
+       before an abort is not compared, because it may have been equalized
+       with or without the next symbol's CPE.
    * - Slicer
      - Where that range has one sign, the LLR never has the other.
    * - Hard decisions
@@ -403,6 +405,11 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - no-buffer
      - ``test-top-random`` with every CFO drawn up to 5 MHz, the
        acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-overflow-buf``, ``test-top-timeout-buf``
+     - buffered
+     - ``test-top-overflow`` and ``test-top-timeout`` on the buffered
+       build, with the LLRs of every symbol before the last one delivered
+       compared.
    * - ``test-top-random-seedS``, ``test-top-random-wide-seedS``
      - no-buffer
      - The random tests again with seed ``S``, one row for each seed that

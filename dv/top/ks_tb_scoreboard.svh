@@ -627,10 +627,14 @@ class ks_tb_scoreboard;
     int saturated = 0;
     int compared = 0;
 
-    // Trajectories of an aborted packet in the buffered build differ from the reference
-    if (buffered && entry.item.record.outcome != OUT_OK) return;
+    int checked = delivered;
 
-    for (int i = 1; i <= delivered; i++) begin
+    // In the buffered build the last symbol delivered before an abort may or
+    // may not have used the next symbol's CPE, so it is left out. Every
+    // earlier one had its next symbol in full.
+    if (buffered && entry.item.record.outcome != OUT_OK) checked = delivered - 1;
+
+    for (int i = 1; i <= checked; i++) begin
       for (int c = 0; c < per_symbol; c++) begin
         llr_beat_t beat = entry.beats[index + c / LLRS_PER_BEAT];
         int dut = llr_of(beat.data, c % LLRS_PER_BEAT);

@@ -58,6 +58,11 @@ TOP_RUNS += \
   top-strong-subcarrier:top_nobuf:strong_subcarrier:101 \
   top-random-cfo:top_nobuf:random_cfo:104
 
+# Aborts in the buffered build
+TOP_RUNS += \
+  top-overflow-buf:top_buf:overflow:26 \
+  top-timeout-buf:top_buf:timeout:27
+
 # Random tests again with seeds that found design faults
 TOP_RUNS += \
   top-random-seed101:top_nobuf:random:101 \
