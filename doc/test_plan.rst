@@ -398,9 +398,15 @@ simulator exits cleanly with the pass line. The tests are listed below.
        the window above ``N`` = 64. Every packet ok.
    * - ``test-top-strong-subcarrier``
      - no-buffer
-     - ``N`` = 64, ``C`` = 16, ``b`` = 2, 6 pilots, ``Q`` = 0, one
-       full-pilot symbol, 40 dB SNR. Seven peak channels of 2 to 8 taps on
-       a data subcarrier. Every packet ok and no header error counted.
+     - Peak channels on a data subcarrier below ``N/2``, 40 dB SNR,
+       ``b`` = 2: 2 to 8 taps at ``N`` = 64 (``C`` = 16, 6 pilots,
+       ``Q`` = 0, one full-pilot symbol) and 2 to 6 taps at ``N`` = 256
+       (``C`` = 32, 16 pilots, ``Q`` = 2, two full-pilot symbols). Every
+       packet ok and no header error counted.
+   * - ``test-top-equal-taps``
+     - no-buffer
+     - Peak channels of 6, 7 and 8 taps at ``N`` = 256 as above, twice,
+       with ``L`` = 15 taps longer than the channel. Every packet ok.
    * - ``test-top-random-cfo``
      - no-buffer
      - ``test-top-random`` with every CFO drawn up to 5 MHz, the

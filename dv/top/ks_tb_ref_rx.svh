@@ -256,10 +256,14 @@ class ks_tb_ref_rx;
       pivots[j] = pivot;
       for (int i = j + 1; i < size; i++) begin
         cplx_t sum = reduced[i][j];
-        for (int k = 0; k < j; k++) sum = csub(sum, cscale(cmul(factors[i][k], cconj(factors[j][k])), pivots[k]));
+        for (int k = 0; k < j; k++) begin
+          sum = csub(sum, cscale(cmul(factors[i][k], cconj(factors[j][k])), pivots[k]));
+        end
         factors[i][j] = pivot != 0.0 ? cscale(sum, 1.0 / pivot) : cx(0.0);
       end
-      if (largest > 0.0 && pivot / largest < result.pivot_ratio) result.pivot_ratio = pivot / largest;
+      if (largest > 0.0 && pivot / largest < result.pivot_ratio) begin
+        result.pivot_ratio = pivot / largest;
+      end
     end
     if (largest <= 0.0 || result.pivot_ratio < 1.0 / 16.0) pivot_low = 1'b1;
     if (largest > 0.0 && abs_real(result.pivot_ratio * 16.0 - 1.0) < 0.01) pivot_near = 1'b1;

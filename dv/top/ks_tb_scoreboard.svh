@@ -429,7 +429,9 @@ class ks_tb_scoreboard;
       int k = cfg.data_pos[d];
       if (cfg.n >= 256 && k >= cfg.n / 2) continue;
       used++;
-      if ((reference.equalized[0][k].re > 0.0) != (packet.header_coded[d % HDR_CODED] == 1)) wrong++;
+      if ((reference.equalized[0][k].re > 0.0) != (packet.header_coded[d % HDR_CODED] == 1)) begin
+        wrong++;
+      end
       if (reference.csi[k] < weakest) weakest = reference.csi[k];
       if (reference.csi[k] > strongest) strongest = reference.csi[k];
     end

@@ -45,6 +45,7 @@ class ks_tb_corner_tests extends ks_tb_tests;
       "evm":                   evm_snr();
       "deep_fade":             deep_fade();
       "strong_subcarrier":     strong_subcarrier();
+      "equal_taps":            equal_taps();
       default:                 known = 1'b0;
     endcase
   endtask
@@ -302,21 +303,51 @@ class ks_tb_corner_tests extends ks_tb_tests;
   // ---------------------------------------------------------------------------
   // One subcarrier far above the mean channel power
   // ---------------------------------------------------------------------------
-  // Two to eight equal taps add in phase on one data subcarrier, whose CSI
-  // weight is then the tap count, at N = 64 with Q = 0 and one full-pilot
-  // symbol.
+  // Equal taps add in phase on one data subcarrier below N/2, whose CSI weight
+  // is then the tap count: two to eight taps at N = 64 with Q = 0 and one
+  // full-pilot symbol, and two to six at N = 256 with Q = 2 and two.
   task automatic strong_subcarrier();
+    int sent_small;
+    int sent_large;
+    peak_channels(64, 16, 6, 2, 0, 2, 8, sent_small);
+    peak_channels(256, 32, 16, 8, 2, 2, 6, sent_large);
+    env.expect_counter(COUNT_PACKETS, sent_small + sent_large, sent_small + sent_large,
+                       "CNT_PACKETS");
+    env.expect_counter(COUNT_HEADER_ERRORS, 0, 0, "CNT_HEADER_ERRORS");
+  endtask
+
+  // Six to eight equal taps at N = 256, twice over, which spread the
+  // correlation evenly over a few lags well inside the prefix
+  task automatic equal_taps();
+    int sent_first;
+    int sent_second;
+    peak_channels(256, 32, 16, 8, 2, 6, 8, sent_first);
+    peak_channels(256, 32, 16, 8, 2, 6, 8, sent_second);
+    env.expect_counter(COUNT_PACKETS, sent_first + sent_second, sent_first + sent_second,
+                       "CNT_PACKETS");
+  endtask
+
+  // One 40 dB packet for each tap count from first to last
+  task automatic peak_channels(int n, int prefix, int pilots, int guard, int q, int first,
+                               int last, output int sent_count);
     ks_tb_pkt_cfg list[$];
     expect_e outcomes[$];
     ks_tb_packet sent[$];
+    int lower[$];
 
-    env.configure(env.new_cfg(64, 16, 2, 6, 2));
-    for (int count = 2; count <= 8; count++) begin
+    env.configure(env.new_cfg(n, prefix, 2, pilots, guard));
+    foreach (env.cfg.data_pos[d]) begin
+      if (env.cfg.data_pos[d] < n / 2) lower.push_back(env.cfg.data_pos[d]);
+    end
+    for (int count = first; count <= last; count++) begin
       ks_tb_pkt_cfg pkt = env.new_pkt();
       pkt.modulation = env.rng.integer_in(MOD_QPSK, MOD_QAM64);
-      pkt.chan_len   = count;
+      pkt.q          = q;
+      pkt.two_fp     = q > 0;
+      pkt.chan_len   = n > 64 ? count + EARLY_LAGS : count;
+      pkt.span       = count;
       pkt.flat       = 1'b0;
-      pkt.peak       = env.cfg.data_pos[env.rng.integer_in(0, env.cfg.data_count() - 1)];
+      pkt.peak       = lower[env.rng.integer_in(0, lower.size() - 1)];
       pkt.nsym       = 3;
       pkt.flags      = env.rng.integer_in(0, 3);
       pkt.llr_scale  = env.rng.integer_in(16, 64);
@@ -327,8 +358,7 @@ class ks_tb_corner_tests extends ks_tb_tests;
     end
     env.send(list, outcomes, 512, 4096, sent);
     env.drain();
-    env.expect_counter(COUNT_PACKETS, list.size(), list.size(), "CNT_PACKETS");
-    env.expect_counter(COUNT_HEADER_ERRORS, 0, 0, "CNT_HEADER_ERRORS");
+    sent_count = list.size();
   endtask
 
   // ---------------------------------------------------------------------------

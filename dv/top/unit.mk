@@ -52,10 +52,11 @@ TOP_RUNS += \
   top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
   top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
 
-# Deep fades, a strong subcarrier and the full CFO range
+# Deep fades, strong subcarriers, equal taps and the full CFO range
 TOP_RUNS += \
   top-deep-fade:top_nobuf:deep_fade:101 \
   top-strong-subcarrier:top_nobuf:strong_subcarrier:101 \
+  top-equal-taps:top_nobuf:equal_taps:101 \
   top-random-cfo:top_nobuf:random_cfo:104
 
 # Aborts in the buffered build
