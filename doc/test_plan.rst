@@ -411,6 +411,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - no-buffer
      - ``test-top-random`` with every CFO drawn up to 5 MHz, the
        acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-random-buf``, ``test-top-random-wide-buf``
+     - buffered
+     - ``test-top-random`` and ``test-top-random-wide`` on the buffered
+       build, with seeds 104 and 105.
    * - ``test-top-overflow-buf``, ``test-top-timeout-buf``
      - buffered
      - ``test-top-overflow`` and ``test-top-timeout`` on the buffered
@@ -728,8 +732,9 @@ or that no test reaches, are listed below.
      - Only the gating tests at ``N`` = 512. The random gaps are drawn in
        one setting of ``test-top-random``.
    * - Buffered build
-     - No random test runs in the make target. The directed buffered tests
-       use echo channels without phase noise.
+     - One seed of each random test, and the overflow and timeout tests.
+       Both random tests fail on the same packets in both builds for the
+       seeds that were tried (101 to 109).
    * - CFO over 300 kHz
      - ``test-top-random-cfo`` at ``N`` = 64 only. The same draw above
        ``N`` = 64 fails on the timing of dispersive channels (known issues)

@@ -59,8 +59,10 @@ TOP_RUNS += \
   top-equal-taps:top_nobuf:equal_taps:101 \
   top-random-cfo:top_nobuf:random_cfo:104
 
-# Aborts in the buffered build
+# Random packets and aborts in the buffered build
 TOP_RUNS += \
+  top-random-buf:top_buf:random:104 \
+  top-random-wide-buf:top_buf:random_wide:105 \
   top-overflow-buf:top_buf:overflow:26 \
   top-timeout-buf:top_buf:timeout:27
 
