@@ -722,8 +722,8 @@ or that no test reaches, are listed below.
        deep-fade tests, with fixed channel shapes. ``test-top-random``
        draws ``Q`` = 0 only.
    * - ``b`` over ``C/4`` above ``N`` = 64
-     - Only ``b`` = 64 and 32 at ``C`` = 128 in the back-off and
-       back-to-back tests.
+     - Only ``b`` = 64 at ``C`` = 128 in the back-off and back-to-back
+       tests, and ``b`` = 32 at ``C`` = 64 in the latency sweep.
    * - More than 24 data symbols above ``N`` = 64
      - No test. The long packets (200 and 255 symbols) run at ``N`` = 64.
    * - ``max_nsym`` below 255
