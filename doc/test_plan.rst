@@ -411,6 +411,13 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - no-buffer
      - ``test-top-random`` with every CFO drawn up to 5 MHz, the
        acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-long-wide``, ``test-top-long-wide-buf``
+     - both
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, echo channels at
+       45 dB. A 255-symbol 16-QAM packet (``Q`` = 2) and a 120-symbol
+       64-QAM packet (``Q`` = 4, 10 kHz) at the minimum gap, LLR ready
+       with a probability of 0.85 and status ready of 0.5. Both ok, no
+       overflow.
    * - ``test-top-random-buf``, ``test-top-random-wide-buf``
      - buffered
      - ``test-top-random`` and ``test-top-random-wide`` on the buffered
@@ -725,7 +732,7 @@ or that no test reaches, are listed below.
      - Only ``b`` = 64 at ``C`` = 128 in the back-off and back-to-back
        tests, and ``b`` = 32 at ``C`` = 64 in the latency sweep.
    * - More than 24 data symbols above ``N`` = 64
-     - No test. The long packets (200 and 255 symbols) run at ``N`` = 64.
+     - Only ``test-top-long-wide`` and its buffered row, at ``N`` = 512.
    * - ``max_nsym`` below 255
      - Only the header-error test, at ``N`` = 64.
    * - Input gaps above ``N`` = 64

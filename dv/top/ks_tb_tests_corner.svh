@@ -46,6 +46,7 @@ class ks_tb_corner_tests extends ks_tb_tests;
       "deep_fade":             deep_fade();
       "strong_subcarrier":     strong_subcarrier();
       "equal_taps":            equal_taps();
+      "long_wide":             long_wide();
       default:                 known = 1'b0;
     endcase
   endtask
@@ -359,6 +360,31 @@ class ks_tb_corner_tests extends ks_tb_tests;
     env.send(list, outcomes, 512, 4096, sent);
     env.drain();
     sent_count = list.size();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Long packets at N = 512 under random backpressure
+  // ---------------------------------------------------------------------------
+  // 255 data symbols of 16-QAM and 120 of 64-QAM, which need an LLR ready
+  // rate of 0.42 and 0.63, against a ready probability of 0.85
+  task automatic long_wide();
+    ks_tb_pkt_cfg list[$];
+    ks_tb_packet sent[$];
+    ks_tb_pkt_cfg pkt;
+
+    env.configure(env.new_cfg(512, 64, 8, 16, 16));
+    env.llr_sink.control.ready_probability    = 0.85;
+    env.status_sink.control.ready_probability = 0.5;
+    pkt = echo_packet(MOD_QAM16, 2, 48, 255, SCENARIO_NONE);
+    list.push_back(pkt);
+    pkt = echo_packet(MOD_QAM64, 4, 56, 120, SCENARIO_NONE);
+    pkt.pn_bandwidth = 10.0e3;
+    list.push_back(pkt);
+    env.watchdog.limit = env.vif.cycle + 400000;
+    env.send(list, '{EXPECT_OK, EXPECT_OK}, 512, 4096, sent);
+    env.drain(100000);
+    env.expect_counter(COUNT_PACKETS, 2, 2, "CNT_PACKETS");
+    env.expect_counter(COUNT_OVERFLOWS, 0, 0, "CNT_OVERFLOWS");
   endtask
 
   // ---------------------------------------------------------------------------
