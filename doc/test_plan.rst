@@ -180,7 +180,10 @@ its LLR stream have arrived. The checks are listed below.
    * - ``tag``
      - Consecutive from 0 after each reset.
    * - ``outcome``
-     - Exact, from the test's expectation.
+     - Exact, from the test's expectation. A packet expected ok whose
+       reference full-pilot window or channel lies under the energy floors
+       of ``interface.rst`` Section 8.1 is owed an estimate-failed record,
+       and either outcome is taken within the channel floor's 1 % band.
    * - ``flags``, ``nsym``
      - Equal to the transmitted header when it passed, zero otherwise.
    * - ``delivered``
@@ -411,6 +414,9 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - no-buffer
      - ``test-top-random`` with every CFO drawn up to 5 MHz, the
        acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-random-q``
+     - no-buffer
+     - ``test-top-random`` with ``Q`` drawn from 0, 2 and 4.
    * - ``test-top-long-wide``, ``test-top-long-wide-buf``
      - both
      - ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, echo channels at
@@ -725,9 +731,8 @@ or that no test reaches, are listed below.
    * - Setting
      - Where it is reached
    * - ``Q`` of 2 and 4 at ``N`` = 64
-     - Only in the back-to-back, low-order, buffered-short, back-off and
-       deep-fade tests, with fixed channel shapes. ``test-top-random``
-       draws ``Q`` = 0 only.
+     - ``test-top-random-q``, one seed. ``test-top-random`` draws
+       ``Q`` = 0 only, and the directed tests use fixed channel shapes.
    * - ``b`` over ``C/4`` above ``N`` = 64
      - Only ``b`` = 64 at ``C`` = 128 in the back-off and back-to-back
        tests, and ``b`` = 32 at ``C`` = 64 in the latency sweep.

@@ -21,6 +21,10 @@ class ks_tb_reception;
   bit              fallback_margin;
   real             pivot_ratio;
   real             component_peak;
+  real             symbol_energy;
+  real             channel_energy;
+  bit              failed;
+  bit              failed_margin;
   cplx_t           taps[];
   cplx_t           response[];
   real             csi[];
@@ -281,6 +285,24 @@ class ks_tb_ref_rx;
     result.fallback_margin = pivot_near || bound_near;
   endfunction
 
+  // Symbol-energy and channel-energy checks. The symbol energy is compared
+  // exactly, the channel energy with its 1 % band.
+  function void check_energy(cplx_t samples[], int fp_body, int s, ks_tb_reception result);
+    int start = fp_body - cfg.backoff + s * cfg.period();
+    int occupied = 0;
+    result.symbol_energy  = 0.0;
+    result.channel_energy = 0.0;
+    for (int i = 0; i < cfg.n; i++) result.symbol_energy += cabs2(samples[start + i]) / cfg.n;
+    foreach (cfg.sc_kind[k]) begin
+      if (cfg.sc_kind[k] == SC_NULL) continue;
+      result.channel_energy += cabs2(result.response[k]);
+      occupied++;
+    end
+    result.channel_energy /= occupied;
+    result.failed        = result.symbol_energy < 16.0 || result.channel_energy < 16.0;
+    result.failed_margin = abs_real(result.channel_energy / 16.0 - 1.0) < 0.01;
+  endfunction
+
   // Dirichlet kernel as a product of cosines
   function real dirichlet(real w);
     real value = 1.0;
@@ -360,6 +382,7 @@ class ks_tb_ref_rx;
     freq = new[fp + 1 + available];
     for (int s = 0; s < fp + 1; s++) freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
     joint_estimate(freq[fp - 1], pkt, result);
+    check_energy(samples, fp_body, fp - 1, result);
 
     data_symbols = available;
     for (int s = fp + 1; s < fp + 1 + available; s++) begin

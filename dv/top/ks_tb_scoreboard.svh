@@ -23,7 +23,8 @@ typedef enum int {
   EXPECT_HEADER_ERROR,
   EXPECT_OVERFLOW,
   EXPECT_TIMEOUT,
-  EXPECT_NONE
+  EXPECT_NONE,
+  EXPECT_EST_FAILED
 } expect_e;
 
 function automatic string expect_name(expect_e value);
@@ -32,6 +33,7 @@ function automatic string expect_name(expect_e value);
     EXPECT_HEADER_ERROR: return "header error";
     EXPECT_OVERFLOW:     return "overflow";
     EXPECT_TIMEOUT:      return "timeout";
+    EXPECT_EST_FAILED:   return "estimate failed";
     default:             return "no record";
   endcase
 endfunction
@@ -354,6 +356,18 @@ class ks_tb_scoreboard;
     if (!entry.have_record || !entry.stream_done || entry.finished) return;
     entry.finished = 1'b1;
 
+    // A packet whose full-pilot symbol or channel is under the energy floors
+    // is owed an estimate-failed record
+    if (entry.outcome == EXPECT_OK) begin
+      reference = receive(entry, 1'b1);
+      if (reference.failed && !reference.failed_margin
+          || reference.failed_margin && record.outcome == OUT_EST_FAILED) begin
+        entry.outcome = EXPECT_EST_FAILED;
+        $display("  %s: estimate owed a failure, symbol energy %0.3g LSB^2, channel energy %0.3g",
+                 packet.describe(), reference.symbol_energy, reference.channel_energy);
+      end
+    end
+
     check_record(entry);
     delivered = check_sideband(entry);
     if (record.delivered != delivered) begin
@@ -366,7 +380,7 @@ class ks_tb_scoreboard;
     end
 
     if (header_passed(record) && record.outcome != OUT_DROPPED) begin
-      reference = receive(entry, 1'b1);
+      if (reference == null) reference = receive(entry, 1'b1);
       $display("  %s: tag %0d outcome %0d delivered %0d, timing %0d, CFO %0.3g of spacing, gain %0d, SNR %0.2f dB, EVM %0.3g (reference %0.3g)",
                packet.describe(), record.tag, record.outcome, record.delivered,
                int'(record.timing) + source.reset_base - packet.air_fp_body,
@@ -488,6 +502,7 @@ class ks_tb_scoreboard;
       EXPECT_HEADER_ERROR: outcome_expected = OUT_HEADER_ERROR;
       EXPECT_OVERFLOW:     outcome_expected = OUT_OVERFLOW;
       EXPECT_TIMEOUT:      outcome_expected = OUT_TIMEOUT;
+      EXPECT_EST_FAILED:   outcome_expected = OUT_EST_FAILED;
       default:             outcome_expected = -1;
     endcase
     if (record.outcome != outcome_expected) begin

@@ -16,6 +16,7 @@ class ks_tb_tests;
       "random":        random_packets();
       "random_wide":   random_wide();
       "random_cfo":    random_packets(CFO_RANGE);
+      "random_q":      random_packets(200.0e3, 1'b1);
       "random_wide_cfo": random_wide(CFO_RANGE);
       "header_error":  header_error();
       "overflow":      overflow();
@@ -85,9 +86,9 @@ class ks_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Random packets at N = 64, Q = 0
+  // Random packets at N = 64, with Q = 0 unless any Q is asked for
   // ---------------------------------------------------------------------------
-  task automatic random_packets(real cfo_max = 200.0e3);
+  task automatic random_packets(real cfo_max = 200.0e3, bit any_q = 1'b0);
     ks_tb_packet sent[$];
     for (int batch = 0; batch < 3; batch++) begin
       int prefix = env.rng.coin() ? 16 : 8;
@@ -114,7 +115,11 @@ class ks_tb_tests;
       for (int p = 0; p < 6; p++) begin
         pkt = env.new_pkt();
         pkt.nsym_limit = 8;
-        if (!pkt.randomize() with {q == 0;}) $fatal(1, "packet settings did not randomize");
+        if (any_q) begin
+          if (!pkt.randomize()) $fatal(1, "packet settings did not randomize");
+        end else if (!pkt.randomize() with {q == 0;}) begin
+          $fatal(1, "packet settings did not randomize");
+        end
         pkt.snr_db       = env.rng.range(25.0, 45.0);
         pkt.pn_bandwidth = env.rng.coin() ? 0.0 : env.rng.range(1.0e3, 30.0e3);
         pkt.cfo_hz       = env.rng.range(-cfo_max, cfo_max);

@@ -52,13 +52,14 @@ TOP_RUNS += \
   top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
   top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
 
-# Deep fades, strong subcarriers, equal taps, the full CFO range and long
-# packets at N = 512
+# Deep fades, strong subcarriers, equal taps, the full CFO range, every Q
+# at N = 64 and long packets at N = 512
 TOP_RUNS += \
   top-deep-fade:top_nobuf:deep_fade:101 \
   top-strong-subcarrier:top_nobuf:strong_subcarrier:101 \
   top-equal-taps:top_nobuf:equal_taps:101 \
   top-random-cfo:top_nobuf:random_cfo:104 \
+  top-random-q:top_nobuf:random_q:101 \
   top-long-wide:top_nobuf:long_wide:101 \
   top-long-wide-buf:top_buf:long_wide:101
 
