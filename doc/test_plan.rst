@@ -745,8 +745,8 @@ or that no test reaches, are listed below.
        one setting of ``test-top-random``.
    * - Buffered build
      - One seed of each random test, and the overflow and timeout tests.
-       Both random tests fail on the same packets in both builds for the
-       seeds that were tried (101 to 109).
+       With seeds 101 to 115 both random tests failed on the same packets
+       in both builds.
    * - CFO over 300 kHz
      - ``test-top-random-cfo`` at ``N`` = 64 only. The same draw above
        ``N`` = 64 fails on the timing of dispersive channels (known issues)
