@@ -433,10 +433,11 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - ``test-top-overflow`` and ``test-top-timeout`` on the buffered
        build, with the LLRs of every symbol before the last one delivered
        compared.
-   * - ``test-top-random-seedS``, ``test-top-random-wide-seedS``
+   * - ``test-top-random-seedS``, ``test-top-random-wide-seedS``,
+       ``test-top-back-to-back-64-seedS``
      - no-buffer
-     - The random tests again with seed ``S``, one row for each seed that
-       found a design fault.
+     - The tests again with seed ``S``, one row for each seed that found a
+       design fault.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum

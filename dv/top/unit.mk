@@ -70,14 +70,15 @@ TOP_RUNS += \
   top-overflow-buf:top_buf:overflow:26 \
   top-timeout-buf:top_buf:timeout:27
 
-# Random tests again with seeds that found design faults
+# Random and throughput tests again with seeds that found design faults
 TOP_RUNS += \
   top-random-seed101:top_nobuf:random:101 \
   top-random-seed105:top_nobuf:random:105 \
   top-random-seed113:top_nobuf:random:113 \
   top-random-wide-seed106:top_nobuf:random_wide:106 \
   top-random-wide-seed113:top_nobuf:random_wide:113 \
-  top-random-wide-seed120:top_nobuf:random_wide:120
+  top-random-wide-seed120:top_nobuf:random_wide:120 \
+  top-back-to-back-64-seed116:top_nobuf:back_to_back_64:116
 
 # Idle listening, and the gated design against test_mode high in one bench
 TOP_RUNS += \
