@@ -322,6 +322,9 @@ covers every access of the unit, which are listed below.
    * - Channel write-back
      - 16
      - Bins ``D`` apart, ``D = N / W``
+   * - Coefficient reads
+     - 4
+     - The aligned group of four bins that holds the pilot
    * - Reciprocal reads
      - 4
      - Consecutive bins
@@ -475,23 +478,56 @@ reduction. At ``Q = 4`` the upper lane removes unknowns 0 and 1 while the
 lower lane, loaded in reverse order, removes 3 and 2. Each lane then
 solves its 2 x 2 block in closed form with one reciprocal of the
 determinant. At ``Q = 2`` the upper lane does the closed form alone. It
-takes 38 cycles at ``Q = 4`` and 21 at ``Q = 2`` from ``start`` to
-``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports. The
+takes 41 cycles at ``Q = 4`` and 22 at ``Q = 2`` from ``start`` to
+``done`` with ``CMUL_LATENCY`` at 3, as the unit testbench reports.
+
+Each operand port of a lane selects only among the registers that some op
+of the lane's programs names in that field, and the write-back decodes only
+the registers that some op writes. The sets come from a constant function
+over every step of the programs. The lower lane runs the same programs
+without the three ops that scale the pivot limit, because only the upper
+lane's pivots are checked (Section 5.9).
+
+The matrix is formed in steps. The first cycle after ``start`` forms the
+diagonal entries, the next takes the normalizing shift from them and the
+largest of them for the pivot limit, and then two entries a cycle are
+formed from the inputs, narrowed and written to both lanes (3 cycles at
+``Q = 2``, 7 at ``Q = 4``). The entries that the first ops of the lanes
+read come first. Every register of a lane is marked not ready at
+``start``, and each write of an entry or of an op result marks its own
+register ready, so the lanes issue from the first load cycle on and an op
+never reads an entry before it is written. The
 schedule of Section 6 allows 50 and 24.
 
 5.7 Writer interface
 --------------------
 
-``ks_joint_est_writer`` keeps its ports. With ``ENGINE_LANES`` at 16 its
-coefficient input takes up to 16 coefficients per cycle. Its read port
-stays in the form of the 8-bank layout (``bank_of`` of the bin and bits 8
-to 3 of the bin) on lanes 0 to 3, and the top recovers the bin from the
-two fields and maps it to the 16 banks. The read data arrive one cycle
-after the read, as before, and the writer registers them before its
-squares (Section 5.2).
+``ks_joint_est_writer`` takes from the combining only which pilots have
+been written (``coef_en`` and ``coef_pilot``, up to 16 a cycle), and the
+pilot table. Its read port stays in the form of the 8-bank layout
+(``bank_of`` of the bin and bits 8 to 3 of the bin) on lanes 0 to 3, and
+the top recovers the bin from the two fields and maps it to the 16 banks.
+The read data arrive one cycle after the read, and the writer registers
+them before any arithmetic (Section 5.2).
 
-The coefficients enter the writer's store at up to 16 a cycle and leave at
-one a cycle, lowest pilot index first among those ready.
+A pilot is ready once the channel write-back has stored its bin, and every
+pilot is ready once the channel pass has ended. One ready pilot a cycle,
+the lowest index first, is read back from the bin workspace. The read
+addresses the aligned group of four bins that holds the pilot, as a stream
+beat does, because the banks take their route from lanes 0 to 2 and every
+access enables them. The pilot's lane is then registered, turned by the
+pilot value (``conj(H')`` times 1, -j, +j or -1) and rounded by ``H_FRAC``
+bits with saturation into the coefficient. A pilot that the occupied table
+does not name was never written by the combining and is sent as zero.
+
+The bin workspace read port belongs to the writer from the channel pass
+on. The combining still writes other classes then, and a read of a word
+that is written on the same edge returns an undefined value, so a read
+waits for a cycle in which no bin of its group is written. The top finds
+that cycle from the combining's write lanes. The read of a pilot's own bin
+comes at least three cycles after its write, because the combining marks
+the pilot two cycles after the write. The reciprocal stream starts only
+after the last coefficient has left the writer.
 
 5.8 Complex multiplier
 ----------------------
@@ -518,8 +554,7 @@ with ``d`` the pivot and ``s`` its shift, and an extra op of the same form
 the determinant with a limit that carries the closed form's shift. The
 extra ops fill cycles in which the lane waits for a reduced entry, and the
 solve takes one cycle more at ``Q = 4``. At ``Q = 2`` the pivots are ``a00``
-and the determinant. The lower lane runs the same ops, and its limits are
-not used.
+and the determinant. The lower lane skips these ops.
 
 A component is at its bound when its rounding to Q2.16 saturates. The
 fallback output is formed from the lane registers and the rounded
@@ -638,7 +673,7 @@ than now, so they are one or two cycles high.
      - 29
      - 71
      - 311
-     - 286
+     - 295
      - 352
    * - 512, 4, 64, 32 in one class
      - 82
@@ -647,7 +682,7 @@ than now, so they are one or two cycles high.
      - 29
      - 71
      - 311
-     - 284
+     - 293
      - 352
    * - 512, 2, 64, 16
      - 46
@@ -656,7 +691,7 @@ than now, so they are one or two cycles high.
      - 21
      - 71
      - 205
-     - 188
+     - 191
      - 320
    * - 512, 4, 128, 32
      - 106
@@ -665,7 +700,7 @@ than now, so they are one or two cycles high.
      - 49
      - 83
      - 427
-     - 400
+     - 408
      - 750
    * - 64, 4, 16, 8
      - 42
@@ -674,7 +709,7 @@ than now, so they are one or two cycles high.
      - 14
      - 39
      - 179
-     - 156
+     - 162
      - 200
    * - 64, 4, 16, 16 in one class
      - 42
@@ -683,7 +718,7 @@ than now, so they are one or two cycles high.
      - 14
      - 51
      - 191
-     - 164
+     - 170
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
@@ -923,6 +958,22 @@ step kept the limits of ``make test-joint_est`` and
      - 731,854
      - 60,901
      - 0.07
+   * - Estimate checks added (Section 5.9)
+     - 736,583
+     - 61,461
+     - 0.01
+   * - Solve entries formed two a cycle
+     - 722,965
+     - 59,950
+     - 0.04
+   * - Coefficients read back from the bin workspace
+     - 691,012
+     - 57,934
+     - 0.08
+   * - Solve operand ports by role
+     - 690,703
+     - 57,610
+     - 0.06
 
 Every product is now formed whole in one cycle at its operands' widths. At
 the slow corner a 25 by 25-bit product meets the clock in one stage, so
@@ -930,7 +981,7 @@ the parts and the stage that joined them only cost cells. The multiplier's
 shorter latency takes 8 to 9 cycles off the last pilot coefficient and 3
 off the solve at ``Q`` = 4. The counts of Sections 5.6 and 6 were measured
 before this pass. For the rows of the table of cycles to the last
-coefficient, ``make test-joint_est`` now measures 286, 284, 188, 400, 156
+coefficient, ``make test-joint_est`` then measured 286, 284, 188, 400, 156
 and 164 cycles, and the solve takes 37 cycles at ``Q`` = 4 and 21 at ``Q``
 = 2. The power profile's lag products take the power rounded by 6 bits.
 Rounding by 8 bits also passed, but it raised the worst component error
@@ -1003,6 +1054,79 @@ Section 6 needs the 31 multipliers of the engine and the combining, about
 transform's delay lines and tables, the sums, the power profile, the
 writer and the solve. The unit is over the 250,000-cell limit of
 ``make pnr-joint_est`` and is not laid out.
+
+7.4 Solve and writer
+--------------------
+
+The last three rows of the sizing table come from a pass on the solve and
+the writer. Each module was first synthesized alone with the same script,
+which put the solve at 85,918 cells, of which about 31,900 formed the
+matrix entries and about 28,200 were its second lane, and the writer at
+78,495, of which about 21,600 were the coefficient store with its 16
+write lanes. The pass made the following changes.
+
+* The solve forms its matrix entries two a cycle in the load cycles
+  instead of all 14 at once (Section 5.6).
+* The writer reads each pilot's channel back from the bin workspace and
+  forms its coefficient, so the store is gone, and the combining's 16
+  coefficient rotations are unread and removed by synthesis (Section 5.7).
+* Each operand port of the solve selects only among the registers that its
+  field names, and the lower lane skips the limit ops. This step saved
+  little, because synthesis had already pruned most of the unused inputs.
+
+The pass takes 45,880 cells and 3,851 registers off the unit. It costs
+cycles as follows, as measured by ``make test-joint_est`` and
+``make test-joint_est_solve``. The solve takes 41 cycles at ``Q = 4`` (38
+before, limit 50) and 22 at ``Q = 2`` (21 before, limit 24). The last
+coefficient comes 295, 293, 191, 408, 162 and 170 cycles after the last
+bin in the rows of Section 6 (287, 285, 188, 401, 157 and 165 before),
+because of the longer solve, the read of each coefficient and the cycles
+in which a read waits for the write-back. The worst first data symbol of
+``make test-top-latency-sweep-nobuf`` comes 588 cycles after its last
+input sample, against 582 before and the target of 640.
+
+The pass was synthesized again with every module kept
+(``make synth-joint_est SYNTH_KEEP=all``, 693,987 cells). The modules that
+it changed are given in the following table, with the multipliers and
+reciprocals counted in the module that holds them, beside the figures of
+the table of Section 7.3.
+
+.. list-table:: Cells of the changed modules
+   :header-rows: 1
+
+   * - Module
+     - Instances inside
+     - Before
+     - After
+   * - ``ks_joint_est_solve``
+     - 2 ``cmul``, 2 ``ks_recip``
+     - 83,622
+     - 69,286
+   * - ``ks_joint_est_writer``
+     - 5 ``ks_recip``
+     - 79,003
+     - 59,205
+   * - ``ks_joint_est_combine``
+     - 16 ``cmul``
+     - 193,275
+     - 184,627
+
+The combining lost its 16 coefficient rotations, which nothing reads any
+more. The power profile takes 69,070 cells against 68,669 before.
+
+The following candidates were measured or modelled and not taken.
+
+* One solve lane. A schedule model of the lane, which gives the measured
+  38 cycles for today's lane, gives 58 cycles at ``Q = 4`` with both
+  programs on one lane and 53 with a block back substitution, against the
+  limit of 50.
+* Fewer than four reciprocals a cycle. The stream must follow the last
+  coefficient, and the equalizer follows it on the first data symbol, so
+  two a cycle would add 128 cycles there at ``N = 512``.
+* A power profile of half the products in two passes. The powers of the
+  symbol would have to be kept for the second pass, and no workspace space
+  is free for them then, so three more SRAM macros would take about the
+  area of the 20,000 cells saved.
 
 8. Verification
 ===============
@@ -1110,4 +1234,6 @@ double-precision elimination whose pivots give the expected fallback, and
 1,130 of them fall back. Directed systems built as ``L D L^H`` with given
 pivots cover a zero, a negative and a 100-to-1 pivot in every position at
 ``Q`` = 2 and 4, a pivot at 0.9 and 1.1 times the limit in every position,
-healthy systems 6 and 12 dB weaker, and a component of 5 and of 3.5.
+healthy systems 6 and 12 dB weaker, a component of 5 and of 3.5, and a
+pivot of 0.05 in the reverse order of the unknowns, which the lower lane
+meets and the checks must not use.

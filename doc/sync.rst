@@ -349,22 +349,239 @@ cannot tell, because its energy history ends at most 44 lags after the
 peak while ``L`` reaches 128, and extending the history by up to 25 beats
 would move ``det_valid`` past the deadline of Section 9.
 
+6.2 Dispersive channels
+-----------------------
+
+On a channel spread over many taps the start often misses the window of the
+test plan. The thresholds of Sections 5 and 6 are multiples of ``P_q``, while
+the peak falls with the spread of the channel. On an exponential profile over
+10 to 20 taps the strongest tap holds 10 to 20 % of the energy, so the peak
+lies near 8 to 15 ``P_q``. A first path 2 to 5 dB under it stays under
+``8 P_q``, adds no excess and is missed, and the start comes late. A
+sidelobe that reaches ``8 P_q`` lies within 6 dB of such a peak and passes as
+a path, and the start comes early. The random top-level tests draw the
+channel over all ``L`` taps, so in general only a start from 0 to ``b``
+samples late keeps the energy outside the projection window under
+``10^-3``.
+
+The random top-level tests were run on the committed RTL with further seeds,
+by the simulator line of ``dv/top/unit.mk``: ``+test=random`` with seeds 101,
+105 and 113 (``N`` = 64) and ``+test=random_wide`` with seeds 104 to 125
+(``N`` = 128 to 512). The packets with a timing outside the window are listed
+below. Of the 21, 20 left with outcome ok.
+
+.. list-table:: Timing outside the window with the committed rule
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Group
+     - Packets
+     - Seed and packet (start error in samples)
+   * - ``N`` = 64, late
+     - 3
+     - 101/2 (+3), 101/11 (+3), 113/8 (+1)
+   * - ``N`` of 128 and up, late
+     - 10
+     - 104/5 (+7), 106/5 (+5), 108/1 (+2), 108/6 (+4), 108/8 (+15),
+       108/9 (+3), 108/11 (+19), 111/0 (+1), 118/11 (+11), 121/11 (+15)
+   * - ``N`` of 128 and up, early
+     - 8
+     - 109/6 (-3), 109/9 (-7), 112/9 (-7), 116/10 (-7), 118/7 (-11),
+       118/9 (-14), 120/6 (-9), 120/9 (-9)
+
+The starts 15 and 19 samples late come on slow profiles (decay 25 to 37 over
+64 to 103 taps). At 19 samples the first path lies more than 15 lags before
+the peak, out of reach of the candidates whatever the thresholds. Each lag of
+further look-back moves the latest ``det_valid`` one sample later against
+the start, and Section 9 leaves 5 of the framer's 192 samples.
+
+Five changes of the rule were tried on the tests of the unit and of the
+top level that exercise the timing (``make test-sync``,
+``test-sync_random_state``, ``test-sync_first_path``, ``test-sample_side``,
+``test-top-random``, ``test-top-random-wide``, ``test-top-first-path``,
+``test-top-false-trigger``, ``test-top-false-trigger-low-snr``,
+``test-top-backoff``, ``test-top-stronger-second``, ``test-top-noise``,
+``test-top-smoke``, ``test-top-back-to-back-512``,
+``test-top-back-to-back-64``, ``test-top-accuracy-short``) and on the seeds
+above. The results are given in the following table, against the 21 packets
+of the committed rule. Of these tests, ``test-sync_first_path``,
+``test-top-random-wide`` and ``test-top-first-path`` fail with the committed
+rule as listed known issues, and the others pass.
+
+.. list-table:: Rules tried on dispersive channels
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Rule
+     - Fixed
+     - Broken
+   * - Excess counted above ``4 P_q``, start the latest lag within 63/64
+       of the largest window energy
+     - 7 (all three at ``N`` = 64, 106/5, 108/1, 108/9, 111/0), and the four
+       packets of ``make test-top-first-path``
+     - 21 probe packets 1 to 10 samples early, and 113/0 (flat, ``N`` = 64)
+       placed so far off that its record matched no packet.
+       ``make test-sync`` (six cases 3 to 11 samples early: echoes 6 and
+       3 dB under at 80 and 100 samples, two equal paths 50 and 75 apart,
+       the weak lock, random case 5), ``test-sync_random_state`` (two, 7
+       and 12 early) and ``test-top-backoff`` (three packets 2 to 8 early)
+       fail
+   * - Excess above ``4 P_q``, 15/16 kept, flags counted only when the
+       peak holds a quarter of the largest window energy
+     - One of the four packets of ``make test-top-first-path``
+     - ``make test-sync`` (echo 3 dB under at 100, 7 early, and two equal
+       paths 75 apart, 8 early) and ``test-sync_random_state`` (echo 6 dB
+       under at 60, 7 early) fail, so the run was stopped after the unit
+       tests
+   * - Flags counted only when the peak reaches ``32 P_q``
+     - 6 early (109/6, 109/9, 112/9, 116/10, 118/9, 120/6)
+     - 10 late by 2 to 13 (105/0, 106/8, 107/4, 113/4, 115/0, 118/0,
+       119/10, 120/11, 122/1, 125/7), whose first path the flags had found
+       under a weak peak. Every listed test keeps its result
+   * - As above, with the excess counted above ``4 P_q`` at ``N`` = 64
+     - The 6 above and 101/2, 101/11
+     - The same 10. Every listed test keeps its result
+   * - As above, with the flags counted from a peak of ``16 P_q``
+     - 3 (101/2, 101/11, 116/10)
+     - 2 late (113/4 by 3, 122/1 by 4). Every listed test keeps its result
+
+No rule tried passes all of them, so the rule of Section 6 is unchanged. A
+floor under ``8 P_q`` lets the sidelobes before the first path add energy,
+and on an echo past the energy history an earlier window loses nothing that
+the unit can see, so the start moves early. Counting the flags only under a
+strong peak removes the sidelobe starts, but also the first paths that only
+the flags find under a weak peak. The first paths of these channels lie near
+3 to 9 ``P_q`` by the figures of Section 6.1, against sidelobes with a mean
+near ``2 P_q``, so no threshold on one lag of a 64-sample sign correlation
+tells them apart. A start chosen against a noise floor measured over the lags
+before the crossing, a look-back past 15 lags and a correlation over more of
+the body were not tried.
+
 7. Fine CFO
 ===========
 
 The fine word is the derotation step plus the phase advance between the
-halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. The sign
-reference leaves each half with a phase error of about 0.1 rad whatever the
-SNR, which spreads the fine word by some 300 kHz, while the coarse word is
-better than 10 kHz above 12 dB. The fine word is therefore used only when the
-clean flag was low at the last summed block. ``det.cfo`` is then the coarse
-word plus one eighth of the difference, near the inverse-variance weight at
-5 dB. An advance beyond an eighth of a turn is taken as an outlier and
-ignored. Otherwise ``det.cfo`` is the coarse word.
+halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. When the
+clean flag was low at the last summed block and the advance is within an
+eighth of a turn, ``det.cfo`` is the coarse word plus the difference of the
+two words shifted right by six bits, a weight of 1/64. Otherwise ``det.cfo``
+is the coarse word.
 
 A second full-pilot symbol would give a far better fine word, but its
 correlation ends ``N + C + 64`` samples after ``det.start``, past the
 detection deadline of Section 9.
+
+7.1 Weight
+----------
+
+The weight follows the inverse-variance rule ``w = var_c / (var_c + var_f)``
+for the errors of the two words in cycles per sample, with ``rho`` the SNR
+of a training sample.
+
+The coarse word sums ``M`` = 512 products at lag ``D`` = 16 over 528
+samples. The noise of a sample inside that span enters two products with
+opposite phase and leaves the angle unchanged, so only the ``2D`` edge
+samples and the noise-by-noise products count::
+
+    var_c = (D / (rho M^2) + 1 / (2 M rho^2)) / (2 pi D)^2
+
+The noise-by-noise term dominates below 12 dB. Products taken as
+independent, ``(2/rho + 1/rho^2) / (2M)`` in place of the bracket, would
+overstate the spread 2.5 times at 5 dB.
+
+The sign reference gives each half of the correlation a phase error that
+depends only on the full-pilot table and the channel. The advance therefore
+carries an error of 0.13 rad RMS over random QPSK tables (6.6e-4 cycles per
+sample) whatever the SNR. It is the same in every packet sent with one
+table, so at low SNR, where the fine word is used, it appears as a bias of
+the final word. With the three-bit levels the noise adds ``0.055 / rho``
+rad^2 to the advance::
+
+    var_f = (0.0176 + 0.055 / rho) / (2 pi 32)^2
+
+The figures of both models are listed below, with the RMS error of the final
+word as a multiple of that of the coarse word, for the former weight of 1/8
+and for 1/64.
+
+.. list-table:: Spread of the two words and the weight
+   :header-rows: 1
+   :widths: 12 16 16 20 18 18
+
+   * - SNR
+     - Coarse (1e-5)
+     - Fine (1e-5)
+     - Inverse-variance weight
+     - Final at 1/8
+     - Final at 1/64
+   * - 0 dB
+     - 32.0
+     - 134
+     - 1/18
+     - 1.02
+     - 0.99
+   * - 3 dB
+     - 16.5
+     - 106
+     - 1/42
+     - 1.19
+     - 0.99
+   * - 5 dB
+     - 10.8
+     - 93
+     - 1/76
+     - 1.39
+     - 0.99
+   * - 8 dB
+     - 5.8
+     - 81
+     - 1/193
+     - 1.94
+     - 1.01
+
+The weight of 1/64 is the inverse-variance weight near 4 dB and keeps the
+final word within 2 % of the best blend from 0 to 8 dB. Above the clean
+level the best weight falls under 1/190, and the fine word is not used. The
+best blend gains at most 5 % in variance at 0 dB and 2 % at 3 dB, because
+the table error alone is six times the coarse spread at 5 dB. A weight taken
+from a measured quality such as the cross-correlation metric would follow
+``rho`` but could not gain more, so a fixed shift is used.
+
+``make test-sync`` measures both words over 40 flat packets at ``N`` = 512,
+each with its own random table. The results are given in the following
+table.
+
+.. list-table:: CFO errors over 40 packets (1e-5 cycles per sample, ``make test-sync``)
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - SNR
+     - Coarse RMS (model)
+     - Final RMS (model)
+     - Fine RMS (model)
+     - Fine RMS without the table error (model)
+   * - 3 dB
+     - 17.2 (16.5)
+     - 16.7 (16.4)
+     - 95 (106)
+     - 88 (83)
+   * - 5 dB
+     - 11.1 (10.8)
+     - 11.0 (10.7)
+     - 105 (93)
+     - 68 (66)
+
+The fine word is recovered from the move of the final word. With the weight
+of 1/8 the same packets gave a final RMS error of 17.0 at 3 dB and 16.0 at
+5 dB. The coarse mean was -6.3 and +1.6, within 2.3 standard errors of zero.
+With the committed seed and seeds 7 and 8 the final RMS error was 1 to 5 %
+under the coarse one in all six runs. In ``make test-sync_random_state`` it
+was 3 % under at 3 dB and 1 % over at 5 dB.
+
+The coarse word stays 7 times over the Cramer-Rao bound for 528 samples at
+3 dB (2.28e-5) and 4 times at 10 dB, because of the noise-by-noise products
+of the lag-16 sum. By the same model a lag of 256 over the same samples would
+come within 1.3 times the bound, but it needs a delay line of 256 samples
+and was not built.
 
 8. Search control
 =================
@@ -416,10 +633,10 @@ history and the three steps of the start are taken while the CORDIC runs.
 With gaps in the input the energy history waits for its beats, which costs
 no samples against the deadline.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 125,915
-cells, of which 12,396 are registers, and an area of 1.67 mm2. Of the
-registers, 12,372 are on ``clk_corr`` behind the one clock-gate cell
-(``sg13g2_slgcp_1``) and 24 on ``clk``. It meets 96 MHz with 0.35 ns of slack
+Synthesis alone at the slow corner (``make synth-sync``) gives 126,083
+cells, of which 12,402 are registers, and an area of 1.67 mm2. Of the
+registers, 12,378 are on ``clk_corr`` behind the one clock-gate cell
+(``sg13g2_slgcp_1``) and 24 on ``clk``. It meets 96 MHz with 0.38 ns of slack
 by the layout estimate.
 
 10. Settings
@@ -457,9 +674,13 @@ The tests use the settings below, with a noise floor of 16 LSB RMS.
 synchronizer. A packet model builds the training, one or two full-pilot
 symbols, the header and data symbols per the interface specification, and a
 channel model applies multipath, CFO and noise. Every packet must be found
-once, within two samples of its first path, with the coarse and final CFO
-within five standard deviations of the lag-16 estimate, and with
-``det_valid`` before the deadline.
+once, within two samples of its first path, and with ``det_valid`` before
+the deadline. The coarse CFO must lie within five standard deviations of
+``var_c`` and the final CFO within five of the blend (Section 7.1), both
+plus 3 kHz for the angle quantization. The final word must also lie within
+``(2^-16 + 2^-8) / 64`` cycles per sample of the coarse word, the largest
+move that the step truncation and an advance under an eighth of a turn
+allow.
 
 ``make test-sync_random_state`` runs the same testbench with every register
 of ``ks_sync`` starting from a random value before reset.
@@ -534,14 +755,22 @@ instances that no valid stage is left when the gate closes.
        is computed (at least one required), the energy gate cleared while
        asleep and set again in the warm-up, and ``rx_enable`` dropped while
        asleep with a hold-off pending
+   * - CFO statistics
+     - 40 flat packets at ``N`` = 512, each with its own full-pilot table,
+       at 3 and 5 dB. The RMS error of each word must stay within 1.5 times
+       its model. The start is counted but not checked
    * - Weak first path in a long window (``make test-sync_first_path``)
      - A first path 3, 6 and 10 dB under a later one 5 to 13 samples after
        it, at ``C`` = 64 with ``b`` = 4 and ``L`` = 58, and at ``C`` = 128
        with ``b`` = 8 and ``L`` = 118, 30 dB
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 183 samples, the coarse error is
-below 8 kHz from 12 dB up, 25 kHz at 10 dB and 81 kHz at 5 dB. Every case of
+SNR. With the committed seed the latency is 183 samples, and outside the CFO
+statistics the coarse error is below 8 kHz from 12 dB up, 25 kHz at 10 dB
+and 81 kHz at 5 dB. In the CFO statistics one packet of the 40 at 5 dB
+started 8 samples early and none at 3 dB. With seed 8 two at 5 dB started 7
+and 24 samples early, and in the Verilator build of the coverage run two at
+3 dB started 10 and 15 samples early. Every case of
 ``make test-sync`` passes with seeds 7 and 8 as well. With seeds 5, 9 and 10
 two equal paths 20 to 75 samples apart can set the start on a sidelobe or on
 the later path, and with seeds 5 and 9 the exponential profile at ``N`` =

@@ -18,7 +18,12 @@ library. The same sources run in the simulator and build in Verilator for
 line and branch coverage. Every stimulus comes from a SplitMix64 generator
 seeded through ``$urandom`` from the simulator seed. The two simulators give
 ``$urandom`` different sequences, so the same seed gives different packets in
-each.
+each. To repeat a run of one simulator in the other, ``+stimulus_seed=N``
+replaces the generator's seed, ``+rf_draw=S,D,R,I,Q,G,P`` replaces the
+front-end draw of the loop tests (settle, delay, ramp, DC offsets, gain and
+phase error in the units of the draw), and ``+adc_record=FILE`` writes the
+ADC codes of every sample sent, which ``+adc_replay=FILE`` sends again in
+place of the RF model's.
 
 The components are listed below.
 
@@ -85,8 +90,8 @@ single echo on its last tap, ``echo_db`` below the direct path, with random
 phases and unit total power. The echo's phase can instead be set so that the
 deepest null falls on a chosen subcarrier. A peak channel has equal taps
 that add in phase on a chosen subcarrier, whose CSI weight is then the tap
-count. A channel can span fewer taps than the
-packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
+count. A test can also give the taps itself. A channel can span fewer taps
+than the packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
 Section 5 can take a sidelobe up to 15 lags before the first path, so the
 tests that are not about the window edge keep the channel 15 taps shorter
 than ``L``. The CFO is a phase ramp over the whole packet. The drift is a
@@ -164,6 +169,23 @@ repeated coded bits, from the lower half of the band when ``N`` is 256 or
 more. LLRs are kept unrounded, and the delivered value is rounded and
 saturated as in ``interface.rst`` Section 6.1.
 
+The reference also makes the estimate checks of ``interface.rst`` Section
+8.1 on its own values: the pivots of the ``LDL^H`` factorization of
+``M_rr`` in ascending ``q`` against 1/16 of its largest diagonal entry, the
+real and imaginary parts of the off-centre components against 4, the mean
+power of the last full-pilot window after the CFO derotation against
+16 LSB^2, and the mean ``|H_k|^2`` over the occupied subcarriers against
+16 FFT units^2. The reference derotates exactly, so its window power is
+that of the front-end output. Each check gives yes, no, or either. The
+symbol energy gives either within 2 % of its floor, because the design sums
+the derotator's rounded samples, and the other checks within 1 % of their
+limits. A fallback takes the unit centre component, so the channel is
+``V_0``. The header and data symbols still take their CPE from their own
+pilots and are de-convolved with the ``Q + 1`` components of their own
+trajectories. The reference takes the fallback when its pivot or component
+check says yes, or says either and the record shows a fallback. The
+channel-energy check is made on the channel that it then uses.
+
 4. Checks and tolerances
 ========================
 
@@ -180,10 +202,15 @@ its LLR stream have arrived. The checks are listed below.
    * - ``tag``
      - Consecutive from 0 after each reset.
    * - ``outcome``
-     - Exact, from the test's expectation. A packet expected ok whose
-       reference full-pilot window or channel lies under the energy floors
-       of ``interface.rst`` Section 8.1 is owed an estimate-failed record,
-       and either outcome is taken within the channel floor's 1 % band.
+     - Exact, from the test's expectation, except where the model's estimate
+       checks decide. A failed estimate gives estimate failed whatever the
+       test expected, and from ``N`` = 256 on a header error is also
+       accepted when the model's header fails, because the header result
+       can come first. A fallback packet that a test expects ok gives a
+       header error when the model's header fails. Where the failure check
+       says either, the outcome of a passing estimate is also accepted,
+       which is ok (or a header error when the model's header fails) for a
+       packet that the test expects to fail.
    * - ``flags``, ``nsym``
      - Equal to the transmitted header when it passed, zero otherwise.
    * - ``delivered``
@@ -194,9 +221,14 @@ its LLR stream have arrived. The checks are listed below.
        for which the channel taps outside delays ``e - b`` to ``L - 1 + e``
        hold at most ``10^-3`` of the channel energy. These windows keep the
        channel inside the projection window of ``algorithm.rst`` Section 3.3.
+   * - ``est_fallback``
+     - Equal to the model's fallback check, except where it says either, in
+       records of outcome ok, header error, overflow, timeout and estimate
+       failed. Zero in dropped and disabled records.
    * - ``cfo``
-     - Within ``0.02/N + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)`` cycles per
-       sample of the applied CFO.
+     - Within ``max(0.02/N, 5 sigma) + 4 sqrt(2 pi beta Ts 512) / (2 pi 512)``
+       cycles per sample of the applied CFO, with ``sigma`` the standard
+       deviation of the lag-16 estimate at the packet's SNR (Section 11).
    * - ``gain``
      - A value held by ``rf_gain`` between the packet's first training sample
        and 64 cycles after sample 256 of its first full-pilot body.
@@ -210,11 +242,6 @@ its LLR stream have arrived. The checks are listed below.
      - Within 3 dB of minus the reference pilot EVM in dB, or at least
        37 dB when that EVM is below ``10^-4``. With a pilot below a CSI
        weight of 0.1, within 3 dB of minus the record's own EVM in dB.
-   * - ``est_fallback``
-     - Equal to the reference's flag, which applies the pivot and
-       component-bound checks of ``interface.rst`` Section 8.1 to its own
-       solve, unless a pivot ratio or a component lies within 1 % of its
-       limit. After a fallback the reference uses the unit centre component.
    * - Reserved bits
      - Zero.
    * - Sideband
@@ -226,7 +253,7 @@ its LLR stream have arrived. The checks are listed below.
    * - Abort beat
      - Last beat of an aborted packet whose header passed, with ``count`` 0,
        ``abort`` 1, ``tlast`` 1 and zero LLRs. None in an ok packet.
-   * - Header error
+   * - Header error, failed estimate
      - No beat at all.
    * - LLR range
      - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
@@ -374,8 +401,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
        confirmed, so the decoy carries a full-pilot symbol to open framing.
        The packet is confirmed while the decoy's header is pending and the
        decoy's windows cover its first full-pilot window. A header-error
-       record for each decoy and an ok record for each packet.
-       ``+silence=N`` changes the silence.
+       record for each decoy and an ok record for each packet, except at
+       3 dB, where the window power of about 12 LSB^2 is under the floor of
+       16 LSB^2 and both end as estimate failed. ``+silence=N`` changes the
+       silence.
    * - ``test-top-first-path``
      - no-buffer
      - ``N`` = 512, ``b`` = 8, ``L = C - b`` with ``C`` of 64 and 128, 16
@@ -389,8 +418,78 @@ simulator exits cleanly with the pass line. The tests are listed below.
        SNR on flat channels, at ``N`` = 64 (``C`` = 16, 8 pilots) and
        ``N`` = 512 (``C`` = 64, 16 pilots). Every record's ``evm`` and
        ``snr`` are compared with the reference, and a packet that is not
-       compared fails. The difference of each packet and its mean per SNR
-       are printed.
+       compared fails, unless its estimate failed. A 5 dB packet has a
+       window power of about 16.6 LSB^2, so at ``N`` = 64 some fall under
+       the floor of 16 LSB^2. The difference of each packet and its mean
+       per SNR are printed.
+   * - ``test-top-est-fallback``
+     - no-buffer
+     - Pairs of QPSK packets with two full-pilot symbols at ``N`` = 512,
+       ``C`` = 64, ``b`` = 8, 16 pilots, ``L`` = 56, 30 dB, flat channels,
+       one pair at ``Q`` = 2 and one at ``Q`` = 4. The first packet of a
+       pair carries the full-pilot pattern one subcarrier up in its second
+       full-pilot symbol, at the power of the first, and the model must fall
+       back on it. The second packet is healthy. The model decodes the
+       fallback packet's header with the channel ``V_0`` and the ``Q + 1``
+       components of its trajectory, and the record then has a header error
+       or its LLRs are checked against that reference. For an ok fallback
+       packet and the healthy packet after it, the test prints the rms CPE
+       error per symbol that a pilot-coefficient error at the limit of
+       ``joint_est.rst`` Section 8 gives. After each pair
+       ``IRQ_STATUS.EST_FALLBACK`` is set and ``EST_FAILED`` clear, ``irq``
+       is high with ``IRQ_ENABLE`` bits 9 and 10 set, a W1C of bit 9 takes
+       ``irq`` low, and ``CNT_EST_FALLBACKS`` counts the pairs.
+       ``CNT_EST_FAILURES`` and ``CNT_DROPS`` stay zero.
+   * - ``test-top-est-failed``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 128, ``b`` = 2, 8 pilots and a guard of 200
+       nulls each side of ``N/2``, so that the occupied band lies within
+       0.11 cycles per sample of DC. Three QPSK packets whose estimate
+       fails, each followed by a healthy 30 dB packet on a flat channel,
+       ``L`` = 14: at ``Q`` = 0 and 2 a 25 dB packet on the high-pass
+       channel ``(1 - z^-1)^8`` (taps with alternating signs and binomial
+       magnitudes, unit energy), which leaves only noise in the channel
+       estimate over the occupied band (3.5 and 9.9 FFT units^2 in the model
+       at ``Q`` = 0 and 2, against the floor of 16), and at ``Q`` = 0 a 3 dB
+       packet on a flat channel, whose window power of about 12 LSB^2 is
+       under the floor of 16 LSB^2. No beat of a failed packet,
+       ``IRQ_STATUS.EST_FAILED`` set, ``irq`` high and low again after a
+       W1C, ``CNT_EST_FAILURES`` equal to the estimate-failed records and
+       ``CNT_HEADER_ERRORS`` to the header-error records,
+       ``CNT_EST_FALLBACKS`` zero, and the three healthy packets ok.
+   * - ``test-top-fault-agc-wake``
+     - no-buffer
+     - The loop settings of Section 9 with ``FE_GAIN`` 62, the listening
+       word for noise 2.95 dB under ``ENERGY_THRESH`` at word 63, and a
+       table with only subcarriers 1 to 56 in use at ``N`` = 512 (``C`` =
+       64, ``b`` = 8, 4 pilots), so that the header and data symbols carry
+       9.6 dB less power than the training. Eight 12-symbol BPSK and QPSK
+       packets at 12 to 15 dB SNR, which take the word to 63 and whose
+       body lies near the wake level there. Loop checks, so every sample
+       from the first full-pilot prefix to the packet's end must be
+       received at the record's word. ``FE_AGC_EST`` is read every 16
+       cycles, and its state changes and the changes of ``rf_gain`` inside
+       each packet are printed.
+   * - ``test-top-fault-framer-restart``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, flat channels, 25 dB
+       SNR. Two decoys (a training and the full-pilot symbols) and a
+       four-symbol QPSK packet, each confirmed while the header before it
+       is pending and inside one of its windows, so that the second start
+       comes before the framer is idle. Silences after the decoys of 1,050
+       and 1,050, 1,050 and 950, 950 and 1,026, and 1,000 and 1,000
+       samples, after a first round with 4,000 that frames each packet
+       alone. Rounds alternate one and two full-pilot symbols. A
+       header-error record for each decoy and an ok record for each packet.
+       A packet with one full-pilot symbol may instead end dropped, the
+       outcome for a first window that the framer cannot replay, and
+       ``CNT_DROPS`` must count those records. The latency of each packet over that of the first round,
+       the replay that its windows carry, is printed (87, 112, 118 and 112
+       cycles). ``+silence=A,B`` runs one pair. Because a start follows
+       ``det_valid`` by two cycles and ``det_valid`` comes by ``det.start +
+       192``, the replays of a row of such starts add up to about 129 beats
+       at most, so the start that the framer cannot replay
+       (``derot_framer.rst`` Section 4.1) is not reached from the ports.
    * - ``test-top-deep-fade``
      - no-buffer
      - At ``N`` = 64 (``C`` = 16, ``b`` = 2, 6 pilots) and ``N`` = 512
@@ -492,7 +591,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - Balanced IQ, a drawn DC offset of up to 8 LSB, 24 random packets at
        30 to 45 dB over the idle noise in three batches, each after 16,384
        samples of noise. Loop checks, and every ``FE_IQ_EST`` read from the
-       start within the IQ limits of the identity.
+       second IQ update after ``FE_DC_EST`` has settled within 1 LSB of the
+       offset within the IQ limits of the identity. The bias bound
+       ``2 rho K_p / K`` of ``front_end.rst`` Section 7 is printed from the
+       stimulus.
    * - ``test-top-loops-iq-converge``
      - no-buffer
      - A drawn imbalance of 0.3 to 1 dB and 2 to 5 degrees, 131,072 samples
@@ -599,7 +701,9 @@ simulator exits cleanly with the pass line. The tests are listed below.
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
 (``nobuf`` or ``buf``) change its packet count and build.
-``ACCURACY_LOOPS=1`` runs it with the loops enabled.
+``ACCURACY_LOOPS=1`` runs it with the loops enabled. The record CFO
+spread of Section 11 is not part of ``make test`` either. It is made by
+``make top-cfo-spread``, and ``CFO_PACKETS`` sets the packets per setting.
 
 The Verilator builds are made by ``make top-verilator``. The design
 testbench binary takes the test name as ``+test=NAME``.
@@ -699,7 +803,9 @@ listed below.
    * - ``cp_fp``
      - One and two full-pilot symbols
    * - ``cp_outcome``
-     - Ok, header error, overflow and timeout
+     - Ok, header error, overflow, timeout and estimate failed
+   * - ``cp_est_fallback``
+     - A record with ``est_fallback`` set
    * - ``cp_nsym``
      - One data symbol, 2 to 15, and 100 or more
    * - ``cp_window_edge``
@@ -807,7 +913,24 @@ The IQ limits are 512 in ``IQ_GAIN`` and 1024 in ``IQ_PHASE`` around the
 correction that removes the RF model's imbalance exactly
 (``16384 / ((1 + eps) cos phi)`` and ``-32768 tan phi``). They are four
 times the statistics' noise of ``1 / sqrt(M)`` that ``front_end.rst``
-Section 7 gives for a window of ``M`` samples.
+Section 7 gives for a window of ``M`` samples, which holds while the bias of
+the packet blocks stays under ``3 / sqrt(M)``. The specification gives no
+limit for a window whose idle blocks were summed while the DC loop was still
+removing the offset. The residual adds the product of the two rails'
+offsets to ``c``, so the first update of ``test-top-loops-iq-balanced`` was
+1,015 to 1,320 off in phase in the simulator with offsets of 7 or 8 LSB on
+both rails (seeds 1 to 30). Verilator's draw for seed 60 (DC 8/-7) gave
+1,365. Run in the simulator with its stimulus seed and draw, it gave the same
+ADC codes and the same IQ updates. That test therefore checks its readback
+from the second update after ``FE_DC_EST`` has settled.
+
+The bias bound that the test prints adds the improper parts of the packet
+blocks in phase over any 64 blocks that could be committed, which overstates
+the bias. Over seeds 1 and 16 to 23 of the simulator and 60 to 70 of
+Verilator it lay between 1.35 and 4.10 times ``1 / sqrt(M)``, and every read
+checked stayed within the limits, the worst at 461 in gain and 1,011 in
+phase. Verilator's draws change with the source of the bench, so its seeds
+were run on the bench of the failing draw and on the current one.
 
 The accuracy with the loops enabled was measured over 200 packets with the
 results below. Every packet was received, and ``FE_IQ_EST`` stayed within
@@ -862,4 +985,147 @@ The scoreboard checks the first instance as in the other tests, so the two
 are compared while receiving. ``test-top-gating-random-state`` runs the same
 test with seed 75 from a random start state of both instances. ``rst_n``
 falls 1 ns into the run, so that every register sees its edge.
+
+11. Record CFO at low SNR
+========================
+
+The CFO of ``algorithm.rst`` Section 2 is the angle of the lag-16
+autocorrelation summed over ``M`` = 512 settled training samples, and
+``sync.rst`` Section 11 holds the coarse and final CFO within five standard
+deviations of that estimate. For a unit signal at a per-sample SNR ``rho``
+each noise sample inside the sum meets the signal twice with opposite
+phase, so the first-order noise comes from the first and last 16 samples
+only, and::
+
+    var(phase) = 16 / (rho M^2) + 1 / (2 rho^2 M)
+    sigma      = sqrt(var(phase)) / (2 pi 16)    cycles per sample
+
+The ``cfo`` check of Section 4 takes the
+larger of ``0.02/N`` and ``5 sigma``. The former rule of ``0.02/N`` alone
+is tighter than the specification's figure below about 20 dB at ``N`` =
+512 and below about 8 dB at ``N`` = 64.
+
+The bound is that of Cramer and Rao for the frequency of a signal of
+unknown waveform, here the training after an unknown channel, repeated with
+period ``D`` = 16 over the ``T`` = 528 samples that the sum spans
+(``K`` = 33 periods). Each of the 16 sample positions is a sinusoid of
+``K`` samples with unknown amplitude and phase at a frequency of ``16 f``
+cycles per period, so::
+
+    var(f) >= 6 / ((2 pi)^2 rho D^3 K (K^2 - 1))
+           =  6 / (39.48 rho 147,062,784)
+
+which gives 2.28e-5, 1.81e-5 and 1.02e-5 cycles per sample (8.7, 6.9 and
+3.9 kHz) at 3, 5 and 10 dB. The fine word correlates 64 samples of the
+full-pilot symbol. Their own bound is 24 times larger in standard deviation
+at every SNR, so together with the training they lower the bound by under
+0.1 %.
+
+The spread was measured with ``make top-cfo-spread`` (40 one-symbol QPSK
+packets per setting, ``Q`` = 0, flat channels, CFO drawn within 100 kHz, no
+phase noise, seed 82) at ``N`` = 512 (``C`` = 64, ``b`` = 8, 16 pilots,
+guard 16) and ``N`` = 64 (``C`` = 16, ``b`` = 2, 8 pilots, guard 3). The
+results are given in the following table, in units of ``10^-5`` cycles per
+sample (0.384 kHz). At 3 dB every packet ends as estimate failed, and its
+record still carries the CFO.
+
+.. list-table:: Record CFO error
+   :header-rows: 1
+   :widths: 8 8 10 10 10 10 10 14 20
+
+   * - ``N``
+     - SNR
+     - Mean
+     - RMS
+     - Worst
+     - ``sigma``
+     - Bound
+     - RMS over bound
+     - Over ``0.02/N``, ``5 sigma``
+   * - 512
+     - 3 dB
+     - -15.4
+     - 22.1
+     - 45.3
+     - 16.5
+     - 2.28
+     - 9.7
+     - 36, 0 of 40
+   * - 512
+     - 5 dB
+     - -11.4
+     - 16.9
+     - 34.7
+     - 10.8
+     - 1.81
+     - 9.4
+     - 33, 0 of 40
+   * - 512
+     - 10 dB
+     - -0.3
+     - 4.46
+     - 9.08
+     - 3.96
+     - 1.02
+     - 4.4
+     - 16, 0 of 40
+   * - 64
+     - 3 dB
+     - 2.8
+     - 18.8
+     - 44.8
+     - 16.5
+     - 2.28
+     - 8.2
+     - 3, 0 of 40
+   * - 64
+     - 5 dB
+     - -2.9
+     - 16.3
+     - 40.6
+     - 10.8
+     - 1.81
+     - 9.0
+     - 4, 0 of 40
+   * - 64
+     - 10 dB
+     - 1.1
+     - 4.11
+     - 8.20
+     - 3.96
+     - 1.02
+     - 4.0
+     - 0, 0 of 40
+
+Every record lies within ``5 sigma``. At 10 dB, where only the coarse word
+is used, the RMS is within 13 % of ``sigma``, so the synchronizer is as
+good as the lag-16 estimate that the specification names, and the factor of
+about four over the bound is that estimate's own. Below the clean level of
+about 8 dB the fine word enters with a weight of 1/8 (``sync.rst``
+Section 7), and the RMS rises to 1.34 and 1.56 times ``sigma`` at 3 and
+5 dB at ``N`` = 512 and to 1.14 and 1.51 times at ``N`` = 64. At ``N`` =
+512 the errors there also carry a mean of -15.4 and -11.4, about six
+standard errors of the mean each, which is likely the fine word's phase
+error against the sign reference. With the ``sigma`` of this section the
+inverse-variance weight of a fine word spread by some 300 kHz is about
+1/50 at 5 dB, not 1/8. The ``0.02/N`` rule misses most packets at ``N`` =
+512 up to 10 dB, and no estimate from this training can meet it at 3 dB,
+where it is only 1.7 times the bound.
+
+The run fails on other checks, which are listed as known issues under
+``top-cfo-spread``. Six packets at 3 and 5 dB at ``N`` = 64 have a timing 5
+samples early, which leaves their one-tap channel outside the window, and
+one of them (5 dB) then ends with a header error. The LLR range or slicer
+check fails on 1 to 7 LLRs in 36 of the 40 packets at 5 dB at ``N`` = 512
+and in 6 at ``N`` = 64, and on none at 10 dB. The LLR-domain SINR lies 0.53
+to 0.89 dB under the reference in two packets at 5 dB and three at 10 dB at
+``N`` = 64. At a window power near 16 LSB^2 the derotator's rounding to
+whole LSBs (``derot_framer.rst`` Section 5) adds about 1/6 LSB^2 per
+sample, 19 dB under the signal at 5 dB. That moves each axis of an
+equalized value by about 0.08 rms, four times the 0.02 of the LLR range,
+and lowers the SINR by about 0.2 dB, so at this level the LLR range of
+Section 4 is tighter than the specified datapath allows. The three records
+whose window power lies near the floor (8,186 of 8,192 LSB^2 summed at
+``N`` = 512, 1,031 and 1,007 of 1,024 at ``N`` = 64) fall within the 2 %
+band of the symbol-energy check and pass.
 

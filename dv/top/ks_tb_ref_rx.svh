@@ -3,6 +3,20 @@
 // Floating-point reference receiver
 // =============================================================================
 
+// Limits of the estimate checks
+localparam real PIVOT_FRACTION       = 1.0 / 16.0;
+localparam real COMPONENT_LIMIT      = 4.0;
+localparam real SYMBOL_ENERGY_FLOOR  = 16.0;
+localparam real CHANNEL_ENERGY_FLOOR = 16.0;
+localparam real EST_BAND             = 0.01;
+localparam real SYMBOL_BAND          = 0.02;
+
+typedef enum int {
+  VERDICT_NO,
+  VERDICT_YES,
+  VERDICT_EITHER
+} verdict_e;
+
 // =============================================================================
 // Result of one packet
 // =============================================================================
@@ -14,22 +28,17 @@ class ks_tb_reception;
 
   int              exponents[];
   cplx_t           comps_est[];
-
-  // Estimate checks of interface.rst Section 8.1. The margin is set when a
-  // checked value lies within the 1 % band in which either outcome is allowed.
-  bit              fallback;
-  bit              fallback_margin;
-  real             pivot_ratio;
-  real             component_peak;
-  real             symbol_energy;
-  real             channel_energy;
-  bit              failed;
-  bit              failed_margin;
   cplx_t           taps[];
   cplx_t           response[];
   real             csi[];
   real             tap_energy;
   real             cpe[];
+
+  // RMS angle of each CPE from the header on, in radians, when every pilot
+  // coefficient errs independently by one FFT unit rms. It is large where
+  // the pilot sum cancels, as with the channel of a fallback.
+  real             cpe_spread[];
+
   cplx_t           comps[][];
   cplx_t           equalized[][];
 
@@ -43,6 +52,16 @@ class ks_tb_reception;
   // Pilot error over header and data symbols
   real             pilot_error;
   real             pilot_power;
+
+  // Estimate checks: mean power of the derotated window of the full-pilot
+  // symbol (LSB^2), mean |H_k|^2 over the occupied subcarriers (FFT
+  // units^2), smallest pivot of M_rr over its largest diagonal entry, and
+  // the largest real or imaginary part of an off-centre component
+  real             symbol_energy;
+  real             channel_energy;
+  real             pivot_ratio;
+  real             component_peak;
+  bit              fallback;
 
   // Equalized data symbol i (1 upward), subcarrier k
   function cplx_t data_value(int i, int k);
@@ -104,6 +123,44 @@ class ks_tb_reception;
     return pilot_power > 0.0 ? pilot_error / pilot_power : 0.0;
   endfunction
 
+  // Checks of interface.rst Section 8.1, VERDICT_EITHER within the band
+  // around a limit where the design may go either way
+  static function verdict_e below(real value, real limit, real band = EST_BAND);
+    if (value < limit * (1.0 - band)) return VERDICT_YES;
+    if (value <= limit * (1.0 + band)) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  static function verdict_e above(real value, real limit);
+    if (value > limit * (1.0 + EST_BAND)) return VERDICT_YES;
+    if (value >= limit * (1.0 - EST_BAND)) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  static function verdict_e any_of(verdict_e first, verdict_e second);
+    if (first == VERDICT_YES || second == VERDICT_YES) return VERDICT_YES;
+    if (first == VERDICT_EITHER || second == VERDICT_EITHER) return VERDICT_EITHER;
+    return VERDICT_NO;
+  endfunction
+
+  function verdict_e fallback_verdict();
+    if (pkt.q == 0) return VERDICT_NO;
+    return any_of(below(pivot_ratio, PIVOT_FRACTION), above(component_peak, COMPONENT_LIMIT));
+  endfunction
+
+  // The design sums the derotator's rounded samples, which move the sum by
+  // up to 2 % at N = 64 against the exact rotation taken here
+  function verdict_e failed_verdict();
+    return any_of(below(symbol_energy, SYMBOL_ENERGY_FLOOR, SYMBOL_BAND),
+                  below(channel_energy, CHANNEL_ENERGY_FLOOR));
+  endfunction
+
+  function string estimate_text();
+    return $sformatf("symbol energy %0.2f LSB^2, channel energy %0.4g, pivot ratio %0.4g, component peak %0.3g%s",
+                     symbol_energy, channel_energy, pivot_ratio, component_peak,
+                     fallback ? ", fallen back" : "");
+  endfunction
+
 endclass
 
 // =============================================================================
@@ -129,9 +186,10 @@ class ks_tb_ref_rx;
     return carg(sum) / (2.0 * PI * SHORT_PERIOD);
   endfunction
 
-  // Bins of symbol s (0 is the first full-pilot symbol) in the FFT's scaling
+  // Bins of symbol s (0 is the first full-pilot symbol) in the FFT's scaling,
+  // and the mean power of its derotated window
   function cplx_array_t symbol_bins(cplx_t samples[], int fp_body, real cfo, int s,
-                                    output int exponent);
+                                    output int exponent, output real power);
     int n = cfg.n;
     int origin = fp_body - cfg.backoff;
     int start = origin + s * cfg.period();
@@ -139,21 +197,50 @@ class ks_tb_ref_rx;
     real peak = 0.0;
     real gain;
 
+    power = 0.0;
     for (int i = 0; i < n; i++) begin
       window[i] = cmul(samples[start + i], cexpj(-2.0 * PI * cfo * (start + i - origin)));
+      power += cabs2(window[i]);
       if (abs_real(window[i].re) > peak) peak = abs_real(window[i].re);
       if (abs_real(window[i].im) > peak) peak = abs_real(window[i].im);
     end
     exponent = 0;
     while (exponent < EXPONENT_MAX && peak * (2.0 ** (exponent + 1)) <= SAMPLE_PEAK) exponent++;
+    power /= n;
     gain = 2.0 ** (exponent - fft_shift(n));
     ks_fft::transform(window, 1'b0);
     foreach (window[k]) window[k] = cscale(window[k], gain);
     return window;
   endfunction
 
-  // Joint estimate on the last full-pilot symbol
-  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result);
+  // Pivots of the LDL^H factorization of a Hermitian matrix, rows in order
+  static function void ldl_pivots(cplx_t matrix[][], ref real pivots[]);
+    int size = matrix.size();
+    cplx_t factor[][] = new[size];
+    pivots = new[size];
+    foreach (factor[i]) begin
+      factor[i] = new[size];
+      foreach (factor[i][j]) factor[i][j] = cx(0.0);
+    end
+    for (int j = 0; j < size; j++) begin
+      real pivot = matrix[j][j].re;
+      for (int k = 0; k < j; k++) pivot -= cabs2(factor[j][k]) * pivots[k];
+      pivots[j] = pivot;
+      for (int i = j + 1; i < size; i++) begin
+        cplx_t sum = matrix[i][j];
+        for (int k = 0; k < j; k++) begin
+          sum = csub(sum, cscale(cmul(factor[i][k], cconj(factor[j][k])), pivots[k]));
+        end
+        factor[i][j] = pivot != 0.0 ? cscale(sum, 1.0 / pivot) : cx(0.0);
+      end
+    end
+  endfunction
+
+  // Joint estimate on the last full-pilot symbol. With fallback set the
+  // components are replaced by the unit centre component once the checks
+  // have been measured.
+  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result,
+                               bit fallback = 1'b0);
     int n = cfg.n;
     int q_count = pkt.q + 1;
     int half = pkt.q / 2;
@@ -192,6 +279,8 @@ class ks_tb_ref_rx;
     end
 
     // Reduced solve with the centre fixed at one
+    result.pivot_ratio    = 1.0e30;
+    result.component_peak = 0.0;
     pbar = new[q_count];
     foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
     if (pkt.q > 0) begin
@@ -207,16 +296,32 @@ class ks_tb_ref_rx;
       end
       solution = solve_complex(reduced, rhs);
       foreach (rows[r]) pbar[rows[r]] = solution[r];
-      check_estimate(reduced, solution, result);
-    end else begin
-      result.fallback        = 1'b0;
-      result.fallback_margin = 1'b0;
-      result.pivot_ratio     = 1.0;
-      result.component_peak  = 0.0;
-    end
 
-    // A fallback estimate keeps the unit centre component alone
-    if (result.fallback) foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
+      // Checks of the solve
+      begin
+        real pivots[];
+        real largest = 0.0;
+        ldl_pivots(reduced, pivots);
+        foreach (rows[r]) if (reduced[r][r].re > largest) largest = reduced[r][r].re;
+        result.pivot_ratio = 1.0e30;
+        foreach (pivots[r]) begin
+          real ratio = largest > 0.0 ? pivots[r] / largest : -1.0;
+          if (ratio < result.pivot_ratio) result.pivot_ratio = ratio;
+        end
+        foreach (rows[r]) begin
+          if (abs_real(solution[r].re) > result.component_peak) begin
+            result.component_peak = abs_real(solution[r].re);
+          end
+          if (abs_real(solution[r].im) > result.component_peak) begin
+            result.component_peak = abs_real(solution[r].im);
+          end
+        end
+      end
+      if (fallback) begin
+        foreach (pbar[a]) pbar[a] = cx(a == half ? 1.0 : 0.0);
+      end
+    end
+    result.fallback  = fallback && pkt.q > 0;
     result.comps_est = new[q_count];
     foreach (pbar[a]) result.comps_est[a] = cconj(pbar[a]);
 
@@ -234,73 +339,19 @@ class ks_tb_ref_rx;
     ks_fft::transform(result.response, 1'b0);
     result.csi = new[n];
     foreach (result.csi[k]) result.csi[k] = cabs2(result.response[k]) / result.tap_energy;
-  endfunction
 
-  // Pivot and component-bound checks on the reduced system. The pivots are
-  // those of LDL^H with the unknowns in ascending order of q.
-  function void check_estimate(cplx_t reduced[][], cplx_t solution[], ks_tb_reception result);
-    int size = solution.size();
-    real pivots[] = new[size];
-    cplx_t factors[][] = new[size];
-    real largest = 0.0;
-    real limit = 4.0;
-    bit pivot_low = 1'b0;
-    bit pivot_near = 1'b0;
-    bit bound_hit = 1'b0;
-    bit bound_near = 1'b0;
-
-    for (int i = 0; i < size; i++) begin
-      factors[i] = new[size];
-      if (reduced[i][i].re > largest) largest = reduced[i][i].re;
-    end
-    result.pivot_ratio = 1.0e30;
-    for (int j = 0; j < size; j++) begin
-      real pivot = reduced[j][j].re;
-      for (int k = 0; k < j; k++) pivot -= cabs2(factors[j][k]) * pivots[k];
-      pivots[j] = pivot;
-      for (int i = j + 1; i < size; i++) begin
-        cplx_t sum = reduced[i][j];
-        for (int k = 0; k < j; k++) begin
-          sum = csub(sum, cscale(cmul(factors[i][k], cconj(factors[j][k])), pivots[k]));
+    // Mean channel power over the occupied subcarriers
+    begin
+      int occupied = 0;
+      result.channel_energy = 0.0;
+      for (int k = 0; k < n; k++) begin
+        if (cfg.sc_kind[k] != SC_NULL) begin
+          result.channel_energy += cabs2(result.response[k]);
+          occupied++;
         end
-        factors[i][j] = pivot != 0.0 ? cscale(sum, 1.0 / pivot) : cx(0.0);
       end
-      if (largest > 0.0 && pivot / largest < result.pivot_ratio) begin
-        result.pivot_ratio = pivot / largest;
-      end
+      result.channel_energy /= occupied;
     end
-    if (largest <= 0.0 || result.pivot_ratio < 1.0 / 16.0) pivot_low = 1'b1;
-    if (largest > 0.0 && abs_real(result.pivot_ratio * 16.0 - 1.0) < 0.01) pivot_near = 1'b1;
-
-    result.component_peak = 0.0;
-    foreach (solution[i]) begin
-      real peak = abs_real(solution[i].re) > abs_real(solution[i].im) ?
-                  abs_real(solution[i].re) : abs_real(solution[i].im);
-      if (peak > result.component_peak) result.component_peak = peak;
-    end
-    if (result.component_peak >= limit - 0.5 / 65536.0) bound_hit = 1'b1;
-    if (abs_real(result.component_peak / limit - 1.0) < 0.01) bound_near = 1'b1;
-
-    result.fallback        = pivot_low || bound_hit;
-    result.fallback_margin = pivot_near || bound_near;
-  endfunction
-
-  // Symbol-energy and channel-energy checks. The symbol energy is compared
-  // exactly, the channel energy with its 1 % band.
-  function void check_energy(cplx_t samples[], int fp_body, int s, ks_tb_reception result);
-    int start = fp_body - cfg.backoff + s * cfg.period();
-    int occupied = 0;
-    result.symbol_energy  = 0.0;
-    result.channel_energy = 0.0;
-    for (int i = 0; i < cfg.n; i++) result.symbol_energy += cabs2(samples[start + i]) / cfg.n;
-    foreach (cfg.sc_kind[k]) begin
-      if (cfg.sc_kind[k] == SC_NULL) continue;
-      result.channel_energy += cabs2(result.response[k]);
-      occupied++;
-    end
-    result.channel_energy /= occupied;
-    result.failed        = result.symbol_energy < 16.0 || result.channel_energy < 16.0;
-    result.failed_margin = abs_real(result.channel_energy / 16.0 - 1.0) < 0.01;
   endfunction
 
   // Dirichlet kernel as a product of cosines
@@ -363,15 +414,19 @@ class ks_tb_ref_rx;
 
   // One packet: fp_body is the index of the first full-pilot body sample in
   // samples, cfo the frequency removed in cycles per sample, and available the
-  // number of data symbols present in the samples
+  // number of data symbols present in the samples. With fallback set the
+  // estimate takes the unit centre component, and the later symbols keep
+  // the Q + 1 components of their own trajectories.
   function ks_tb_reception receive(cplx_t samples[], int fp_body, real cfo, ks_tb_pkt_cfg pkt,
-                                   int available);
+                                   int available, bit fallback = 1'b0);
     ks_tb_reception result = new();
     int fp = pkt.fp_count();
     int period = cfg.period();
+    int q = pkt.q;
     int data_symbols;
     cplx_t freq[][];
     real phi[];
+    real power[];
 
     result.cfg      = cfg;
     result.pkt      = pkt;
@@ -379,27 +434,34 @@ class ks_tb_ref_rx;
 
     // Estimate on the last full-pilot symbol
     result.exponents = new[fp + 1 + available];
-    freq = new[fp + 1 + available];
-    for (int s = 0; s < fp + 1; s++) freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
-    joint_estimate(freq[fp - 1], pkt, result);
-    check_energy(samples, fp_body, fp - 1, result);
+    freq  = new[fp + 1 + available];
+    power = new[fp + 1 + available];
+    for (int s = 0; s < fp + 1; s++) begin
+      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s], power[s]);
+    end
+    joint_estimate(freq[fp - 1], pkt, result, fallback);
+    result.symbol_energy = power[fp - 1];
 
     data_symbols = available;
     for (int s = fp + 1; s < fp + 1 + available; s++) begin
-      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s]);
+      freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s], power[s]);
     end
 
     // CPE of every later symbol, unwrapped
     phi = new[2 + data_symbols];
     phi[0] = 0.0;
+    result.cpe_spread = new[1 + data_symbols];
     for (int m = 1; m <= 1 + data_symbols; m++) begin
       cplx_t sum = cx(0.0);
+      real bin_power = 0.0;
       foreach (cfg.pilot_pos[p]) begin
         int k = cfg.pilot_pos[p];
         cplx_t coefficient = cconj(cmul(result.response[k], qpsk_value(cfg.pilot_code[p])));
         sum = cadd(sum, cmul(freq[fp - 1 + m][k], coefficient));
+        bin_power += cabs2(freq[fp - 1 + m][k]);
       end
       phi[m] = phi[m - 1] + wrap_angle(carg(sum) - phi[m - 1]);
+      result.cpe_spread[m - 1] = cabs2(sum) > 0.0 ? $sqrt(bin_power / 2.0 / cabs2(sum)) : PI;
     end
     result.cpe = phi;
 
@@ -415,12 +477,12 @@ class ks_tb_ref_rx;
       real alignment = 2.0 ** (result.exponents[fp - 1] - result.exponents[fp - 1 + m]);
       cplx_t r[] = freq[fp - 1 + m];
       if (buffered && m < 1 + data_symbols) second = (phi[m + 1] - phi[m]) / period;
-      result.comps[row] = components(pkt.q, phi[m], first, second);
+      result.comps[row] = components(q, phi[m], first, second);
       result.equalized[row] = new[cfg.n];
       for (int k = 0; k < cfg.n; k++) begin
         cplx_t z = cx(0.0);
-        for (int a = 0; a <= pkt.q; a++) begin
-          z = cadd(z, cmul(cconj(result.comps[row][a]), r[(k + a - pkt.q / 2 + cfg.n) % cfg.n]));
+        for (int a = 0; a <= q; a++) begin
+          z = cadd(z, cmul(cconj(result.comps[row][a]), r[(k + a - q / 2 + cfg.n) % cfg.n]));
         end
         result.equalized[row][k] = cscale(cdiv(z, result.response[k]), alignment);
       end
