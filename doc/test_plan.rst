@@ -87,8 +87,11 @@ unit-energy constellation, so its amplitude is the noise RMS times
 complex Gaussian and normalized to unit total power, or one tap of unit
 magnitude and random phase (flat). An echo channel has a direct path and a
 single echo on its last tap, ``echo_db`` below the direct path, with random
-phases and unit total power. A test can also give the taps itself. A
-channel can span fewer taps than the packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
+phases and unit total power. The echo's phase can instead be set so that the
+deepest null falls on a chosen subcarrier. A peak channel has equal taps
+that add in phase on a chosen subcarrier, whose CSI weight is then the tap
+count. A test can also give the taps itself. A channel can span fewer taps
+than the packet's ``L``. Above ``N`` = 64 the timing rule of ``interface.rst``
 Section 5 can take a sidelobe up to 15 lags before the first path, so the
 tests that are not about the window edge keep the channel 15 taps shorter
 than ``L``. The CFO is a phase ramp over the whole packet. The drift is a
@@ -256,7 +259,9 @@ its LLR stream have arrived. The checks are listed below.
      - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
        ``hi`` is the range of the unrounded reference LLR when each axis of
        the equalized value moves by up to ``0.02 / sqrt(w_k)`` and the CSI
-       weight by 5 %.
+       weight by 5 %. In the buffered build the last symbol delivered
+       before an abort is not compared, because it may have been equalized
+       with or without the next symbol's CPE.
    * - Slicer
      - Where that range has one sign, the LLR never has the other.
    * - Hard decisions
@@ -485,6 +490,53 @@ simulator exits cleanly with the pass line. The tests are listed below.
        192``, the replays of a row of such starts add up to about 129 beats
        at most, so the start that the framer cannot replay
        (``derot_framer.rst`` Section 4.1) is not reached from the ports.
+   * - ``test-top-deep-fade``
+     - no-buffer
+     - At ``N`` = 64 (``C`` = 16, ``b`` = 2, 6 pilots) and ``N`` = 512
+       (``C`` = 64, ``b`` = 8, 16 pilots), six packets each on a direct
+       path and an echo 0.1 to 1 dB under it, whose null of 19 to 39 dB
+       falls alternately on a pilot and on a data subcarrier. 40 dB SNR,
+       every ``Q``, QPSK to 64-QAM, the echo ``EARLY_LAGS`` taps inside
+       the window above ``N`` = 64. Every packet ok.
+   * - ``test-top-strong-subcarrier``
+     - no-buffer
+     - Peak channels on a data subcarrier below ``N/2``, 40 dB SNR,
+       ``b`` = 2: 2 to 8 taps at ``N`` = 64 (``C`` = 16, 6 pilots,
+       ``Q`` = 0, one full-pilot symbol) and 2 to 6 taps at ``N`` = 256
+       (``C`` = 32, 16 pilots, ``Q`` = 2, two full-pilot symbols). Every
+       packet ok and no header error counted.
+   * - ``test-top-equal-taps``
+     - no-buffer
+     - Peak channels of 6, 7 and 8 taps at ``N`` = 256 as above, twice,
+       with ``L`` = 15 taps longer than the channel. Every packet ok.
+   * - ``test-top-random-cfo``
+     - no-buffer
+     - ``test-top-random`` with every CFO drawn up to 5 MHz, the
+       acquisition range of ``interface.rst`` Section 5.
+   * - ``test-top-random-q``
+     - no-buffer
+     - ``test-top-random`` with ``Q`` drawn from 0, 2 and 4.
+   * - ``test-top-long-wide``, ``test-top-long-wide-buf``
+     - both
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8, 16 pilots, echo channels at
+       45 dB. A 255-symbol 16-QAM packet (``Q`` = 2) and a 120-symbol
+       64-QAM packet (``Q`` = 4, 10 kHz) at the minimum gap, LLR ready
+       with a probability of 0.85 and status ready of 0.5. Both ok, no
+       overflow.
+   * - ``test-top-random-buf``, ``test-top-random-wide-buf``
+     - buffered
+     - ``test-top-random`` and ``test-top-random-wide`` on the buffered
+       build, with seeds 104 and 105.
+   * - ``test-top-overflow-buf``, ``test-top-timeout-buf``
+     - buffered
+     - ``test-top-overflow`` and ``test-top-timeout`` on the buffered
+       build, with the LLRs of every symbol before the last one delivered
+       compared.
+   * - ``test-top-random-seedS``, ``test-top-random-wide-seedS``,
+       ``test-top-back-to-back-64-seedS``
+     - no-buffer
+     - The tests again with seed ``S``, one row for each seed that found a
+       design fault.
    * - ``test-top-back-to-back-512``
      - no-buffer
      - Packets of one data symbol and one full-pilot symbol at the minimum
@@ -771,6 +823,46 @@ listed below.
        buffered short packets, back-off and accuracy
    * - ``modulation_q``
      - Cross of modulation and ``Q``
+
+8.1 Settings the random draw does not reach
+-------------------------------------------
+
+The two random tests draw their settings as in Section 5. The run-time
+settings of ``interface.rst`` Section 4.1 that they leave to directed tests,
+or that no test reaches, are listed below.
+
+.. list-table:: Settings outside the random draw
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Setting
+     - Where it is reached
+   * - ``Q`` of 2 and 4 at ``N`` = 64
+     - ``test-top-random-q``, one seed. ``test-top-random`` draws
+       ``Q`` = 0 only, and the directed tests use fixed channel shapes.
+   * - ``b`` over ``C/4`` above ``N`` = 64
+     - Only ``b`` = 64 at ``C`` = 128 in the back-off and back-to-back
+       tests, and ``b`` = 32 at ``C`` = 64 in the latency sweep.
+   * - More than 24 data symbols above ``N`` = 64
+     - Only ``test-top-long-wide`` and its buffered row, at ``N`` = 512.
+   * - ``max_nsym`` below 255
+     - Only the header-error test, at ``N`` = 64.
+   * - Input gaps above ``N`` = 64
+     - Only the gating tests at ``N`` = 512. The random gaps are drawn in
+       one setting of ``test-top-random``.
+   * - Buffered build
+     - One seed of each random test, and the overflow and timeout tests.
+       With seeds 101 to 115 both random tests failed on the same packets
+       in both builds.
+   * - CFO over 300 kHz
+     - ``test-top-random-cfo`` at ``N`` = 64 only. The same draw above
+       ``N`` = 64 fails on the timing of dispersive channels (known issues)
+       before the CFO can be judged.
+   * - Front-end loops with random packets
+     - Only the loop tests of Section 9, at fixed settings per test.
+
+``N`` = 64 with more than 15 pilots is not a gap, because at least 48
+subcarriers must be data.
 
 9. Front-end loops
 ==================

@@ -403,6 +403,7 @@ class ks_tb_scoreboard;
         measure_accuracy(entry, reference, delivered);
       end
     end
+    if (record.outcome == OUT_HEADER_ERROR && entry.outcome == EXPECT_OK) explain_header(entry);
     if (record.outcome == OUT_OK) packets_ok++;
     sample_cover(entry, reference);
   endfunction
@@ -435,6 +436,32 @@ class ks_tb_scoreboard;
                  packet.header_nsym, packet.pkt.chan_len + packet.cfg.backoff == packet.cfg.prefix,
                  cpe_wrap, stalled, partial_abort, packet.pkt.scenario,
                  entry.item.record.est_fallback);
+  endfunction
+
+  // Reference decode of a header that the design refused
+  function void explain_header(ks_tb_expected entry);
+    ks_tb_packet packet = entry.packet;
+    ks_tb_static_cfg cfg = packet.cfg;
+    ks_tb_reception reference = receive(entry, 1'b1);
+    int wrong = 0;
+    int used = 0;
+    real weakest = 1.0e30;
+    real strongest = 0.0;
+
+    // Raw BPSK decisions of the subcarriers the decoder reads
+    foreach (cfg.data_pos[d]) begin
+      int k = cfg.data_pos[d];
+      if (cfg.n >= 256 && k >= cfg.n / 2) continue;
+      used++;
+      if ((reference.equalized[0][k].re > 0.0) != (packet.header_coded[d % HDR_CODED] == 1)) begin
+        wrong++;
+      end
+      if (reference.csi[k] < weakest) weakest = reference.csi[k];
+      if (reference.csi[k] > strongest) strongest = reference.csi[k];
+    end
+    $display("  %s: the reference decodes nsym %0d flags %0d, CRC %s, EVM %0.3g, %0d of %0d raw header decisions wrong, CSI %0.3g to %0.3g, from the design's timing and CFO",
+             packet.describe(), reference.nsym, reference.flags, reference.crc_ok ? "ok" : "bad",
+             reference.evm(), wrong, used, weakest, strongest);
   endfunction
 
   // Reference reception with the design's timing and CFO, or the true ones.
@@ -571,8 +598,9 @@ class ks_tb_scoreboard;
     // Measurements
     if (!timing_ok(packet, timing_error)) begin
       fail($sformatf(
-          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window",
-          name, record.timing, timing_error, packet.lost_energy(timing_error)));
+          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window (b %0d, taps %s dB)",
+          name, record.timing, timing_error, packet.lost_energy(timing_error), packet.cfg.backoff,
+          packet.tap_profile()));
     end
     cfo_limit = CFO_TOLERANCE / packet.cfg.n;
     if (CFO_DEVIATIONS * cfo_sigma(packet.pkt.snr_db) > cfo_limit) begin
@@ -691,10 +719,14 @@ class ks_tb_scoreboard;
     int saturated = 0;
     int compared = 0;
 
-    // Trajectories of an aborted packet in the buffered build differ from the reference
-    if (buffered && entry.item.record.outcome != OUT_OK) return;
+    int checked = delivered;
 
-    for (int i = 1; i <= delivered; i++) begin
+    // In the buffered build the last symbol delivered before an abort may or
+    // may not have used the next symbol's CPE, so it is left out. Every
+    // earlier one had its next symbol in full.
+    if (buffered && entry.item.record.outcome != OUT_OK) checked = delivered - 1;
+
+    for (int i = 1; i <= checked; i++) begin
       for (int c = 0; c < per_symbol; c++) begin
         llr_beat_t beat = entry.beats[index + c / LLRS_PER_BEAT];
         int dut = llr_of(beat.data, c % LLRS_PER_BEAT);

@@ -43,6 +43,10 @@ class ks_tb_corner_tests extends ks_tb_tests;
       "false_trigger_low_snr": false_trigger_low_snr();
       "first_path":            first_path();
       "evm":                   evm_snr();
+      "deep_fade":             deep_fade();
+      "strong_subcarrier":     strong_subcarrier();
+      "equal_taps":            equal_taps();
+      "long_wide":             long_wide();
       default:                 known = 1'b0;
     endcase
   endtask
@@ -263,6 +267,133 @@ class ks_tb_corner_tests extends ks_tb_tests;
       total += list.size();
     end
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Deep fades on pilots and data subcarriers
+  // ---------------------------------------------------------------------------
+  // A direct path and an echo 0.1 to 1 dB under it put a null of 19 to 39 dB
+  // on a chosen subcarrier, alternately a pilot and a data subcarrier. Above
+  // N = 64 the echo stays EARLY_LAGS taps inside the window.
+  task automatic deep_fade();
+    int sizes[2] = '{64, 512};
+    int prefixes[2] = '{16, 64};
+    int backoffs[2] = '{2, 8};
+    int pilots[2] = '{6, 16};
+    int guards[2] = '{2, 16};
+    int total = 0;
+
+    foreach (sizes[c]) begin
+      ks_tb_pkt_cfg list[$];
+      expect_e outcomes[$];
+      ks_tb_packet sent[$];
+
+      env.configure(env.new_cfg(sizes[c], prefixes[c], backoffs[c], pilots[c], guards[c]));
+      for (int p = 0; p < 6; p++) begin
+        int delay = env.rng.integer_in(1, sizes[c] > 64 ? 8 : prefixes[c] - backoffs[c] - 1);
+        int length = sizes[c] > 64 ? delay + 1 + EARLY_LAGS : delay + 1;
+        ks_tb_pkt_cfg pkt = echo_packet(env.rng.integer_in(MOD_QPSK, MOD_QAM64), 2 * (p % 3),
+                                        length, 3, SCENARIO_NONE);
+        pkt.span    = delay + 1;
+        pkt.echo_db = -env.rng.range(0.1, 1.0);
+        pkt.snr_db  = 40.0;
+        pkt.notch   = p % 2 == 0 ?
+            env.cfg.pilot_pos[env.rng.integer_in(0, pilots[c] - 1)] :
+            env.cfg.data_pos[env.rng.integer_in(0, env.cfg.data_count() - 1)];
+        list.push_back(pkt);
+        outcomes.push_back(EXPECT_OK);
+      end
+      env.send(list, outcomes, 512, 4096, sent);
+      env.drain();
+      total += list.size();
+    end
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One subcarrier far above the mean channel power
+  // ---------------------------------------------------------------------------
+  // Equal taps add in phase on one data subcarrier below N/2, whose CSI weight
+  // is then the tap count: two to eight taps at N = 64 with Q = 0 and one
+  // full-pilot symbol, and two to six at N = 256 with Q = 2 and two.
+  task automatic strong_subcarrier();
+    int sent_small;
+    int sent_large;
+    peak_channels(64, 16, 6, 2, 0, 2, 8, sent_small);
+    peak_channels(256, 32, 16, 8, 2, 2, 6, sent_large);
+    env.expect_counter(COUNT_PACKETS, sent_small + sent_large, sent_small + sent_large,
+                       "CNT_PACKETS");
+    env.expect_counter(COUNT_HEADER_ERRORS, 0, 0, "CNT_HEADER_ERRORS");
+  endtask
+
+  // Six to eight equal taps at N = 256, twice over, which spread the
+  // correlation evenly over a few lags well inside the prefix
+  task automatic equal_taps();
+    int sent_first;
+    int sent_second;
+    peak_channels(256, 32, 16, 8, 2, 6, 8, sent_first);
+    peak_channels(256, 32, 16, 8, 2, 6, 8, sent_second);
+    env.expect_counter(COUNT_PACKETS, sent_first + sent_second, sent_first + sent_second,
+                       "CNT_PACKETS");
+  endtask
+
+  // One 40 dB packet for each tap count from first to last
+  task automatic peak_channels(int n, int prefix, int pilots, int guard, int q, int first,
+                               int last, output int sent_count);
+    ks_tb_pkt_cfg list[$];
+    expect_e outcomes[$];
+    ks_tb_packet sent[$];
+    int lower[$];
+
+    env.configure(env.new_cfg(n, prefix, 2, pilots, guard));
+    foreach (env.cfg.data_pos[d]) begin
+      if (env.cfg.data_pos[d] < n / 2) lower.push_back(env.cfg.data_pos[d]);
+    end
+    for (int count = first; count <= last; count++) begin
+      ks_tb_pkt_cfg pkt = env.new_pkt();
+      pkt.modulation = env.rng.integer_in(MOD_QPSK, MOD_QAM64);
+      pkt.q          = q;
+      pkt.two_fp     = q > 0;
+      pkt.chan_len   = n > 64 ? count + EARLY_LAGS : count;
+      pkt.span       = count;
+      pkt.flat       = 1'b0;
+      pkt.peak       = lower[env.rng.integer_in(0, lower.size() - 1)];
+      pkt.nsym       = 3;
+      pkt.flags      = env.rng.integer_in(0, 3);
+      pkt.llr_scale  = env.rng.integer_in(16, 64);
+      pkt.snr_db     = 40.0;
+      pkt.cfo_hz     = env.rng.range(-100.0e3, 100.0e3);
+      list.push_back(pkt);
+      outcomes.push_back(EXPECT_OK);
+    end
+    env.send(list, outcomes, 512, 4096, sent);
+    env.drain();
+    sent_count = list.size();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Long packets at N = 512 under random backpressure
+  // ---------------------------------------------------------------------------
+  // 255 data symbols of 16-QAM and 120 of 64-QAM, which need an LLR ready
+  // rate of 0.42 and 0.63, against a ready probability of 0.85
+  task automatic long_wide();
+    ks_tb_pkt_cfg list[$];
+    ks_tb_packet sent[$];
+    ks_tb_pkt_cfg pkt;
+
+    env.configure(env.new_cfg(512, 64, 8, 16, 16));
+    env.llr_sink.control.ready_probability    = 0.85;
+    env.status_sink.control.ready_probability = 0.5;
+    pkt = echo_packet(MOD_QAM16, 2, 48, 255, SCENARIO_NONE);
+    list.push_back(pkt);
+    pkt = echo_packet(MOD_QAM64, 4, 56, 120, SCENARIO_NONE);
+    pkt.pn_bandwidth = 10.0e3;
+    list.push_back(pkt);
+    env.watchdog.limit = env.vif.cycle + 400000;
+    env.send(list, '{EXPECT_OK, EXPECT_OK}, 512, 4096, sent);
+    env.drain(100000);
+    env.expect_counter(COUNT_PACKETS, 2, 2, "CNT_PACKETS");
+    env.expect_counter(COUNT_OVERFLOWS, 0, 0, "CNT_OVERFLOWS");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -52,6 +52,34 @@ TOP_RUNS += \
   top-loops-accuracy-short:top_nobuf:loops_accuracy_short:68 \
   top-loops-accuracy-short-buf:top_buf:loops_accuracy_short:69
 
+# Deep fades, strong subcarriers, equal taps, the full CFO range, every Q
+# at N = 64 and long packets at N = 512
+TOP_RUNS += \
+  top-deep-fade:top_nobuf:deep_fade:101 \
+  top-strong-subcarrier:top_nobuf:strong_subcarrier:101 \
+  top-equal-taps:top_nobuf:equal_taps:101 \
+  top-random-cfo:top_nobuf:random_cfo:104 \
+  top-random-q:top_nobuf:random_q:101 \
+  top-long-wide:top_nobuf:long_wide:101 \
+  top-long-wide-buf:top_buf:long_wide:101
+
+# Random packets and aborts in the buffered build
+TOP_RUNS += \
+  top-random-buf:top_buf:random:104 \
+  top-random-wide-buf:top_buf:random_wide:105 \
+  top-overflow-buf:top_buf:overflow:26 \
+  top-timeout-buf:top_buf:timeout:27
+
+# Random and throughput tests again with seeds that found design faults
+TOP_RUNS += \
+  top-random-seed101:top_nobuf:random:101 \
+  top-random-seed105:top_nobuf:random:105 \
+  top-random-seed113:top_nobuf:random:113 \
+  top-random-wide-seed106:top_nobuf:random_wide:106 \
+  top-random-wide-seed113:top_nobuf:random_wide:113 \
+  top-random-wide-seed120:top_nobuf:random_wide:120 \
+  top-back-to-back-64-seed116:top_nobuf:back_to_back_64:116
+
 # Idle listening, and the gated design against test_mode high in one bench
 TOP_RUNS += \
   top-idle-listen:top_nobuf:idle_listen:70 \
