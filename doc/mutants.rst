@@ -427,14 +427,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M37
      - ``front_end``
-     - ``ks_front_end_agc.sv:348``
+     - ``ks_front_end_agc.sv:351``
      - ``settle_stamp_q <= -TIME_W'(REFRESH_BACK);``
      - ``settle_stamp_q <= +TIME_W'(REFRESH_BACK);``
      - ``front_end``
      - killed
    * - M38
      - ``front_end``
-     - ``ks_front_end_agc.sv:378``
+     - ``ks_front_end_agc.sv:381``
      - ``if (state_q != AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``if (state_q == AGC_FROZEN || state_next != AGC_FROZEN) loss_count_q <= '0;``
      - ``front_end_loops``
@@ -448,14 +448,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - equivalent
    * - M40
      - ``front_end``
-     - ``ks_front_end_agc.sv:301``
+     - ``ks_front_end_agc.sv:304``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) - gain_sum_t'(clip_amount));``
      - ``gain_next  = clamp_gain(gain_sum_t'(gain_q) + gain_sum_t'(clip_amount));``
      - ``front_end_loops``
      - killed
    * - M41
      - ``front_end``
-     - ``ks_front_end_agc.sv:433``
+     - ``ks_front_end_agc.sv:436``
      - ``hold_valid_q <= 1'b1;``
      - ``hold_valid_q <= 1'b0;``
      - ``front_end_loops``
