@@ -69,20 +69,20 @@ The figures below were measured by the make targets named in each row.
 | Estimator area, synthesized alone | at most 400,000 cells | 632,122 cells (known issue) | `make synth-joint_est` |
 | Line and branch coverage | 90 % | 96.4 % lines, 92.1 % branches, every cover point hit; three runs fail in Verilator only and are listed (known issues) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 42 rows (three draws and replacements): 35 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
-| Proofs | records, ordering, store ownership, record within a bound | 9 jobs pass, two bounded; the whole span from detection to record is undecided and checked in simulation only (known issue) | `make formal` |
+| Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit but the estimator, which misses it by 0.30 ns after its area passes (known issue), and in both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells, not synthesized again since those passes) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (slow and fast corners, DRC, routing) | every unit and the whole receiver clean | 10 of 11 units pass at both corners, the five units with new clock gates laid out again; the estimator is over the layout size limit and is not laid out; the whole receiver is laid out unit by unit only: its second attempt finished detailed placement and was ended for lack of memory in clock-tree synthesis (known issue) | `make pnr-<unit>`, `make pnr-nobuf` |
 | Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every laid-out unit proven (the equalizer, the estimator and the routed FFT now too); the builds are checked only in parts on a netlist that keeps its units, and its top-level part ended undecided (known issue) | `make equiv-<unit>`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds pass both checks on the current RTL, the smoke test also with the energy gate set; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
-The area of each unit and of both builds is given below, from `make synth-<unit>` and `make synth-<build>` on the current RTL (the units that this change left alone keep the figures of the last `make synth` run, and the builds were not synthesized again after the estimator's area passes). The area holds the cells and the SRAM macros.
+The area of each unit and of both builds is given below, from `make synth-<unit>` and `make synth-<build>` on the current RTL (the units that this change left alone keep the figures of the last `make synth` run, and the builds were not synthesized again after this change). The area holds the cells and the SRAM macros.
 
 | Unit | Cells | Registers | Area (mm2) | SRAM macros |
 |---|---|---|---|---|
-| `regs` | 25,238 | 5,546 | 0.45 | 0 |
-| `front_end` | 40,732 | 3,744 | 0.54 | 0 |
-| `sync` | 125,915 | 12,396 | 1.67 | 0 |
+| `regs` | 25,541 | 5,582 | 0.45 | 0 |
+| `front_end` | 40,524 | 3,744 | 0.54 | 0 |
+| `sync` | 126,083 | 12,402 | 1.67 | 0 |
 | `derot_framer` | 38,051 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 632,122 | 48,017 | 10.38 | 64 |
@@ -90,14 +90,14 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 | `pn_eq` | 200,203 | 12,512 | 5.57 | 19 |
 | `demapper` | 84,346 | 4,656 | 1.75 | 8 |
 | `header_dec` | 29,049 | 3,053 | 0.40 | 0 |
-| `sequencer` | 10,321 | 2,011 | 0.17 | 0 |
+| `sequencer` | 10,449 | 2,020 | 0.17 | 0 |
 | no-buffer build | 1,529,140 | 129,361 | 27.02 | 104 |
 | buffered build | 1,538,824 | 129,436 | 27.04 | 104 |
 
 The estimator's cells by module are in `syn/README.rst`.
 
-The test suite (`make test`) runs 88 tests: 81 pass and 7 fail as listed known issues.
+The test suite (`make test`) runs 113 tests: 96 pass and 17 fail as listed known issues.
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test` and its failure is reported without failing the target. The main open points are the estimator's area (632,122 cells against 400,000, so it is not laid out) and its timing (96 MHz missed by 0.30 ns when synthesized alone), the layout of the whole receiver (laid out unit by unit only, so the power figures come from the synthesized netlist), the equivalence of the two builds (checked only in parts, undecided), the record-span proof, a first path 10 dB under a later one, the record CFO at low SNR against the test plan's tolerance, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test` and its failure is reported without failing the target. The block is not ready for release, because some packets still leave with an ok record and wrong LLRs. On dispersive channels the symbol timing can start the window a few samples late or early, because its path thresholds are fixed multiples of the window power while the correlation peak falls as the channel spreads (a first path 10 dB under a later one is one such case, and a random draw shows it in about 4 % of packets, `doc/sync.rst` Section 6.2). The other open points are a good header refused at `N` = 64 on a channel with a strong and a weak subcarrier, packets on channels spread over 30 taps or more that are never confirmed, an early start at `N` = 64 with `C` = 8, the estimator's area (632,122 cells against 400,000) and its timing (96 MHz missed by 0.30 ns when synthesized alone), its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, and an RF settle time of at most 44 samples within the 1,024-sample training.
