@@ -40,7 +40,7 @@ PNR_BUILDS    := $(addprefix pnr-,$(BUILDS))
 # Larger units take too long to lay out alone
 PNR_MAX_CELLS ?= 250000
 
-# Wall-clock limit in seconds of the layout of a whole build
+# Wall-clock limit in seconds of one layout
 PNR_TIME_LIMIT ?= 3600
 
 # Slow-corner kit for synthesis, macros after the cells
@@ -239,7 +239,7 @@ $(PNR_STEPS): pnr-%: synth-%
 	  echo "  not laid out: $$cells cells, over the limit of $(PNR_MAX_CELLS)"; \
 	  echo "FAIL pnr-$*"; exit 1; \
 	fi
-	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*)
+	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*,$(PNR_TIME_LIMIT))
 
 # A whole build is far over the unit limit, so it is tried under a time limit
 # instead, with the same configuration and the receiver constraints
