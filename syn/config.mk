@@ -111,3 +111,6 @@ export TNS_END_PERCENT   = 100
 
 # Decap cells break a Metal1 rule of the kit's sign-off deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Slack of each corner for the pass rule
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)corner_slack.tcl
