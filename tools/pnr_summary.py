@@ -11,6 +11,9 @@ import sys
 USAGE = "usage: pnr_summary.py DIR UNIT EXIT_STATUS NAME"
 
 WIRING_REPORT = "5_route_wiring.rpt"
+CORNER_REPORT = "6_corner_slack.rpt"
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
 
 
 def find_one(pattern):
@@ -21,6 +24,32 @@ def find_one(pattern):
 def read_metrics(path):
     with open(path, encoding="utf-8") as handle:
         return json.load(handle)
+
+
+def read_corner_slack(path):
+    """Worst slack of each corner and check from the report of the final hook"""
+    worst = {}
+    problems = []
+    section = None
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words == ["Group", "Slack"] or set(line.strip()) == {"-"}:
+                continue
+            if words[0] == "corner" and len(words) == 3:
+                section = (words[1], words[2])
+                worst.setdefault(section, None)
+                continue
+            try:
+                slack = float(words[-1])
+            except ValueError:
+                slack = None
+            if section is None or len(words) != 2 or slack is None:
+                problems.append(f"unread line in {CORNER_REPORT}: {line.strip()}")
+                continue
+            if worst[section] is None or slack < worst[section]:
+                worst[section] = slack
+    return worst, problems
 
 
 def summarize(folder, unit, status):
@@ -46,9 +75,7 @@ def summarize(folder, unit, status):
         "die_area": (final, "finish__design__die__area"),
         "drc": (route, "detailedroute__route__drc_errors"),
         "antenna_nets": (route, "detailedroute__antenna__violating__nets"),
-        "setup_ws": (final, "finish__timing__setup__ws"),
         "setup_tns": (final, "finish__timing__setup__tns"),
-        "hold_ws": (final, "finish__timing__hold__ws"),
         "hold_tns": (final, "finish__timing__hold__tns"),
     }
     for key, (metrics, name) in fields.items():
@@ -64,6 +91,21 @@ def summarize(folder, unit, status):
     except (OSError, IndexError, ValueError):
         problems.append(f"no wiring check ({WIRING_REPORT})")
 
+    # Setup and hold at both corners, from the final hook
+    try:
+        worst, unread = read_corner_slack(os.path.join(reports, CORNER_REPORT))
+        problems += unread
+    except OSError:
+        worst = {}
+        problems.append(f"no slack by corner ({CORNER_REPORT})")
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack = worst.get((corner, check))
+            if slack is None:
+                problems.append(f"no {check} slack at the {corner} corner")
+            else:
+                summary[f"{check}_{corner}"] = slack
+
     if problems:
         return summary, problems
 
@@ -71,10 +113,11 @@ def summarize(folder, unit, status):
         problems.append(f"{summary['drc']} DRC violations after routing")
     if summary["wiring_faults"] != 0:
         problems.append(f"{summary['wiring_faults']} wiring faults (opens) after routing")
-    if summary["setup_ws"] < 0:
-        problems.append(f"setup slack {summary['setup_ws']:.3f} ns")
-    if summary["hold_ws"] < 0:
-        problems.append(f"hold slack {summary['hold_ws']:.3f} ns")
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack = summary[f"{check}_{corner}"]
+            if slack < 0:
+                problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner")
     return summary, problems
 
 
@@ -89,14 +132,18 @@ def main():
         with open(os.path.join(folder, "summary.txt"), "w", encoding="utf-8") as handle:
             for key, value in summary.items():
                 handle.write(f"{key} {value}\n")
-    if "hold_ws" in summary and "wiring_faults" in summary:
+    if "wiring_faults" in summary and "drc" in summary:
         print(
             f"  {summary['cells']} cells, {summary['macros']} macros, "
             f"{summary['drc']} DRC, {summary['wiring_faults']} wiring faults, "
-            f"{summary['antenna_nets']} antenna nets, "
-            f"setup slack {summary['setup_ws']:.3f} ns, hold slack {summary['hold_ws']:.3f} ns "
-            f"over both corners"
+            f"{summary['antenna_nets']} antenna nets"
         )
+    slacks = [
+        f"{check} {summary[f'{check}_{corner}']:.3f} ns {corner}"
+        for check in CHECKS for corner in CORNERS if f"{check}_{corner}" in summary
+    ]
+    if slacks:
+        print("  slack: " + ", ".join(slacks))
     if problems:
         for problem in problems:
             print(f"  {problem}")
