@@ -8,6 +8,7 @@
 # -----------------------------------------------------------------------------
 set settings [dict create \
   top         "" \
+  name        "" \
   sdc         "" \
   out         "" \
   threads     1 \
@@ -21,8 +22,9 @@ set settings [dict create \
   list        {} \
   blackbox    {} \
   dont_use    {} \
-  use         {}]
-set repeated {liberty lef list blackbox dont_use use}
+  use         {} \
+  parameter   {}]
+set repeated {liberty lef list blackbox dont_use use parameter}
 
 if {[llength $argv] % 2 != 0} {
   error "options come in pairs: -name value"
@@ -132,6 +134,9 @@ set read_options [list -top $top]
 foreach module [dict get $settings blackbox] {
   lappend read_options -blackbox $module
 }
+foreach assignment [dict get $settings parameter] {
+  lappend read_options -parameter $assignment
+}
 read_rtl {*}$read_options {*}$sources
 read_sdc [dict get $settings sdc]
 
@@ -148,4 +153,22 @@ report_checks -format end -path_count 100 > $out/endpoints.txt
 report_cell_usage > $out/cells.txt
 report_check_types -violators > $out/limits.txt
 
-write_netlist $out/$top.v
+# A unit built for one build is written under its own module name, so that
+# the netlists of the two builds cannot stand in for each other
+set name [dict get $settings name]
+if {$name eq ""} {
+  set name $top
+}
+write_netlist $out/$name.v
+
+if {$name ne $top} {
+  set handle [open $out/$name.v r]
+  set text [read $handle]
+  close $handle
+  if {[regsub -line "^module $top\\(" $text "module $name\(" text] != 1} {
+    error "module $top is not in the netlist once"
+  }
+  set handle [open $out/$name.v w]
+  puts -nonewline $handle $text
+  close $handle
+}

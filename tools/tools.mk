@@ -41,11 +41,12 @@ run_elab = mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$(1).json && \
   rc=$$?; cat $(BUILD)/elab/$(1).log; \
   python3 tools/run_record.py $(BUILD)/elab/$(1).json $$rc elab-$(1)
 
-# $(call run_synth,NAME,TOP,LISTS,SDC,DIR): synthesis and timing of one top
-# at the slow corner. The kit comes from the Makefile (KIT_SLOW_CELLS, then
-# KIT_SLOW_MACROS, KIT_TECH_LEF, KIT_MACROS as black boxes, KIT_DONT_USE,
-# KIT_CLOCK_GATE, KIT_TIE_HIGH, KIT_TIE_LOW, KIT_PORT_BUFFER). The summary,
-# not the log, gives the verdict.
+# $(call run_synth,NAME,TOP,LISTS,SDC,DIR[,PARAMETERS[,MODULE]]): synthesis
+# and timing of one top at the slow corner. PARAMETERS (name=value) set those
+# of the top, and MODULE renames the top in the netlist. The kit comes from
+# the Makefile (KIT_SLOW_CELLS, then KIT_SLOW_MACROS, KIT_TECH_LEF,
+# KIT_MACROS as black boxes, KIT_DONT_USE, KIT_CLOCK_GATE, KIT_TIE_HIGH,
+# KIT_TIE_LOW, KIT_PORT_BUFFER). The summary, not the log, gives the verdict.
 SYNTH_THREADS ?= $(shell nproc)
 
 # SYNTH_KEEP=all keeps every module for a breakdown by module. The modules of
@@ -56,6 +57,7 @@ SYNTH_KEEP_PORTS ?=
 run_synth = mkdir -p $(5) && rm -f $(5)/record.json $(5)/summary.txt && \
   $(SYNTH) --run-record $(5)/record.json tools/synth.tcl \
     -top $(2) -sdc $(4) -out $(5) -threads $(SYNTH_THREADS) \
+    $(foreach assignment,$(6),-parameter $(assignment)) $(if $(7),-name $(7)) \
     $(foreach list,$(3),-list $(list)) \
     $(foreach lib,$(KIT_SLOW_CELLS) $(KIT_SLOW_MACROS),-liberty $(lib)) \
     -lef $(KIT_TECH_LEF) \
@@ -92,12 +94,14 @@ run_pnr = rm -rf $(5) && mkdir -p $(5) && start=$$(date +%s); \
   fi; \
   python3 tools/pnr_summary.py $(5) $(2) $$rc $(1)
 
-# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS[,BOXES]): proof
-# that a netlist equals its RTL. The reference is written from the RTL with the
-# macros and BOXES as boxes, the modules of BOXES are taken out of a copy of
-# the netlist, and the inner stages of synthesis guide the search. The stages
-# name the boxes without declaring them, and eqcheck leaves out every stage
-# that it cannot read, so the box declarations are appended to each stage.
+# $(call run_equiv,NAME,TOP,LISTS,NETLIST,STAGES,DIR,CLOCKS[,BOXES[,PARAMETERS[,MODULE]]]):
+# proof that a netlist equals its RTL. PARAMETERS set those of the top in the
+# reference, and MODULE names the top of the netlist if it differs. The
+# reference is written from the RTL with the macros and BOXES as boxes, the
+# modules of BOXES are taken out of a copy of the netlist, and the inner
+# stages of synthesis guide the search. The stages name the boxes without
+# declaring them, and eqcheck leaves out every stage that it cannot read, so
+# the box declarations are appended to each stage.
 # Large stages are gzip files under the same name, and eqcheck reads only one
 # gzip member, so these are unpacked, appended to and packed again. The
 # checker refuses inputs in its working folder, so they go one folder below.
@@ -111,7 +115,7 @@ equiv_job = \
     "  - ['in/ref.v', 'in/ref.v.boxes']" \
     "  - ['in/net.v', 'in/ref.v.boxes']" \
     "verilog_design1_top: '$(2)'" \
-    "verilog_design2_top: '$(2)'" \
+    "verilog_design2_top: '$(or $(10),$(2))'" \
     "liberty_files: ['$(KIT_SLOW_CELLS)']" \
     "mode: replace" \
     "golden_x: free" \
@@ -138,8 +142,8 @@ run_equiv = rm -rf $(6) && mkdir -p $(6)/in && \
     /^module / { name = $$2; sub(/[ (;].*/, "", name); skip = (name in box) } \
     !skip { print } /^endmodule/ { skip = 0 }' $(4) > $(6)/in/net.v && \
   cp -r $(5) $(6)/in/stages && \
-  $(call equiv_job,$(1),$(2),$(3),$(4),$(5),$(6),$(7)) > $(6)/job.yaml && \
-  if ! $(SYNTH) ref --top $(2) --lib $(KIT_SLOW_CELLS) \
+  $(call equiv_job,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9),$(10)) > $(6)/job.yaml && \
+  if ! $(SYNTH) ref --top $(2) $(foreach assignment,$(9),-G $(assignment)) --lib $(KIT_SLOW_CELLS) \
       $(foreach box,$(KIT_MACROS) $(8),--blackbox $(box)) --findings $(6)/in/findings.txt \
       -o $(6)/in/ref.v $(foreach list,$(3),-f $(list)) > $(6)/ref.log 2>&1; then \
     tail -n 5 $(6)/ref.log; echo "FAIL $(1) (no reference)"; exit 1; \
