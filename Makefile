@@ -29,12 +29,30 @@ TEST_JOBS ?=
 UNITS := regs front_end sync derot_framer fft joint_est cpe_interp pn_eq \
          demapper header_dec sequencer
 
+# The units whose logic differs by build are synthesized, laid out and proven
+# once per build, as <unit>-<build> (module ks_<unit>_<build>), so that a
+# build is never joined from the other build's units. regs reads the build
+# flag for its ID register and cpe_interp for the trajectory. pn_eq reads no
+# field that differs, yet takes the top's types besides CFG, so it is built
+# per build as well.
+BUILD_UNITS  := regs cpe_interp pn_eq
+LAYOUT_UNITS := $(foreach unit,$(UNITS),$(if $(filter $(unit),$(BUILD_UNITS)),$(addprefix $(unit)-,$(BUILDS)),$(unit)))
+
+# pn_eq-buf: unit pn_eq, folder pn_eq_buf, module ks_pn_eq_buf, top parameter
+# CFG=ks_pkg::CFG_BUF
+base_unit   = $(word 1,$(subst -, ,$(1)))
+unit_build  = $(word 2,$(subst -, ,$(1)))
+unit_dir    = $(subst -,_,$(1))
+unit_module = ks_$(call unit_dir,$(1))
+unit_params = $(if $(call unit_build,$(1)),CFG=ks_pkg::CFG_$(if $(filter buf,$(call unit_build,$(1))),BUF,NOBUF))
+
 SYN_DIR       := $(BUILD)/syn
 UNIT_SDC      := syn/ks_unit.sdc
 RECEIVER_SDC  := syn/ks_ofdm_rx.sdc
 LAYOUT_CONFIG := syn/config.mk
-SYNTH_STEPS   := $(addprefix synth-,$(UNITS) $(BUILDS))
-PNR_STEPS     := $(addprefix pnr-,$(UNITS))
+SYNTH_UNITS   := $(addprefix synth-,$(LAYOUT_UNITS))
+SYNTH_STEPS   := $(SYNTH_UNITS) $(addprefix synth-,$(BUILDS))
+PNR_STEPS     := $(addprefix pnr-,$(LAYOUT_UNITS))
 PNR_BUILDS    := $(addprefix pnr-,$(BUILDS))
 
 # Larger units take too long to lay out alone
@@ -75,7 +93,7 @@ FORMAL_STEPS := $(addprefix formal-,$(FORMAL_JOBS))
 
 .PHONY: all check-tools lint elab test format $(LINT_STEPS) $(ELAB_STEPS) \
         $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS)) \
-        synth pnr $(SYNTH_STEPS) $(PNR_STEPS) $(PNR_BUILDS) formal $(FORMAL_STEPS)
+        synth pnr pnr-top $(SYNTH_STEPS) $(PNR_STEPS) $(PNR_BUILDS) formal $(FORMAL_STEPS)
 
 .DEFAULT_GOAL := all
 
@@ -207,14 +225,14 @@ $(FORMAL_STEPS): formal-%:
 # whole under the receiver's. Layout takes one unit at a time.
 synth:
 	@( $(call run_steps,synth,$(SYNTH_STEPS)) ); status=$$?; \
-	$(call synth_table,$(addprefix $(SYN_DIR)/,$(UNITS) $(BUILDS))); \
+	$(call synth_table,$(addprefix $(SYN_DIR)/,$(foreach unit,$(LAYOUT_UNITS),$(call unit_dir,$(unit))) $(BUILDS))); \
 	exit $$status
 
-$(addprefix synth-,$(UNITS)): synth-%:
-	@rm -f $(SYN_DIR)/$*/summary.txt
+$(SYNTH_UNITS): synth-%:
+	@rm -f $(SYN_DIR)/$(call unit_dir,$*)/summary.txt
 	@$(call require,$(SYNTH))
-	@$(call check_list,rtl/$*/$*.f)
-	@$(call run_synth,synth-$*,ks_$*,rtl/common/common.f rtl/$*/$*.f,$(UNIT_SDC),$(SYN_DIR)/$*)
+	@$(call check_list,rtl/$(call base_unit,$*)/$(call base_unit,$*).f)
+	@$(call run_synth,synth-$*,ks_$(call base_unit,$*),$(call unit_lists,$(call base_unit,$*)),$(UNIT_SDC),$(SYN_DIR)/$(call unit_dir,$*),$(call unit_params,$*),$(call unit_module,$*))
 
 # KEEP_UNITS=1 keeps the units of a build with the ports of their source, for
 # the proof of the build in parts. Nothing is optimized across the units then,
@@ -229,17 +247,23 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@$(call check_list,$(call filelist,$*))
 	@$(call run_synth,synth-$*,$(call toplevel,$*),$(call filelist,$*),$(RECEIVER_SDC),$(SYN_DIR)/$*)
 
+# Every unit in turn, then the top. The top is to be laid out with the routed
+# units as macros, which has no flow yet, so that step fails.
 pnr:
-	@$(call run_steps,pnr,$(PNR_STEPS) pnr-nobuf)
+	@$(call run_steps,pnr,$(PNR_STEPS) pnr-top)
+
+pnr-top:
+	@echo "  the top level with the routed units as macros has no layout flow"
+	@echo "FAIL pnr-top"; exit 1
 
 $(PNR_STEPS): pnr-%: synth-%
 	@$(call require,$(ROUTER))
-	@cells=$$(sed -n 's/^cells //p' $(SYN_DIR)/$*/summary.txt); \
+	@cells=$$(sed -n 's/^cells //p' $(SYN_DIR)/$(call unit_dir,$*)/summary.txt); \
 	if [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
 	  echo "  not laid out: $$cells cells, over the limit of $(PNR_MAX_CELLS)"; \
 	  echo "FAIL pnr-$*"; exit 1; \
 	fi
-	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*,$(PNR_TIME_LIMIT))
+	@$(call run_pnr,pnr-$*,$(call unit_dir,$*),$(LAYOUT_CONFIG),$(SYN_DIR)/$(call unit_dir,$*),$(SYN_DIR)/pnr/$(call unit_dir,$*),$(PNR_TIME_LIMIT))
 
 # A whole build is far over the unit limit, so it is tried under a time limit
 # instead, with the same configuration and the receiver constraints
@@ -258,9 +282,9 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 EQUIV_DIR   := $(BUILD)/equiv
 GATE_DIR    := $(BUILD)/gate
 POWER_DIR   := $(BUILD)/power
-EQUIV_UNIT_SYNTH  := $(addsuffix -synth,$(addprefix equiv-,$(UNITS)))
-EQUIV_UNIT_ROUTED := $(addsuffix -routed,$(addprefix equiv-,$(UNITS)))
-EQUIV_STEPS := $(addprefix equiv-,$(UNITS) $(BUILDS))
+EQUIV_UNIT_SYNTH  := $(addsuffix -synth,$(addprefix equiv-,$(LAYOUT_UNITS)))
+EQUIV_UNIT_ROUTED := $(addsuffix -routed,$(addprefix equiv-,$(LAYOUT_UNITS)))
+EQUIV_STEPS := $(addprefix equiv-,$(LAYOUT_UNITS) $(BUILDS))
 # The top passes types as parameters to these units, and a box cannot take a
 # type, so they stay in place in every part of a build
 UNBOXED_UNITS := cpe_interp pn_eq
@@ -281,7 +305,7 @@ KIT_EMPTY_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
 equiv:
 	@$(call run_steps,equiv,$(EQUIV_STEPS))
 
-$(addprefix equiv-,$(UNITS)): equiv-%:
+$(addprefix equiv-,$(LAYOUT_UNITS)): equiv-%:
 	@status=0; \
 	$(MAKE) --no-print-directory equiv-$*-synth || status=1; \
 	$(MAKE) --no-print-directory equiv-$*-routed || status=1; \
@@ -290,11 +314,11 @@ $(addprefix equiv-,$(UNITS)): equiv-%:
 
 $(EQUIV_UNIT_SYNTH): equiv-%-synth:
 	@$(call require,$(EQUIV))
-	@$(call run_equiv,equiv-$*-synth,ks_$*,$(call unit_lists,$*),$(SYN_DIR)/$*/ks_$*.v,$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-synth,$(call unit_clocks,$*))
+	@$(call run_equiv,equiv-$*-synth,ks_$(call base_unit,$*),$(call unit_lists,$(call base_unit,$*)),$(SYN_DIR)/$(call unit_dir,$*)/$(call unit_module,$*).v,$(SYN_DIR)/$(call unit_dir,$*)/stages,$(EQUIV_DIR)/$(call unit_dir,$*)-synth,$(call unit_clocks,$(call base_unit,$*)),,$(call unit_params,$*),$(call unit_module,$*))
 
 $(EQUIV_UNIT_ROUTED): equiv-%-routed:
 	@$(call require,$(EQUIV))
-	@$(call run_equiv,equiv-$*-routed,ks_$*,$(call unit_lists,$*),$(call routed_netlist,$*),$(SYN_DIR)/$*/stages,$(EQUIV_DIR)/$*-routed,$(call unit_clocks,$*))
+	@$(call run_equiv,equiv-$*-routed,ks_$(call base_unit,$*),$(call unit_lists,$(call base_unit,$*)),$(call routed_netlist,$(call unit_dir,$*)),$(SYN_DIR)/$(call unit_dir,$*)/stages,$(EQUIV_DIR)/$(call unit_dir,$*)-routed,$(call unit_clocks,$(call base_unit,$*)),,$(call unit_params,$*),$(call unit_module,$*))
 
 # A build is proven in parts at the ports of its units, so its netlist must
 # come from synth-<build> KEEP_UNITS=1. equiv-<build>-top proves the top with
