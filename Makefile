@@ -272,6 +272,31 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	@$(call need_file,$(call build_netlist,$*),pnr-$*)
 	@$(call run_pnr,pnr-$*,$*,$(LAYOUT_CONFIG),$(SYN_DIR)/$*,$(SYN_DIR)/pnr/$*,$(PNR_TIME_LIMIT))
 
+# Unit ports with logic between them and the registers, from the synthesized
+# netlist of each unit. The port budget holds between two units only where
+# one side of the boundary is a register.
+PORTS_STEPS := $(addprefix ports-,$(LAYOUT_UNITS))
+
+ports:
+	@$(call run_steps,ports,$(PORTS_STEPS))
+
+$(PORTS_STEPS): ports-%:
+	@$(call require,$(STA))
+	@$(call need_file,$(SYN_DIR)/$(call unit_dir,$*)/$(call unit_module,$*).v,ports-$*)
+	@out=$(SYN_DIR)/$(call unit_dir,$*)/ports.txt; \
+	PORTS_TOP=$(call unit_module,$*) PORTS_NETLIST=$(SYN_DIR)/$(call unit_dir,$*)/$(call unit_module,$*).v \
+	  PORTS_LIBS="$(KIT_SLOW_CELLS) $(KIT_SLOW_MACROS)" \
+	  $(STA) -no_splash -exit syn/port_check.tcl > $$out 2>&1; \
+	rc=$$?; \
+	if [ $$rc -ne 0 ] || grep -q "^Error" $$out || ! grep -q "^port " $$out; then \
+	  tail -n 5 $$out; echo "FAIL ports-$* (exit $$rc)"; exit 1; \
+	fi; \
+	grep "^port output" $$out | grep -v " registered=[0-9]*$$" | sed 's/^port /  /'; \
+	echo "  $$(grep -c '^port input' $$out) inputs, $$(grep '^port input' $$out | grep -vc ' \(registered\|unread\)=[0-9]*$$') of them read through logic"; \
+	echo "PASS ports-$*"
+
+.PHONY: ports $(PORTS_STEPS)
+
 # -----------------------------------------------------------------------------
 # Gate-level checks and power, release checks, not part of CI
 # -----------------------------------------------------------------------------
