@@ -53,9 +53,36 @@ proc port_base {port} {
 # it and register or macro pins. Clock, reset and test inputs are left out.
 set skipped {clk clk_core rst_n test_mode}
 set bits [dict create]
+set examples [dict create]
+
+# The first bit of a port that is not registered, with a start or end of its
+# cone, for the reason
+proc note_example {key port kind points} {
+  global examples
+  if {$kind in {logic through} && ![dict exists $examples $key]} {
+    set names [lsort [lmap point $points {get_full_name $point}]]
+    set ports [lsearch -all -inline -not $names */*]
+    if {$kind eq "through" && [llength $ports] > 0} {
+      set names $ports
+    }
+    dict set examples $key "[get_full_name $port] [lindex $names 0]"
+  }
+}
+
+# A tie cell has no start, so the cone of a constant output begins at an
+# output port
+set outputs [dict create]
+foreach port [get_ports -filter "direction == output"] {
+  dict set outputs [get_full_name $port] 1
+}
 
 foreach port [get_ports -filter "direction == output"] {
-  set starts [get_fanin -to $port -flat -startpoints_only]
+  set starts {}
+  foreach start [get_fanin -to $port -flat -startpoints_only] {
+    if {![dict exists $outputs [get_full_name $start]]} {
+      lappend starts $start
+    }
+  }
   set kind registered
   if {[llength $starts] == 0} {
     set kind constant
@@ -70,6 +97,7 @@ foreach port [get_ports -filter "direction == output"] {
     }
   }
   dict lappend bits "output [port_base $port]" $kind
+  note_example "output [port_base $port]" $port $kind $starts
 }
 
 foreach port [get_ports -filter "direction == input"] {
@@ -91,6 +119,7 @@ foreach port [get_ports -filter "direction == input"] {
     }
   }
   dict lappend bits "input [port_base $port]" $kind
+  note_example "input [port_base $port]" $port $kind $ends
 }
 
 # -----------------------------------------------------------------------------
@@ -106,4 +135,7 @@ dict for {key kinds} $bits {
     }
   }
   puts "port $key [llength $kinds] [join $counts { }]"
+  if {[dict exists $examples $key]} {
+    puts "example $key [dict get $examples $key]"
+  }
 }
