@@ -597,3 +597,71 @@ requirements before their RTL was written. The findings are listed below.
        ``top-gating-transparent``, ``top-gating-random-state``,
        ``make gating-nobuf`` (row gates: setup slack 8.08 ns or more, hold
        slack 0.18 ns or more, at both corners)
+
+7. Sign-off
+===========
+
+Three findings of the plan review concern sign-off. They are listed below
+with the runs that cover them and the part of those runs that has been
+done. ``syn/README.rst`` gives the figures.
+
+.. list-table:: Sign-off findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R19
+     - A register-to-register path from a unit with a shallow clock tree
+       into one with a deep tree, such as the estimator's, meets hold in
+       each unit alone and fails when the units are joined. Nets of 20 fF
+       between units also leave the clock distribution and the wires
+       between units out of the power figures, which lowers the ratio of
+       idle to active power.
+     - Serious
+     - ``ks_unit.sdc`` keeps separate minimum and maximum delays on every
+       port and times them against a virtual clock with an insertion delay
+       of 0.50 to 1.50 ns, the same for every unit, so that the hold repair
+       of each unit covers its side of a boundary. The top is to be laid
+       out with the routed units as macros. The 19 unit outputs with logic
+       on both sides of a boundary are listed for the RTL owners
+       (``syn/README.rst`` Section 3.1).
+     - ``make pnr`` with the top assembly timed at both corners, and
+       ``make power`` on the assembled routed netlist. Run: the unit
+       layouts of ``syn/README.rst`` Section 6.2 under the budget. Not
+       run: the top assembly (``pnr-top`` has no flow and fails) and the
+       routed power. The estimator's own tree (1.80 to 3.15 ns) lies
+       outside the budget.
+   * - R20
+     - A unit passed with setup at the slow corner and hold at the fast
+       corner only, while the requirement is no negative setup or hold
+       slack at both. A hold path that fails only at the slow corner
+       passes.
+     - Serious
+     - The layout writes the worst setup and hold slack of each corner
+       after its final report, and the verdict needs all four at zero or
+       more, with every net routed and no DRC violation. A missing corner
+       or check fails.
+     - ``make pnr`` for every unit, the estimator and the top. Run:
+       ``make pnr-joint_est`` (fails at -0.85 ns setup slow and -0.10 ns
+       hold fast) and the units of ``syn/README.rst`` Section 6.2. Not
+       run: the other units under the new rule, and the top.
+   * - R21
+     - The CPE unit and the equalizer differ by build. Laying each unit
+       out once and joining both builds from the same routed units passes
+       every unit proof and the boxed top proof.
+     - Moderate
+     - ``regs``, ``cpe_interp`` and ``pn_eq`` are synthesized, laid out and
+       proven once per build as ``<unit>-<build>``, with the build's
+       ``CFG`` and the module ``ks_<unit>_<build>``, and ``make pnr`` and
+       ``make equiv`` take both.
+     - ``make pnr``, ``make equiv`` and the gate-level tests of both
+       assembled builds. Run: synthesis of all six, the proofs
+       ``equiv-regs-<build>-synth`` and ``equiv-cpe_interp-<build>-synth``
+       (pass, and the ``buf`` netlist of ``regs`` fails against the
+       ``nobuf`` RTL), and the layouts of Section 6.2. Not run: the routed
+       proofs per build, the ``pn_eq`` proofs, and the gate-level tests of
+       assembled builds, which do not exist yet.
