@@ -630,11 +630,12 @@ done. ``syn/README.rst`` gives the figures.
        on both sides of a boundary are listed for the RTL owners
        (``syn/README.rst`` Section 3.1).
      - ``make pnr`` with the top assembly timed at both corners, and
-       ``make power`` on the assembled routed netlist. Run: the unit
-       layouts of ``syn/README.rst`` Section 6.2 under the budget. Not
-       run: the top assembly (``pnr-top`` has no flow and fails) and the
-       routed power. The estimator's own tree (1.80 to 3.15 ns) lies
-       outside the budget.
+       ``make power`` on the assembled routed netlist. Run: eight unit
+       layouts under the budget (``syn/README.rst`` Section 6.2). The
+       output hold of ``regs`` misses by 0.94 ns, the trees of ``pn_eq``
+       and ``joint_est`` reach 3.1 ns, past the budget, and their output
+       hold misses by 0.10 ns. Not run: the top assembly (``pnr-top`` has
+       no flow and fails) and the routed power.
    * - R20
      - A unit passed with setup at the slow corner and hold at the fast
        corner only, while the requirement is no negative setup or hold
@@ -646,9 +647,12 @@ done. ``syn/README.rst`` gives the figures.
        more, with every net routed and no DRC violation. A missing corner
        or check fails.
      - ``make pnr`` for every unit, the estimator and the top. Run:
-       ``make pnr-joint_est`` (fails at -0.85 ns setup slow and -0.10 ns
-       hold fast) and the units of ``syn/README.rst`` Section 6.2. Not
-       run: the other units under the new rule, and the top.
+       ``pnr-fft``, ``pnr-demapper`` and ``pnr-cpe_interp-nobuf`` pass;
+       ``pnr-joint_est`` and ``pnr-pn_eq-nobuf`` fail on setup at the slow
+       corner and hold at the fast corner, ``pnr-cpe_interp-buf`` on setup
+       at the slow corner, and both ``regs`` builds on hold at both corners.
+       Not run: ``pn_eq-buf``, ``front_end``, ``sync``, ``derot_framer``,
+       ``header_dec`` and ``sequencer`` under the new rule, and the top.
    * - R21
      - The CPE unit and the equalizer differ by build. Laying each unit
        out once and joining both builds from the same routed units passes
@@ -662,6 +666,8 @@ done. ``syn/README.rst`` gives the figures.
        assembled builds. Run: synthesis of all six, the proofs
        ``equiv-regs-<build>-synth`` and ``equiv-cpe_interp-<build>-synth``
        (pass, and the ``buf`` netlist of ``regs`` fails against the
-       ``nobuf`` RTL), and the layouts of Section 6.2. Not run: the routed
-       proofs per build, the ``pn_eq`` proofs, and the gate-level tests of
-       assembled builds, which do not exist yet.
+       ``nobuf`` RTL), and the layouts of both builds of ``regs`` and
+       ``cpe_interp`` and of ``pn_eq-nobuf``. Not run: the layout of
+       ``pn_eq-buf``, the routed proofs per build, the ``pn_eq`` proofs,
+       and the gate-level tests of assembled builds, which do not exist
+       yet.
