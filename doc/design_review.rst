@@ -630,7 +630,7 @@ done. ``syn/README.rst`` gives the figures.
        on both sides of a boundary are listed for the RTL owners
        (``syn/README.rst`` Section 3.1).
      - ``make pnr`` with the top assembly timed at both corners, and
-       ``make power`` on the assembled routed netlist. Run: eight unit
+       ``make power`` on the assembled routed netlist. Run: twelve unit
        layouts under the budget (``syn/README.rst`` Section 6.2). The
        output hold of ``regs`` misses by 0.94 ns, the trees of ``pn_eq``
        and ``joint_est`` reach 3.1 ns, past the budget, and their output
@@ -647,12 +647,14 @@ done. ``syn/README.rst`` gives the figures.
        more, with every net routed and no DRC violation. A missing corner
        or check fails.
      - ``make pnr`` for every unit, the estimator and the top. Run:
-       ``pnr-fft``, ``pnr-demapper`` and ``pnr-cpe_interp-nobuf`` pass;
+       ``pnr-fft``, ``pnr-demapper``, ``pnr-cpe_interp-nobuf``,
+       ``pnr-front_end``, ``pnr-derot_framer``, ``pnr-header_dec`` and
+       ``pnr-sequencer`` pass;
        ``pnr-joint_est`` and ``pnr-pn_eq-nobuf`` fail on setup at the slow
        corner and hold at the fast corner, ``pnr-cpe_interp-buf`` on setup
        at the slow corner, and both ``regs`` builds on hold at both corners.
-       Not run: ``pn_eq-buf``, ``front_end``, ``sync``, ``derot_framer``,
-       ``header_dec`` and ``sequencer`` under the new rule, and the top.
+       Not run: ``pn_eq-buf`` and ``sync`` under the new rule, and the
+       top.
    * - R21
      - The CPE unit and the equalizer differ by build. Laying each unit
        out once and joining both builds from the same routed units passes
