@@ -779,3 +779,80 @@ reviewed before its RTL was written. Its findings are listed below.
        step with its measured rows, and the interface's Section 4.3 gives
        the new figure of 687 cycles and the gap margin.
      - ``joint_est`` (budget rows), text
+
+
+10. Sign-off
+============
+
+Three findings of the plan review concern sign-off. They are listed below
+with the runs that cover them and the part of those runs that has been
+done. ``syn/README.rst`` gives the figures.
+
+.. list-table:: Sign-off findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R19
+     - A register-to-register path from a unit with a shallow clock tree
+       into one with a deep tree, such as the estimator's, meets hold in
+       each unit alone and fails when the units are joined. Nets of 20 fF
+       between units also leave the clock distribution and the wires
+       between units out of the power figures, which lowers the ratio of
+       idle to active power.
+     - Serious
+     - ``ks_unit.sdc`` keeps separate minimum and maximum delays on every
+       port and times them against a virtual clock with an insertion delay
+       of 0.50 to 1.50 ns, the same for every unit, so that the hold repair
+       of each unit covers its side of a boundary. The top is to be laid
+       out with the routed units as macros. The 19 unit outputs with logic
+       on both sides of a boundary are listed for the RTL owners
+       (``syn/README.rst`` Section 3.1).
+     - ``make pnr`` with the top assembly timed at both corners, and
+       ``make power`` on the assembled routed netlist. Run: twelve unit
+       layouts under the budget (``syn/README.rst`` Section 6.2). The
+       output hold of ``regs`` misses by 0.94 ns, the trees of ``pn_eq``
+       and ``joint_est`` reach 3.1 ns, past the budget, and their output
+       hold misses by 0.10 ns. Not run: the top assembly (``pnr-top`` has
+       no flow and fails) and the routed power.
+   * - R20
+     - A unit passed with setup at the slow corner and hold at the fast
+       corner only, while the requirement is no negative setup or hold
+       slack at both. A hold path that fails only at the slow corner
+       passes.
+     - Serious
+     - The layout writes the worst setup and hold slack of each corner
+       after its final report, and the verdict needs all four at zero or
+       more, with every net routed and no DRC violation. A missing corner
+       or check fails.
+     - ``make pnr`` for every unit, the estimator and the top. Run:
+       ``pnr-fft``, ``pnr-demapper``, ``pnr-cpe_interp-nobuf``,
+       ``pnr-front_end``, ``pnr-derot_framer``, ``pnr-header_dec`` and
+       ``pnr-sequencer`` pass;
+       ``pnr-joint_est`` and ``pnr-pn_eq-nobuf`` fail on setup at the slow
+       corner and hold at the fast corner, ``pnr-cpe_interp-buf`` on setup
+       at the slow corner, and both ``regs`` builds on hold at both corners.
+       Not run: ``pn_eq-buf`` and ``sync`` under the new rule, and the
+       top.
+   * - R21
+     - The CPE unit and the equalizer differ by build. Laying each unit
+       out once and joining both builds from the same routed units passes
+       every unit proof and the boxed top proof.
+     - Moderate
+     - ``regs``, ``cpe_interp`` and ``pn_eq`` are synthesized, laid out and
+       proven once per build as ``<unit>-<build>``, with the build's
+       ``CFG`` and the module ``ks_<unit>_<build>``, and ``make pnr`` and
+       ``make equiv`` take both.
+     - ``make pnr``, ``make equiv`` and the gate-level tests of both
+       assembled builds. Run: synthesis of all six, the proofs
+       ``equiv-regs-<build>-synth`` and ``equiv-cpe_interp-<build>-synth``
+       (pass, and the ``buf`` netlist of ``regs`` fails against the
+       ``nobuf`` RTL), and the layouts of both builds of ``regs`` and
+       ``cpe_interp`` and of ``pn_eq-nobuf``. Not run: the layout of
+       ``pn_eq-buf``, the routed proofs per build, the ``pn_eq`` proofs,
+       and the gate-level tests of assembled builds, which do not exist
+       yet.
