@@ -72,7 +72,7 @@ The figures below were measured by the make targets named in each row.
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit but the estimator, which misses it by 0.30 ns after its area passes (known issue), and in both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells, not synthesized again since those passes) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 11 layouts run pass (`fft`, `demapper`, `cpe_interp-nobuf`, `front_end`, `derot_framer`, `header_dec`, `sequencer`) and 4 fail (`pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on hold); `pn_eq-buf` and `sync` were not laid out again; `front_end`, `sequencer` and `regs` ran on their RTL from before this change's fixes; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
-| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every laid-out unit proven (the equalizer, the estimator and the routed FFT now too); the builds are checked only in parts on a netlist that keeps its units, and its top-level part ended undecided (known issue) | `make equiv-<unit>`, `make equiv-nobuf-top` |
+| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out before this change were proven on their RTL of then; `regs` and `cpe_interp` are now proven once per build as synthesized; the units changed here (the estimator, front end, synchronizer and sequencer) and the new layouts have no proof on the current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds pass both checks on the current RTL, the smoke test also with the energy gate set; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
