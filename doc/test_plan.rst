@@ -837,15 +837,15 @@ or that no test reaches, are listed below.
 
    * - Setting
      - Where it is reached
-   * - ``Q`` of 2 and 4 at ``N`` = 64
+   * - A ``Q`` of 2 or 4 at ``N`` = 64
      - ``test-top-random-q``, one seed. ``test-top-random`` draws
        ``Q`` = 0 only, and the directed tests use fixed channel shapes.
-   * - ``b`` over ``C/4`` above ``N`` = 64
+   * - A back-off ``b`` over ``C/4`` above ``N`` = 64
      - Only ``b`` = 64 at ``C`` = 128 in the back-off and back-to-back
        tests, and ``b`` = 32 at ``C`` = 64 in the latency sweep.
    * - More than 24 data symbols above ``N`` = 64
      - Only ``test-top-long-wide`` and its buffered row, at ``N`` = 512.
-   * - ``max_nsym`` below 255
+   * - A ``max_nsym`` below 255
      - Only the header-error test, at ``N`` = 64.
    * - Input gaps above ``N`` = 64
      - Only the gating tests at ``N`` = 512. The random gaps are drawn in
