@@ -61,7 +61,7 @@ The figures below were measured by the make targets named in each row.
 | Latency, buffered build, same sweep | 784 cycles | worst 680 over 21 settings (the run fails on a listed EVM check, not on latency) | `make test-top-latency-sweep-buf` |
 | Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.21 and 14.80 dB), all 200 packets received, measured again after the estimate checks, the estimator's area passes and the new CFO blend | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
 | Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received, measured again on this change's RTL | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
-| Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received | `make test-top-back-to-back-512`, `make test-top-back-to-back-64` |
+| Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received; one random seed at N=64 with C=8 loses a packet to an early start (known issue) | `make test-top-back-to-back-512`, `make test-top-back-to-back-64` |
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
 | Model against expression (22), buffered build | within 1 dB | -3.34 dB (known issue: an exact calculation puts the model within 0.22 dB and shows (22) optimistic, `doc/algorithm.rst`) | `make test-model-buffered-asymptotic` |
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
@@ -73,8 +73,8 @@ The figures below were measured by the make targets named in each row.
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit but the estimator, which misses it by 0.30 ns after its area passes (known issue), and in both builds (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells, not synthesized again since those passes) | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 11 layouts run pass (`fft`, `demapper`, `cpe_interp-nobuf`, `front_end`, `derot_framer`, `header_dec`, `sequencer`) and 4 fail (`pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on hold); `pn_eq-buf` and `sync` were not laid out again; `front_end`, `sequencer` and `regs` ran on their RTL from before this change's fixes; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
 | Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out before this change were proven on their RTL of then; `regs` and `cpe_interp` are now proven once per build as synthesized; the units changed here (the estimator, front end, synchronizer and sequencer) and the new layouts have no proof on the current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
-| Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds pass both checks on the current RTL, the smoke test also with the energy gate set; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
-| Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
+| Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on the RTL before this change, the smoke test also with the energy gate set, and were not run again on this change's RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
+| Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist of the RTL before this change at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
 The area of each unit and of both builds is given below, from `make synth-<unit>` and `make synth-<build>` on the current RTL (the units that this change left alone keep the figures of the last `make synth` run, and the builds were not synthesized again after this change). The area holds the cells and the SRAM macros.
 
