@@ -974,6 +974,17 @@ module tb_front_end_loops;
     searching_tb = 1'b0;
   endtask
 
+  // The same packet confirmed, framed and locked
+  task automatic confirm_near_wake(string what);
+    near_wake_freeze(what);
+    det_valid = 1'b1;
+    beat();
+    det_valid = 1'b0;
+    framing   = 1'b1;
+    beat();
+    locked = 1'b1;
+  endtask
+
   task automatic test_agc_wake_hold();
     int beats;
     int changes;
@@ -985,13 +996,7 @@ module tb_front_end_loops;
     noise_sigma = NEAR_NOISE;
     run(400);
     check(fe_status.agc_state == AGC_LISTEN && rf_gain == 6'd62, "noise woke the AGC");
-    near_wake_freeze("confirmed packet");
-    det_valid = 1'b1;
-    beat();
-    det_valid = 1'b0;
-    framing   = 1'b1;
-    beat();
-    locked    = 1'b1;
+    confirm_near_wake("confirmed packet");
     changes   = gain_changes;
     low_beats = 0;
     for (int n = 0; n < 800; n++) begin
@@ -1032,13 +1037,7 @@ module tb_front_end_loops;
     agc_setup(8, 62);
     noise_sigma = NEAR_NOISE;
     run(400);
-    near_wake_freeze("false alarm in a packet");
-    det_valid = 1'b1;
-    beat();
-    det_valid = 1'b0;
-    framing   = 1'b1;
-    beat();
-    locked  = 1'b1;
+    confirm_near_wake("false alarm in a packet");
     changes = gain_changes;
     run(100);
     pulse_false_alarm();
