@@ -885,6 +885,56 @@ limit, or a pivot, component or channel energy within 1 % of its limit, can
 therefore give either outcome, and a verification case must keep its
 model's values outside that band.
 
+8.2 Window placement
+--------------------
+
+The synchronizer places the FFT window. The joint estimator places its own
+projection window of ``L' = L + b`` taps within that FFT window, on the
+taps of the unshifted full-pilot products. With ``Y_k`` the FFT bins of the
+last full-pilot symbol and ``x_k`` its table values, the taps and their
+power are::
+
+    v(t) = (1/N) sum_k conj(x_k) Y_k exp(+j 2 pi k t / N)
+    p(t) = |v(t)|^2
+
+with ``t`` taken modulo ``N``. The guard is ``G = 16`` taps. The window
+start ``t0`` is chosen from ``-G`` to ``+G`` by the window energy::
+
+    E(t0) = sum_(t = t0 .. t0 + L' - 1) p(t)
+    Z     = sum_(t = N/2 .. N/2 + K - 1) p(t),   K = min(32, N/4)
+    t0    = the largest t0 with K E(t0) + 4 Z >= K max E
+
+so that of the windows whose energy is within four taps' worth of noise of
+the best, the latest is taken. ``Z`` measures the noise on ``K`` taps that
+lie outside the span of every window (``-G`` to ``L' + G - 1``) at every
+``N``, because ``L'`` is at most ``C``. Where two candidates lie within the
+rounding of the estimator's taps of that threshold, either can be taken.
+The projections, the matrix, the components, the channel taps and ``H_k``
+of *Kinsale-OFDM receiver: algorithm*, Section 3, are all taken on the taps
+``t0`` to ``t0 + L' - 1``, and ``H_k`` is the DFT of the taps at their own
+index ``t``. The FFT window does not move, so the header, the data symbols
+and every unit after the estimator see nothing new. The record carries no
+trace of ``t0``.
+
+A packet is received right when its channel fits one of the candidate
+windows and no path brings another symbol into the FFT window. With ``e``
+the start error (``det.start`` less the first body sample of the first
+path), a path of delay ``d`` lies at tap ``t = d - e + b`` of the FFT
+window. The timing loss of a start is::
+
+    w(t)  = 2 (-t) / N for t < 0,  2 (t - C) / N for t > C,  0 otherwise
+    loss  = min over t0 of (energy of the paths outside t0 .. t0 + L' - 1)
+            / (channel energy) + sum_d p_d w(d - e + b) / (channel energy)
+
+with ``p_d`` the power of the path at delay ``d``. The first term is what
+the best window misses, and the second weights each path outside the
+prefix by twice its distance over ``N``, which is the part of the symbol
+that it replaces with a neighbour. The synchronizer's start
+(*Kinsale-OFDM receiver: synchronizer*, Section 6) aims at a loss of zero,
+that is ``e`` within ``[Lc - 1 - C + b, b]`` and within
+``[Lc - L - G, b + G]`` for a channel of ``Lc`` taps, and the test plan
+bounds the loss.
+
 9. Timing targets
 =================
 
