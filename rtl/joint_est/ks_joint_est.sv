@@ -34,15 +34,16 @@ module ks_joint_est
     $error("ks_joint_est: built for N up to %0d and Q up to %0d", NMAX, QMAX);
   end
 
-  typedef enum logic [2:0] {
-    S_IDLE    = 3'd0,
-    S_INPUT   = 3'd1,
-    S_GRAM    = 3'd2,
-    S_SOLVE   = 3'd3,
-    S_TAPS    = 3'd4,
-    S_CHANNEL = 3'd5,
-    S_COEF    = 3'd6,
-    S_INVERSE = 3'd7
+  typedef enum logic [3:0] {
+    S_IDLE    = 4'd0,
+    S_INPUT   = 4'd1,
+    S_WINDOW  = 4'd2,
+    S_GRAM    = 4'd3,
+    S_SOLVE   = 4'd4,
+    S_TAPS    = 4'd5,
+    S_CHANNEL = 4'd6,
+    S_COEF    = 4'd7,
+    S_INVERSE = 4'd8
   } state_e;
 
   state_e state;
@@ -79,10 +80,11 @@ module ks_joint_est
   assign window = 9'(pkt.chan_len) + 9'(static_set.backoff);
 
   // The transform size is the window rounded up to a power of two, at least
-  // 32 and at most N / 2 and 128
+  // 32 and N / 8 and at most N / 2 and 128. With W >= N / 8 every tap outside
+  // the span is a turn of a multiple of pi/4 away from one inside it.
   always_comb begin
     window_cap = static_set.log2n > 4'd8 ? 3'd7 : 3'(static_set.log2n - 4'd1);
-    window_log = 3'(WLOG_MIN);
+    window_log = static_set.log2n > 4'd8 ? 3'(static_set.log2n - 4'd3) : 3'(WLOG_MIN);
     for (int w = WLOG_MIN + 1; w <= WLOG_MAX; w++) begin
       if (window > 9'(1 << (w - 1))) window_log = 3'(w);
     end
@@ -368,6 +370,9 @@ module ks_joint_est
   logic                                          projection_done;
   logic                                          channel_done;
   logic                                          combine_busy;
+  logic                                          edge_valid;
+  job_tag_t                                      edge_tag;
+  v_lanes_t                                      edge_data;
 
   logic                                          mul_valid;
   logic signed [     MUL_A_W-1:0]                mul_a_re          [ENGINE_LANES];
@@ -414,35 +419,67 @@ module ks_joint_est
     .h_wr_data      (combine_h_wr_data),
     .coef_en        (coef_en),
     .coef_pilot     (coef_pilot),
+    .edge_valid     (edge_valid),
+    .edge_tag       (edge_tag),
+    .edge_data      (edge_data),
     .projection_done(projection_done),
     .channel_done   (channel_done),
     .busy           (combine_busy)
   );
 
   // ---------------------------------------------------------------------------
+  // Edge store
+  // ---------------------------------------------------------------------------
+  logic                    edge_rd_en;
+  logic       [SLOT_W-1:0] edge_rd_slot;
+  edge_side_e              edge_rd_side;
+  v_lanes_t                edge_rd_data;
+
+  ks_joint_est_edges u_edges (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .log2n   (log2n_q),
+    .wlog    (wlog_q),
+    .in_valid(edge_valid),
+    .in_tag  (edge_tag),
+    .in_data (edge_data),
+    .rd_en   (edge_rd_en),
+    .rd_slot (edge_rd_slot),
+    .rd_side (edge_rd_side),
+    .rd_data (edge_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
   // Gram sums, taps and channel transform feed
   // ---------------------------------------------------------------------------
-  logic                                       start_gram;
-  logic                                       start_taps;
-  logic                                       start_channel;
-  pbar_t    [      SLOT_W+1:0]                pbar;
-  logic     [ENGINE_LANES-1:0]                gram_rd_en;
-  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_rd_bank;
-  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_rd_addr;
-  logic     [ENGINE_LANES-1:0]                gram_wr_en;
-  logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] gram_wr_bank;
-  logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] gram_wr_addr;
-  v_lanes_t                                   gram_wr_data;
-  t_cplx_t  [GRAM_ENTRIES-1:0]                gram;
-  logic     [         E_W-1:0]                energy;
-  logic                                       gram_done;
-  logic                                       taps_done;
-  logic                                       energy_done;
-  logic                                       energy_ready;
-  logic                                       gram_busy;
+  logic                                             start_span;
+  logic                                             span_valid;
+  logic                                             span_noise;
+  logic signed [SPAN_INDEX_W-1:0]                   span_group;
+  logic        [ENGINE_LANES-1:0][SPAN_POWER_W-1:0] span_power;
+  logic signed [     START_W-1:0]                   window_start;
+  logic                                             window_done;
+  logic                                             start_gram;
+  logic                                             start_taps;
+  logic                                             start_channel;
+  pbar_t       [      SLOT_W+1:0]                   pbar;
+  logic        [ENGINE_LANES-1:0]                   gram_rd_en;
+  logic        [ENGINE_LANES-1:0][   WS_BANK_W-1:0] gram_rd_bank;
+  logic        [ENGINE_LANES-1:0][   WS_ADDR_W-1:0] gram_rd_addr;
+  logic        [ENGINE_LANES-1:0]                   gram_wr_en;
+  logic        [ENGINE_LANES-1:0][   WS_BANK_W-1:0] gram_wr_bank;
+  logic        [ENGINE_LANES-1:0][   WS_ADDR_W-1:0] gram_wr_addr;
+  v_lanes_t                                         gram_wr_data;
+  t_cplx_t     [GRAM_ENTRIES-1:0]                   gram;
+  logic        [         E_W-1:0]                   energy;
+  logic                                             gram_done;
+  logic                                             taps_done;
+  logic                                             energy_done;
+  logic                                             energy_ready;
+  logic                                             gram_busy;
 
   // Pilot positions modulo 16, which give the classes that hold pilots
-  logic     [            15:0]                pilot_residues;
+  logic        [            15:0]                   pilot_residues;
 
   always_comb begin
     pilot_residues = '0;
@@ -459,10 +496,12 @@ module ks_joint_est
     .qhalf         (qhalf_q),
     .taps          (taps_q),
     .pilot_residues(pilot_residues),
+    .start_span    (start_span),
     .start_gram    (start_gram),
     .start_taps    (start_taps),
     .start_channel (start_channel),
     .pbar          (pbar),
+    .window_start  (window_start),
     .rd_en         (gram_rd_en),
     .rd_bank       (gram_rd_bank),
     .rd_addr       (gram_rd_addr),
@@ -471,6 +510,14 @@ module ks_joint_est
     .wr_bank       (gram_wr_bank),
     .wr_addr       (gram_wr_addr),
     .wr_data       (gram_wr_data),
+    .edge_rd_en    (edge_rd_en),
+    .edge_rd_slot  (edge_rd_slot),
+    .edge_rd_side  (edge_rd_side),
+    .edge_data     (edge_rd_data),
+    .span_valid    (span_valid),
+    .span_noise    (span_noise),
+    .span_group    (span_group),
+    .span_power    (span_power),
     .mul_valid     (mul_valid),
     .mul_a_re      (mul_a_re),
     .mul_a_im      (mul_a_im),
@@ -490,6 +537,23 @@ module ks_joint_est
     .taps_done     (taps_done),
     .energy_done   (energy_done),
     .busy          (gram_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window choice
+  // ---------------------------------------------------------------------------
+  ks_joint_est_window u_window (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (start),
+    .log2n       (log2n_q),
+    .taps        (taps_q),
+    .span_valid  (span_valid),
+    .span_noise  (span_noise),
+    .span_group  (span_group),
+    .span_power  (span_power),
+    .window_start(window_start),
+    .done        (window_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -655,12 +719,14 @@ module ks_joint_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= S_IDLE;
+      start_span    <= 1'b0;
       start_gram    <= 1'b0;
       start_solve   <= 1'b0;
       start_taps    <= 1'b0;
       start_channel <= 1'b0;
       start_inverse <= 1'b0;
     end else begin
+      start_span    <= 1'b0;
       start_gram    <= 1'b0;
       start_solve   <= 1'b0;
       start_taps    <= 1'b0;
@@ -670,6 +736,12 @@ module ks_joint_est
         S_IDLE:    if (start) state <= S_INPUT;
         S_INPUT: begin
           if (projection_done) begin
+            start_span <= 1'b1;
+            state      <= S_WINDOW;
+          end
+        end
+        S_WINDOW: begin
+          if (window_done) begin
             if (qhalf_q == '0) begin
               start_taps <= 1'b1;
               state      <= S_TAPS;
@@ -749,6 +821,9 @@ module ks_joint_est
 
   a_writer_quiet_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == S_IDLE |-> !writer_busy);
+
+  a_window_after_span :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |-> state == S_WINDOW);
 
   a_writes_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) coef_valid || inv_valid |-> busy);

@@ -50,6 +50,11 @@ module ks_joint_est_combine
   output logic [ENGINE_LANES-1:0]              coef_en,
   output logic [ENGINE_LANES-1:0][PILOT_W-1:0] coef_pilot,
 
+  // Class products for the groups outside the span
+  output logic     edge_valid,
+  output job_tag_t edge_tag,
+  output v_lanes_t edge_data,
+
   output logic projection_done,
   output logic channel_done,
   output logic busy
@@ -394,29 +399,52 @@ module ks_joint_est_combine
   assign v_wr_data       = sum_q;
   assign projection_done = write_last_q;
 
+  assign edge_valid      = acc_valid[ADD_STAGE];
+  assign edge_tag        = acc_tag[ADD_STAGE];
+  assign edge_data       = scaled_q;
+
   // ---------------------------------------------------------------------------
   // Channel write-back
   // ---------------------------------------------------------------------------
   // The engine returns conj(sum_t h(t) W^(kt)) for k = d + D (8 step + l).
   // H in FFT units with H_FRAC fraction bits is that sum times 2^(scale-n).
-  logic                         store_q;
-  logic                         store_last_q;
-  h_cplx_t [L-1:0]              channel_value;
-  logic    [L-1:0][        8:0] channel_bin_q;
-  logic    [L-1:0]              pilot_q;
-  logic    [L-1:0][PILOT_W-1:0] pilot_index_q;
-  logic    [  3:0]              class_bits;
+  logic                              store_q;
+  logic                              store_last_q;
+  h_cplx_t [     L-1:0]              channel_value;
+  logic    [     L-1:0][        8:0] channel_bin_q;
+  logic    [     L-1:0]              pilot_q;
+  logic    [     L-1:0][PILOT_W-1:0] pilot_index_q;
+  logic    [       3:0]              class_bits;
+  logic    [STEP_W-1:0]              bin_step_mask;
 
-  assign class_bits = log2n - 4'(size_log);
+  // The sizes are constant through an estimate. They are registered here,
+  // and the bin is formed a stage early, because the table read behind them
+  // was the unit's worst path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_bits    <= 4'd1;
+      bin_step_mask <= '0;
+    end else begin
+      class_bits    <= log2n - 4'(size_log);
+      bin_step_mask <= step_mask;
+    end
+  end
 
   occ_entry_t       lane_entry [L];
   logic       [8:0] channel_bin[L];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int l = 0; l < L; l++) begin
+        channel_bin[l] <= 9'(in_tag.cls) + 9'({1'b0, in_tag.step & bin_step_mask, 4'(l)} << class_bits);
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
       channel_value[l].re = scaled_re_q[l];
       channel_value[l].im = scaled_im_q[l];
-      channel_bin[l] = 9'(in_tag_q.cls) + 9'({1'b0, in_tag_q.step & step_mask, 4'(l)} << class_bits);
     end
   end
 

@@ -12,10 +12,14 @@ module ks_joint_est_gram
   input logic  [       1:0] qhalf,
   input logic  [ TAP_W-1:0] taps,
   input logic  [      15:0] pilot_residues,
+  input logic               start_span,
   input logic               start_gram,
   input logic               start_taps,
   input logic               start_channel,
   input pbar_t [SLOT_W+1:0] pbar,
+
+  // Window start, valid from start_gram or start_taps on
+  input logic signed [START_W-1:0] window_start,
 
   // Projection workspace
   output logic     [ENGINE_LANES-1:0]                rd_en,
@@ -26,6 +30,18 @@ module ks_joint_est_gram
   output logic     [ENGINE_LANES-1:0][WS_BANK_W-1:0] wr_bank,
   output logic     [ENGINE_LANES-1:0][WS_ADDR_W-1:0] wr_addr,
   output v_lanes_t                                   wr_data,
+
+  // Groups outside the workspace span
+  output logic                    edge_rd_en,
+  output logic       [SLOT_W-1:0] edge_rd_slot,
+  output edge_side_e              edge_rd_side,
+  input  v_lanes_t                edge_data,
+
+  // Tap powers of the centre component over the span and the noise taps
+  output logic                                             span_valid,
+  output logic                                             span_noise,
+  output logic signed [SPAN_INDEX_W-1:0]                   span_group,
+  output logic        [ENGINE_LANES-1:0][SPAN_POWER_W-1:0] span_power,
 
   // Shared multipliers
   output logic                      mul_valid,
@@ -57,11 +73,12 @@ module ks_joint_est_gram
   localparam int P_W = A_W + PBAR_W + 1;
   localparam int TREE_W = P_W + LANE_BITS;
 
-  typedef enum logic [1:0] {
-    MODE_GRAM    = 2'd0,
-    MODE_TAPS    = 2'd1,
-    MODE_CHANNEL = 2'd2,
-    MODE_ENERGY  = 2'd3
+  typedef enum logic [2:0] {
+    MODE_GRAM    = 3'd0,
+    MODE_TAPS    = 3'd1,
+    MODE_CHANNEL = 3'd2,
+    MODE_ENERGY  = 3'd3,
+    MODE_SPAN    = 3'd4
   } mode_e;
 
   // ---------------------------------------------------------------------------
@@ -122,6 +139,64 @@ module ks_joint_est_gram
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Window on the keys
+  // ---------------------------------------------------------------------------
+  // Tap t of the window is kept under key t mod W. Key group g holds keys 16 g
+  // to 16 g + 15, and every key of the window lies in one group, so the Gram
+  // sums, taps and tap energy visit the key groups that hold the window, once
+  // each. A key whose tap lies before tap 0 or past tap W - 1 takes it from the
+  // edge store.
+  typedef struct packed {
+    logic held;
+    logic left;
+    logic right;
+    logic signed [8:0] tap;
+  } key_t;
+
+  logic        [7:0] window_size;
+  logic        [3:0] word_mask;
+  logic signed [9:0] window_last;
+  logic signed [5:0] first_group;
+  logic signed [5:0] last_group;
+  logic        [4:0] key_groups;
+  logic        [2:0] last_word;
+
+  assign window_size = 8'(1 << wlog);
+  assign word_mask = 4'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
+  assign window_last = 10'(window_start) + 10'(taps) - 10'sd1;
+  assign first_group = 6'(window_start >>> LANE_BITS);
+  assign last_group = 6'(window_last >>> LANE_BITS);
+  assign key_groups  = 5'(last_group - first_group) + 5'd1 > 5'(word_mask) + 5'd1
+                       ? 5'(word_mask) + 5'd1 : 5'(last_group - first_group) + 5'd1;
+  assign last_word = word_of(first_group, word_mask, 5'(key_groups - 5'd1));
+
+  function automatic logic [2:0] word_of(input logic signed [5:0] first, input logic [3:0] mask,
+                                         input logic [4:0] visit);
+    return 3'(4'(first + 6'(visit)) & mask);
+  endfunction
+
+  function automatic key_t key_of(input logic [6:0] key);
+    logic [7:0] offset;
+    key_t       info;
+    offset     = (8'(key) - 8'(window_start)) & (window_size - 8'd1);
+    info.held  = offset < 8'(taps);
+    info.tap   = 9'(window_start) + 9'(offset);
+    info.left  = info.held && info.tap < 0;
+    info.right = info.held && info.tap >= 9'(window_size);
+    return info;
+  endfunction
+
+  // The span runs from tap -16 to tap L' + 15 in groups -1 to (L' + 15) / 16,
+  // and the noise groups follow
+  logic [4:0] span_groups;
+  logic [4:0] span_reads;
+  logic       noise_two;
+
+  assign span_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS) + 5'd2;
+  assign noise_two   = log2n > 4'd6;
+  assign span_reads  = span_groups + (noise_two ? 5'd2 : 5'd1);
+
+  // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
   mode_e                    mode;
@@ -150,8 +225,8 @@ module ks_joint_est_gram
   assign first_slot  = SLOT_W'(2) - SLOT_W'(qhalf);
   assign last_slot   = SLOT_W'(2) + SLOT_W'(qhalf);
   assign last_cycle  = qhalf == 2'd2 ? GRAM_INDEX_W'(GRAM_ENTRIES) : GRAM_INDEX_W'(5);
-  assign gram_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS);
-  assign tap_groups  = gram_groups;
+  assign gram_groups = key_groups;
+  assign tap_groups  = key_groups;
   assign class_bits  = log2n - 4'(size_log);
   assign last_job    = CLASS_W'((1 << class_bits) - 1);
   assign last_step   = STEP_W'((1 << (4'(wlog) - 4'(LANE_BITS))) - 1);
@@ -214,10 +289,21 @@ module ks_joint_est_gram
   end
 
   // Period p loads group p and multiplies group p - 1
+  logic  span_issue;
+  mode_e start_mode;
+
+  always_comb begin
+    if (start_span) start_mode = MODE_SPAN;
+    else if (start_gram) start_mode = MODE_GRAM;
+    else if (start_taps) start_mode = MODE_TAPS;
+    else start_mode = MODE_CHANNEL;
+  end
+
   assign gram_issue = running && mode == MODE_GRAM;
   assign tap_issue = running && mode == MODE_TAPS;
   assign channel_issue = running && mode == MODE_CHANNEL;
   assign energy_issue = running && mode == MODE_ENERGY;
+  assign span_issue = running && mode == MODE_SPAN;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,8 +314,8 @@ module ks_joint_est_gram
       slot    <= '0;
       job     <= '0;
       step    <= '0;
-    end else if (start_gram || start_taps || start_channel) begin
-      mode    <= start_gram ? MODE_GRAM : start_taps ? MODE_TAPS : MODE_CHANNEL;
+    end else if (start_span || start_gram || start_taps || start_channel) begin
+      mode    <= start_mode;
       running <= 1'b1;
       group   <= '0;
       cycle   <= '0;
@@ -266,6 +352,10 @@ module ks_joint_est_gram
             end
           end
         end
+        MODE_SPAN: begin
+          group <= group + 1'b1;
+          if (group == span_reads - 1'b1) running <= 1'b0;
+        end
         default: begin
           group <= group + 1'b1;
           if (group == tap_groups - 1'b1) running <= 1'b0;
@@ -277,41 +367,76 @@ module ks_joint_est_gram
   // ---------------------------------------------------------------------------
   // Workspace reads
   // ---------------------------------------------------------------------------
-  gram_read_t              gram_now;
-  logic       [SLOT_W-1:0] read_slot;
-  logic       [       6:0] read_tap  [L];
+  gram_read_t               gram_now;
+  logic        [SLOT_W-1:0] read_slot;
+  logic        [       6:0] read_tap   [L];
+  logic        [       2:0] read_word;
+  key_t                     read_key   [L];
+  logic        [     L-1:0] read_held;
+  logic        [     L-1:0] read_edge;
+  edge_side_e               read_side;
+  logic signed [       5:0] span_index;
+  logic                     span_base;
 
   assign gram_now = gram_read(qhalf, cycle);
   assign read_slot = mode == MODE_GRAM ? gram_now.slot : mode == MODE_TAPS ? slot : SLOT_W'(TAP_SLOT);
+  assign read_word = mode == MODE_SPAN ? 3'(span_index) : word_of(first_group, word_mask, group);
 
+  // Span reads: group -1 and group W/16 come from the edge store, the others
+  // from the workspace, then the noise groups
+  assign span_index = 6'(group) - 6'sd1;
+  assign span_base = group < span_groups && span_index >= 0 && span_index <= 6'(word_mask);
+
+  always_comb begin
+    read_side = read_word == '0 ? EDGE_RIGHT : EDGE_LEFT;
+    if (mode == MODE_SPAN) begin
+      if (group >= span_groups) read_side = group == span_groups ? EDGE_NOISE : EDGE_NOISE_HIGH;
+      else read_side = span_index < 0 ? EDGE_LEFT : EDGE_RIGHT;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
       if (mode == MODE_CHANNEL)
         read_tap[l] = {step[2], 6'(reverse_bits({1'b0, step & step_mask, 4'(l)}, 4'(size_log)))};
-      else read_tap[l] = {group[2:0], 4'(l)};
-      rd_en[l]   = gram_issue | tap_issue | channel_issue | energy_issue;
+      else read_tap[l] = {read_word, 4'(l)};
+      read_key[l]  = key_of(read_tap[l]);
+      read_held[l] = read_key[l].held;
+      read_edge[l] = (gram_issue || tap_issue) && (read_key[l].left || read_key[l].right);
+      if (span_issue) begin
+        read_held[l] = 1'b1;
+        read_edge[l] = !span_base;
+      end
+      rd_en[l]   = gram_issue | tap_issue | channel_issue | energy_issue | (span_issue & span_base);
       rd_bank[l] = ws_bank_of({2'b0, read_tap[l]});
       rd_addr[l] = {read_slot, read_tap[l][6:4]};
     end
   end
 
+  assign edge_rd_en   = |read_edge;
+  assign edge_rd_slot = read_slot;
+  assign edge_rd_side = read_side;
+
   // Read-side tags
-  logic                        gram_q;
-  logic                        tap_q;
-  logic                        channel_q;
-  logic     [      SLOT_W-1:0] read_slot_q;
-  logic     [GRAM_INDEX_W-1:0] gram_entry_q;
-  logic                        gram_load_q;
-  logic                        gram_product_q;
-  logic                        gram_last_q;
-  logic                        tap_first_q;
-  logic                        tap_last_q;
-  logic     [             3:0] group_q;
-  logic                        energy_q;
-  logic                        energy_last_q;
-  job_tag_t                    channel_tag_q;
-  logic     [             6:0] read_tap_q     [L];
+  logic                           gram_q;
+  logic                           tap_q;
+  logic                           channel_q;
+  logic        [      SLOT_W-1:0] read_slot_q;
+  logic        [GRAM_INDEX_W-1:0] gram_entry_q;
+  logic                           gram_load_q;
+  logic                           gram_product_q;
+  logic                           gram_last_q;
+  logic                           tap_first_q;
+  logic                           tap_last_q;
+  logic        [             3:0] group_q;
+  logic                           energy_q;
+  logic                           energy_last_q;
+  job_tag_t                       channel_tag_q;
+  logic                           span_q;
+  logic        [           L-1:0] held_q;
+  logic        [           L-1:0] edge_q;
+  logic                           span_noise_q;
+  logic signed [SPAN_INDEX_W-1:0] span_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,11 +444,13 @@ module ks_joint_est_gram
       tap_q     <= 1'b0;
       channel_q <= 1'b0;
       energy_q  <= 1'b0;
+      span_q    <= 1'b0;
     end else begin
       gram_q    <= gram_issue;
       energy_q  <= energy_issue;
       tap_q     <= tap_issue;
       channel_q <= channel_issue;
+      span_q    <= span_issue;
     end
   end
 
@@ -336,8 +463,11 @@ module ks_joint_est_gram
     energy_last_q <= group == tap_groups - 1'b1;
     tap_first_q <= slot == first_slot;
     tap_last_q <= slot == last_slot;
-    group_q <= group[3:0];
-    read_tap_q <= read_tap;
+    group_q <= 4'(read_word);
+    held_q <= read_held;
+    edge_q <= read_edge;
+    span_noise_q <= group >= span_groups;
+    span_group_q <= SPAN_INDEX_W'(group >= span_groups ? 6'(group - span_groups) : span_index);
     channel_tag_q <= '{
       hpass: 1'b1,
       slot: SLOT_W'(TAP_SLOT),
@@ -352,9 +482,16 @@ module ks_joint_est_gram
   // Held column
   // ---------------------------------------------------------------------------
   v_lanes_t column_q;
+  v_lanes_t row_data;
+
+  // Lanes whose tap lies outside the workspace span take the edge store's
+  // value, which is registered and ready early, ahead of the late read data
+  always_comb begin
+    for (int l = 0; l < L; l++) row_data[l] = edge_q[l] ? edge_data[l] : rd_data[l];
+  end
 
   always_ff @(posedge clk) begin
-    if (gram_q && gram_load_q) column_q <= rd_data;
+    if (gram_q && gram_load_q) column_q <= row_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -373,14 +510,16 @@ module ks_joint_est_gram
   // the angle in the cycle of the read
   assign turn_valid = channel_issue;
 
+  // The turn takes the tap's own index, which may lie before tap 0 or past
+  // tap W - 1, carried modulo 512
   always_comb begin
     for (int l = 0; l < L; l++)
-    turn_angle[l] = 9'((9'(class_now) * {2'b0, read_tap[l]}) << (4'd9 - log2n));
+    turn_angle[l] = 9'((9'(class_now) * read_key[l].tap) << (4'd9 - log2n));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q | energy_q;
+    else op_valid <= (gram_q & gram_product_q) | tap_q | channel_q | energy_q | span_q;
   end
 
   // Lanes past the window multiply zero
@@ -391,9 +530,9 @@ module ks_joint_est_gram
       if (gram_q) begin
         v_cplx_t row;
         v_cplx_t column;
-        row    = rd_data[l];
-        column = gram_load_q ? rd_data[l] : column_q[l];
-        if (9'(read_tap_q[l]) < 9'(taps)) begin
+        row    = row_data[l];
+        column = gram_load_q ? row_data[l] : column_q[l];
+        if (held_q[l]) begin
           op_a_re[l] <= A_W'(row.re);
           op_a_im[l] <= -A_W'(row.im);
           op_b_re[l] <= PBAR_W'(column.re);
@@ -404,19 +543,20 @@ module ks_joint_est_gram
           op_b_re[l] <= '0;
           op_b_im[l] <= '0;
         end
-      end else if (energy_q) begin
-        op_a_re[l] <= A_W'(rd_data[l].re);
-        op_a_im[l] <= A_W'(rd_data[l].im);
-        op_b_re[l] <= PBAR_W'(rd_data[l].re);
-        op_b_im[l] <= -PBAR_W'(rd_data[l].im);
+      end else if (energy_q || span_q) begin
+        op_a_re[l] <= A_W'(row_data[l].re);
+        op_a_im[l] <= A_W'(row_data[l].im);
+        op_b_re[l] <= PBAR_W'(row_data[l].re);
+        op_b_im[l] <= -PBAR_W'(row_data[l].im);
       end else if (tap_q) begin
-        op_a_re[l] <= A_W'(rd_data[l].re);
-        op_a_im[l] <= A_W'(rd_data[l].im);
+        op_a_re[l] <= A_W'(row_data[l].re);
+        op_a_im[l] <= A_W'(row_data[l].im);
         op_b_re[l] <= pbar[in_slots(read_slot_q)].re;
         op_b_im[l] <= pbar[in_slots(read_slot_q)].im;
       end else begin
-        // Taps past the window were never written and count as zero
-        if (9'(read_tap_q[l]) < 9'(taps)) begin
+        // Keys outside the window hold projections or older taps and count
+        // as zero
+        if (held_q[l]) begin
           op_a_re[l] <= A_W'(rd_data[l].re);
           op_a_im[l] <= -A_W'(rd_data[l].im);
         end else begin
@@ -453,24 +593,30 @@ module ks_joint_est_gram
   // Side information beside the multiplier
   localparam int SIDE = CMUL_LATENCY;
 
-  logic     [        SIDE-1:0] side_gram;
-  logic     [        SIDE-1:0] side_tap;
-  logic     [        SIDE-1:0] side_channel;
-  logic     [        SIDE-1:0] side_energy;
-  logic     [GRAM_INDEX_W-1:0] side_entry   [SIDE];
-  logic     [        SIDE-1:0] side_last;
-  logic     [        SIDE-1:0] side_first;
-  logic     [        SIDE-1:0] side_final;
-  logic     [             3:0] side_group   [SIDE];
-  job_tag_t                    side_tag     [SIDE];
-  logic                        op_gram;
-  logic                        op_tap;
-  logic                        op_channel;
-  logic                        op_energy;
-  logic                        op_first;
-  logic                        op_final;
-  logic     [             3:0] op_group;
-  job_tag_t                    op_tag;
+  logic        [        SIDE-1:0] side_gram;
+  logic        [        SIDE-1:0] side_tap;
+  logic        [        SIDE-1:0] side_channel;
+  logic        [        SIDE-1:0] side_energy;
+  logic        [        SIDE-1:0] side_span;
+  logic        [        SIDE-1:0] side_noise;
+  logic signed [SPAN_INDEX_W-1:0] side_index   [SIDE];
+  logic                           op_span;
+  logic                           op_noise;
+  logic signed [SPAN_INDEX_W-1:0] op_index;
+  logic        [GRAM_INDEX_W-1:0] side_entry   [SIDE];
+  logic        [        SIDE-1:0] side_last;
+  logic        [        SIDE-1:0] side_first;
+  logic        [        SIDE-1:0] side_final;
+  logic        [             3:0] side_group   [SIDE];
+  job_tag_t                       side_tag     [SIDE];
+  logic                           op_gram;
+  logic                           op_tap;
+  logic                           op_channel;
+  logic                           op_energy;
+  logic                           op_first;
+  logic                           op_final;
+  logic        [             3:0] op_group;
+  job_tag_t                       op_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,15 +628,19 @@ module ks_joint_est_gram
       side_tap     <= '0;
       side_channel <= '0;
       side_energy  <= '0;
+      op_span      <= 1'b0;
+      side_span    <= '0;
     end else begin
       op_gram      <= gram_q & gram_product_q;
       op_tap       <= tap_q;
       op_channel   <= channel_q;
       op_energy    <= energy_q;
+      op_span      <= span_q;
       side_gram    <= {side_gram[SIDE-2:0], op_gram};
       side_tap     <= {side_tap[SIDE-2:0], op_tap};
       side_channel <= {side_channel[SIDE-2:0], op_channel};
       side_energy  <= {side_energy[SIDE-2:0], op_energy};
+      side_span    <= {side_span[SIDE-2:0], op_span};
     end
   end
 
@@ -501,12 +651,17 @@ module ks_joint_est_gram
     op_final <= tap_last_q;
     op_group <= group_q;
     op_tag <= channel_tag_q;
+    op_noise <= span_noise_q;
+    op_index <= span_group_q;
+    side_noise <= {side_noise[SIDE-2:0], op_noise};
+    side_index[0] <= op_index;
+    for (int s = 1; s < SIDE; s++) side_index[s] <= side_index[s-1];
     side_entry[0] <= op_entry;
-    side_last[0] <= op_last;
+    side_last[0]  <= op_last;
     side_first[0] <= op_first;
     side_final[0] <= op_final;
     side_group[0] <= op_group;
-    side_tag[0] <= op_tag;
+    side_tag[0]   <= op_tag;
     for (int s = 1; s < SIDE; s++) begin
       side_entry[s] <= side_entry[s-1];
       side_last[s]  <= side_last[s-1];
@@ -638,7 +793,7 @@ module ks_joint_est_gram
     if (tap_sum_q) begin
       tap_write_group_q <= tap_group_q;
       for (int l = 0; l < L; l++) begin
-        if (9'({tap_group_q, 4'(l)}) < 9'(taps)) begin
+        if (key_of({tap_group_q[2:0], 4'(l)}).held) begin
           tap_value_q[l].re <= round_tap(tap_acc_re[l]);
           tap_value_q[l].im <= round_tap(tap_acc_im[l]);
         end else begin
@@ -667,7 +822,7 @@ module ks_joint_est_gram
       energy      <= '0;
       energy_done <= 1'b0;
     end else begin
-      taps_done <= tap_write_q && tap_write_group_q == 4'(tap_groups - 1'b1);
+      taps_done <= tap_write_q && tap_write_group_q == 4'(last_word);
       energy_done <= tree_valid[TREE_LEVELS-1] & tree_energy[TREE_LEVELS-1] & tree_last[TREE_LEVELS-1];
       if (start_taps) energy <= '0;
       else if (tree_valid[TREE_LEVELS-1] && tree_energy[TREE_LEVELS-1])
@@ -701,9 +856,20 @@ module ks_joint_est_gram
     end
   end
 
-  assign busy = running | gram_q | tap_q | channel_q | energy_q | op_valid | (|side_gram) | (|side_tap)
-              | (|side_channel) | (|tree_valid) | (|side_energy) | tap_sum_q | tap_write_q
-              | out_valid;
+  // ---------------------------------------------------------------------------
+  // Span powers
+  // ---------------------------------------------------------------------------
+  assign span_valid = side_span[SIDE-1];
+  assign span_noise = side_noise[SIDE-1];
+  assign span_group = side_index[SIDE-1];
+
+  always_comb begin
+    for (int l = 0; l < L; l++) span_power[l] = SPAN_POWER_W'(prod_re[l]);
+  end
+
+  assign busy = running | gram_q | tap_q | channel_q | energy_q | span_q | op_valid | (|side_gram)
+              | (|side_tap) | (|side_channel) | (|tree_valid) | (|side_energy) | (|side_span)
+              | tap_sum_q | tap_write_q | out_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -711,12 +877,20 @@ module ks_joint_est_gram
   // verilator lint_off SYNCASYNCNET
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {start_gram, start_taps, start_channel}
+    {start_span, start_gram, start_taps, start_channel}
   ));
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_gram || start_taps || start_channel |-> !busy);
+    start_span || start_gram || start_taps || start_channel |-> !busy);
+
+  a_start_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_gram || start_taps |-> int'(window_start) >= -int'(WINDOW_GUARD) && int'(window_start) <= int'(WINDOW_GUARD));
+
+  a_span_power_real :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    span_valid |-> prod_im[0] == '0 && !prod_re[0][P_W-1]);
 
   a_gram_only_with_components :
   assert property (@(posedge clk) disable iff (!rst_n) start_gram |-> qhalf != 2'd0);

@@ -38,6 +38,15 @@ package ks_joint_est_pkg;
   localparam int unsigned SCALE_W = 5;
   localparam int unsigned LAG_SHIFT_W = 6;
 
+  // Window placement. The projection scale keeps the whole energy of the
+  // centre component under 2^32, so the span sums carry one bit above it.
+  localparam int unsigned WINDOW_GUARD = 16;
+  localparam int unsigned START_W = 6;
+  localparam int unsigned CANDIDATES = 2 * WINDOW_GUARD + 1;
+  localparam int unsigned SPAN_POWER_W = 2 * V_W;
+  localparam int unsigned SPAN_SUM_W = 34;
+  localparam int unsigned SPAN_INDEX_W = 5;
+
   // Shared multipliers of the combining, also used by the Gram path
   localparam int unsigned MUL_A_W = V_W + 3;
   localparam int unsigned MUL_B_W = PBAR_W;
@@ -114,6 +123,14 @@ package ks_joint_est_pkg;
     logic               last;
     logic [STEP_W-1:0]  step;
   } job_tag_t;
+
+  // Groups of 16 taps beside the projection workspace
+  typedef enum logic [1:0] {
+    EDGE_LEFT = 2'd0,
+    EDGE_RIGHT = 2'd1,
+    EDGE_NOISE = 2'd2,
+    EDGE_NOISE_HIGH = 2'd3
+  } edge_side_e;
 
   typedef in_cplx_t [ENGINE_LANES-1:0] in_lanes_t;
   typedef out_cplx_t [ENGINE_LANES-1:0] out_lanes_t;
