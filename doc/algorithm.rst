@@ -139,10 +139,19 @@ With a QPSK table, each product is a sign change and a swap of ``r``.
 3.3 Projections
 ---------------
 
-The projection window is the first ``L' = L + b`` taps. The projections are
-the inverse DFT of each product, evaluated only on that window::
+The projection window holds ``L' = L + b`` taps from tap ``t0``. The
+estimator places ``t0`` between -16 and +16 on the powers of the unshifted
+taps ``|V_0(t)|^2``, by the rule of *Kinsale-OFDM receiver: interface*,
+Section 8.2. Taps are taken modulo ``N``, so a window that starts before tap
+0 holds the last taps of the inverse DFT. The projections are the inverse
+DFT of each product on the window taps, each at its own index::
 
-    V_q(t) = (1/N) sum_k s_q(k) exp(+j 2 pi k t / N),   t = 0..L'-1
+    V_q(t) = (1/N) sum_k s_q(k) exp(+j 2 pi k t / N),   t = t0..t0+L'-1
+
+The FFT window is not moved, and the bins carry no ramp. A ramp on ``s_q``
+would turn each product by an angle that depends on ``q``, while the first
+sum of Section 3.4 comes from the window samples, so the two sums of the
+matrix would no longer describe the same products.
 
 3.4 Matrix
 ----------
@@ -151,11 +160,11 @@ The ``(Q+1) x (Q+1)`` Hermitian matrix is the out-of-window energy of
 equation (6), indexed by ``a, b`` from ``-Q/2`` to ``Q/2`` (in this section
 ``b`` is an index, not the back-off)::
 
-    M_ab = sum_k conj(s_a(k)) s_b(k)  -  N sum_(t<L') conj(V_a(t)) V_b(t)
+    M_ab = sum_k conj(s_a(k)) s_b(k)  -  N sum_(t=t0..t0+L'-1) conj(V_a(t)) V_b(t)
 
 The factor ``N`` on the second sum comes from the ``1/N`` in ``V_q``. For a
 vector ``p`` of components, ``sum_ab p_a M_ab conj(p_b)`` is the energy of
-``sum_q conj(p_q) s_q(k)`` outside the first ``L'`` taps.
+``sum_q conj(p_q) s_q(k)`` outside the window.
 
 Because ``|x_k|^2 = Ex`` on every bin, the first sum depends only on the lag
 ``b - a`` and equals ``Ex`` times the circular autocorrelation of ``r``. That
@@ -168,7 +177,8 @@ samples enter the FFT::
 
 The factor ``g^2 N`` is the shift of Section 1.1, applied once ``e`` is known.
 Only lags 1 to ``Q`` are accumulated, because the profile is real and lag
-``-d`` is the conjugate of lag ``d``.
+``-d`` is the conjugate of lag ``d``. The first sum does not depend on
+``t0``.
 
 3.5 Phase-noise components
 --------------------------
@@ -199,12 +209,16 @@ built.
 3.6 Channel
 -----------
 
-The channel taps reuse the projections (equation (5)), and their DFT is the
-frequency response::
+The channel taps reuse the projections (equation (5)), and their DFT, with
+every tap at its own index, is the frequency response::
 
-    h(t) = (1/Ex) sum_q pbar_q V_q(t),      t = 0..L'-1
-    H_k  = sum_(t<L') h(t) exp(-j 2 pi k t / N)
+    h(t) = (1/Ex) sum_q pbar_q V_q(t),      t = t0..t0+L'-1
+    H_k  = sum_(t=t0..t0+L'-1) h(t) exp(-j 2 pi k t / N)
 
+A tap before tap 0 therefore turns ``H_k`` by its own negative delay. If the
+taps were indexed from 0 instead, ``H_k`` would carry an extra
+``exp(-j 2 pi k t0 / N)``, half a turn near ``k = 64`` at ``N = 512`` for
+``t0 = -4``.
 ``H_k`` includes the gain ``g`` of the full-pilot symbol and its CPE. The
 CPE of the full-pilot symbol is therefore the zero of every later angle.
 
@@ -215,7 +229,7 @@ For each scattered pilot ``k`` with pilot value ``x_k``, the CPE coefficient
 is ``c_k = conj(H_k x_k)``. For every occupied subcarrier the estimator
 writes ``1/H_k`` and the CSI weight::
 
-    w_k = |H_k|^2 / E_h,       E_h = sum_(t<L') |h(t)|^2
+    w_k = |H_k|^2 / E_h,       E_h = sum_(t=t0..t0+L'-1) |h(t)|^2
 
 ``E_h`` is the mean of ``|H_k|^2`` over all ``N`` bins (Parseval), so it is
 known from the taps before the first ``H_k`` is formed and no second pass is

@@ -19,6 +19,13 @@ then the reciprocal channel and CSI of every subcarrier into the context's
 bank of the channel store. The unit runs on ``clk_est`` and does one
 estimate at a time.
 
+The projection window of ``L' = L + b`` taps is placed by the unit itself.
+Its start ``t0`` lies between -16 and +16 and is chosen on the taps of the
+unshifted products by the rule of *Kinsale-OFDM receiver: interface*,
+Section 8.2. Every tap keeps its own index through the matrix, the taps and
+``H_k``. The FFT window is not moved, and nothing of ``t0`` reaches the
+outputs.
+
 An estimate passes through the steps below. The first three overlap the
 arrival of the symbol.
 
@@ -41,10 +48,15 @@ arrival of the symbol.
        after another, and each complete class runs ``Q + 1`` jobs, one per
        component. A job rotates the bins by the pilot code, takes a
        ``E``-point inverse transform and adds the result, times
-       ``exp(+j 2 pi (c - q) t / N)``, into the projection workspace.
+       ``exp(+j 2 pi (c - q) t / N)``, into the projection workspace for
+       ``t < W``. The same products, turned, give the taps from -16 to -1,
+       from ``W`` to ``W + 15`` and the noise taps in the edge store.
+   * - Span and choice
+     - The powers ``|V''_0(t)|^2`` from tap -16 to tap ``L' + 15`` and of
+       the noise taps are formed, and the window start ``t0`` is chosen.
    * - Gram sums
-     - ``sum_(t<L') conj(V_a(t)) V_b(t)`` for the 10 entries of the
-       off-centre block and the 4 of the centre column (5 entries at
+     - ``sum_t conj(V_a(t)) V_b(t)`` over the window for the 10 entries of
+       the off-centre block and the 4 of the centre column (5 entries at
        ``Q = 2``).
    * - Solve
      - The matrix is formed from the lags and the Gram sums, normalized,
@@ -52,12 +64,13 @@ arrival of the symbol.
        ``LDL^H`` factorization with the shared reciprocal unit. ``Q = 0``
        skips this step and the previous one.
    * - Taps
-     - ``h(t) = sum_q pbar_q V_q(t)`` for ``t < L'`` and their energy.
+     - ``h(t) = sum_q pbar_q V_q(t)`` for the window taps and their energy.
    * - Channel pass
-     - For each class ``d`` the taps, turned by ``exp(+j 2 pi d t / N)``,
-       run through the same transform engine, which returns ``H_k`` for
-       ``k = d + D m``. The values are written to the bin workspace, and
-       every scattered pilot among them gives its coefficient.
+     - For each class ``d`` the taps, turned by ``exp(+j 2 pi d t / N)`` at
+       their own index ``t``, run through the same transform engine, which
+       returns ``H_k`` for ``k = d + D m``. The values are written to the
+       bin workspace, and every scattered pilot among them gives its
+       coefficient.
    * - Coefficients
      - The ``P`` coefficients are written as they become ready, lowest
        pilot index first, one per cycle.
@@ -65,9 +78,11 @@ arrival of the symbol.
      - ``N/4`` beats of ``1/H_k`` and CSI in natural order.
 
 The transform size ``W`` is the window ``L' = L + b`` rounded up to a power
-of two, at least 32 and at most 128 and ``N/2``. The engine transforms
-``E = min(W, 64)`` points, so a window of 128 taps runs every class twice
-(Section 5.1).
+of two, at least 32 and ``N/8`` and at most 128 and ``N/2``. The engine
+transforms ``E = min(W, 64)`` points, so a window of 128 taps runs every
+class twice (Section 5.1). Because ``W`` is at least ``N/8``, a tap ``W``
+before or after a workspace tap is a multiple of an eighth turn away from it
+(Section 5.10).
 
 2. Ports
 ========
@@ -221,8 +236,15 @@ The internal formats are given in the following table.
        check can give (Section 5.9).
    * - Components ``pbar``
      - 19-bit signed Q2.16, centre fixed at 1
+   * - Edge store
+     - 18-bit signed I and Q, as ``V''``
+   * - Tap powers ``|V''_0|^2``
+     - 36-bit unsigned, in the units of the Gram sums
+   * - Span sums and window energies
+     - 34-bit unsigned. The projection scale keeps the whole energy of
+       ``V''_0`` under 2^32.
    * - Taps ``h''``
-     - 18-bit signed I and Q, taps past ``L'`` are zero
+     - 18-bit signed I and Q, keys outside the window are zero
    * - Tap energy ``E''``
      - 43-bit unsigned, ``E_h = 2^(2(sc - n)) E''``
    * - Channel ``H'``
@@ -271,9 +293,15 @@ beats of capture, so 48 cycles of backlog remain after the last bin at
    * - ``ks_joint_est_combine``
      - 16 complex multipliers for the class twiddles, shared with the Gram
        path, projection sums, channel write-back and the written pilots
+   * - ``ks_joint_est_edges``
+     - Edge store, the taps of every component before tap 0 and past tap
+       ``W - 1`` and the noise taps, turned from the class products
    * - ``ks_joint_est_gram``
-     - Operands and sums of the Gram entries, the taps, the channel pass
-       input and the tap energy, on the multipliers of the combining
+     - Operands and sums of the span powers, the Gram entries, the taps,
+       the channel pass input and the tap energy, on the multipliers of the
+       combining
+   * - ``ks_joint_est_window``
+     - Window start from the span powers
    * - ``ks_joint_est_solve``
      - Matrix formation and the ``LDL^H`` solve on two complex
        multiply-adds and one ``ks_recip``
@@ -368,7 +396,7 @@ following table.
      - 32 of 64 x 22
    * - Projections
      - ``V''`` of up to 5 components for ``t < 128``, the taps
-       overwrite the centre component (36 bits)
+       overwrite the centre component under their keys (36 bits)
      - 16 banks of 40
      - 32 of 64 x 22
 
@@ -598,6 +626,99 @@ normalization, as measured at ``Q`` = 2 and 4. The normalization therefore
 shifts down for every packet that is not failed, and a system that passes
 the pivot check has a determinant far above 256.
 
+5.10 Edge store
+---------------
+
+The candidate windows span taps -16 to ``L' + 15``, while the projection
+workspace holds taps 0 to ``W - 1``. The class products are complete before
+the window is known, so every product that the span can need is kept as it
+is formed. The product of class ``c`` and component ``q`` at tap ``t`` is
+``A(t mod E) exp(+j 2 pi (c - q) t / N)``, so the product at tap ``t - W``
+or ``t + W`` is the one at ``t`` turned by ``exp(-+j 2 pi (c - q) W / N)``.
+With ``W`` at least ``N/8`` that turn is a multiple of pi/4, which takes a
+sign change, a swap and at most one pair of products by 1/sqrt(2).
+``ks_joint_est_edges`` takes each product group as it enters the running
+sums (the rounded 18-bit value) and sums the groups given in the following
+table, one product per class and component each.
+
+.. list-table:: Edge store groups
+   :header-rows: 1
+   :widths: 24 18 26 32
+
+   * - Group
+     - Components
+     - Taps
+     - Formed from
+   * - Left
+     - every ``q``
+     - -16 to -1
+     - Last step (taps ``W - 16`` to ``W - 1``), turned by ``-W``
+   * - Right
+     - every ``q``
+     - ``W`` to ``W + 15``
+     - Step 0, turned by ``+W``
+   * - Noise
+     - ``q = 0``
+     - ``N/2`` to ``N/2 + 15``
+     - Step 0 times ``(-1)^c``
+   * - Noise, upper
+     - ``q = 0``, ``N`` of 128 and more
+     - ``N/2 + 16`` to ``N/2 + 31``
+     - Step 1 times ``(-1)^c``
+
+The first class loads each group, so the store is never cleared. A window of
+128 taps feeds the left group from step 7 and the right group from step 0,
+so neither group is fed twice by the two runs of a class. The turn of an
+edge group takes two register stages and its sum a third. The noise groups
+need only a sign and are summed a stage earlier by their own adders, so a
+noise group and an edge group can take a product in the same cycle. At
+``Q = 4`` the store holds 12 groups of 16 taps of 36 bits in flops. It is
+read one group a cycle, and its data are registered beside the workspace
+read.
+
+5.11 Span and window choice
+---------------------------
+
+After the last class the Gram path reads the centre component over the
+span: group -1 from the left group, groups 0 to ``W/16 - 1`` from the
+workspace, group ``W/16`` from the right group, and then the noise groups.
+The combining multipliers form ``|V''_0|^2`` in each lane, one group a
+cycle, into ``ks_joint_est_window``.
+
+The window unit keeps the running sum ``I(t)`` of the powers from tap -16
+on. Each group takes a four-level prefix sum across its lanes, to which the
+total of the earlier groups is added. Candidate ``c = t0 + 16`` has the
+energy ``I(t0 + L' - 1) - I(t0 - 1)``, so the sums of taps -16 to 15 (tail)
+and of taps ``L' - 17`` to ``L' + 15`` (head) are kept. The head is captured
+from three aligned groups and shifted down by ``(L' - 17) mod 16`` lanes.
+The 33 energies are formed in one cycle and their largest in two further
+cycles of three comparison levels each. Each candidate is then tested
+against ``K E + 4 Z >= K max E``, with ``Z`` the sum of the noise groups
+and ``K`` their tap count (16 at ``N = 64``, 32 above), and the latest
+candidate that passes gives ``t0``. The start is known 8 cycles after the
+powers of the last span group reach the unit.
+
+5.12 Window keys
+----------------
+
+Tap ``t`` of the window is kept under the key ``t mod W``. Every key of the
+window lies in one key group of 16, and the tap of a key lies either in the
+workspace word of that group or in an edge group. The Gram sums, the taps
+and the tap energy therefore visit the key groups that hold the window,
+``(t0 >> 4) + i`` modulo ``W/16``, once each. Each lane takes its value
+from the workspace read or from the edge store, which is read in the same
+cycle, and lanes outside the window count as zero. The taps are written
+under their keys into the centre component's words after those words have
+been read, and keys outside the window are written as zero. The channel
+pass reads every key as before, counts a key outside the window as zero,
+and turns each tap by ``exp(-j 2 pi d t / N)`` at its own index
+``t = t0 + ((key - t0) mod W)``, carried modulo 512.
+
+At ``L' = W`` every key is in the window, and the key groups are those of
+``t0 = 0``. A shorter window that straddles two key groups takes one group
+more, which costs 15 cycles of Gram sums at ``Q = 4`` and one slot per
+component in the taps.
+
 6. Latency
 ==========
 
@@ -626,8 +747,10 @@ following table.
      - 28
 
 The engine figure includes its input and output registers. With
-``S = Q + 1`` slots, ``D = N / E`` classes and ``G = ceil(L'/16)`` tap
-groups, the steps take the times given in the following table.
+``S = Q + 1`` slots, ``D = N / E`` classes and ``G`` key groups that hold
+the window (``ceil(L'/16)``, or one more when the window straddles a key
+group, Section 5.12), the steps take the times given in the following
+table.
 
 .. list-table:: Step times
    :header-rows: 1
@@ -641,6 +764,10 @@ groups, the steps take the times given in the following table.
        pipeline
      - Class ``b`` is complete after ``(b + 1) E/4`` beats, and its jobs
        take ``S W/16`` cycles
+   * - Span and choice
+     - ``ceil(L'/16) + 15``
+     - One span group a cycle, then the noise groups, the multiplier and
+       the choice (Section 5.11)
    * - Gram sums
      - ``G R + 11``
      - ``R`` = 15 reads at ``Q = 4`` and 6 at ``Q = 2`` for each group of
@@ -657,7 +784,7 @@ groups, the steps take the times given in the following table.
      - The drain is what the pilot classes leave queued after the last
        class (Section 5.5)
    * - Hand-offs
-     - 8
+     - 9
      - Start pulses between the steps
 
 The first data symbol of a packet can afford about 360 cycles to the last
@@ -674,6 +801,7 @@ than now, so they are one or two cycles high.
 
    * - ``N``, ``Q``, ``L'``, ``P``
      - Projections
+     - Span and choice
      - Gram sums
      - Solve
      - Taps
@@ -683,57 +811,63 @@ than now, so they are one or two cycles high.
      - Budget
    * - 512, 4, 64, 32
      - 76
+     - 19
      - 71
      - 50
      - 29
      - 65
-     - 299
-     - 283
+     - 319
+     - 303
      - 352
    * - 512, 4, 64, 32 in one class
      - 76
+     - 19
      - 71
      - 50
      - 29
      - 65
-     - 299
-     - 281
+     - 319
+     - 301
      - 352
    * - 512, 2, 64, 16
      - 40
+     - 19
      - 35
      - 24
      - 21
      - 65
-     - 193
-     - 179
+     - 213
+     - 199
      - 320
    * - 512, 4, 128, 32
      - 236
+     - 23
      - 131
      - 50
      - 49
      - 101
-     - 575
-     - 524
+     - 599
+     - 548
      - 750
    * - 64, 4, 16, 8
      - 37
-     - 26
+     - 16
+     - 41
      - 50
-     - 14
+     - 19
      - 34
-     - 169
-     - 152
+     - 206
+     - 189
      - 200
    * - 64, 4, 16, 16 in one class
      - 37
-     - 26
+     - 16
+     - 41
      - 50
-     - 14
+     - 19
      - 46
-     - 181
-     - 160
+     - 218
+     - 197
      - 200
 
 At ``N = 64`` a class of ``W = 32`` gives 2 output steps, so 16 pilots in
@@ -741,6 +875,17 @@ one class leave 12 coefficients to drain after the other class. At most 16
 pilots are possible there, because at least 48 subcarriers carry data. The
 last reciprocal follows the last coefficient by ``N/4`` beats and the
 writer's pipeline of about 16 cycles.
+
+The window placement adds the span and choice and one hand-off, 20 cycles
+at ``N = 512`` and ``L' = 64``. Before it ``make test-joint_est`` measured
+283, 281, 179, 524, 152 and 160 cycles in these rows, and 691 cycles to the
+last reciprocal at ``N = 512``, ``Q = 4``, ``L' = 128`` (715 now). The
+windows of 16 taps in the ``N = 64`` rows start at tap 4 and straddle the
+two key groups of ``W = 32``, so their Gram sums and taps take one group
+more, and they come within 11 and 3 cycles of their budget. No latency
+target applies at ``N = 64``, because the minimum gap is set by
+``N = 512``. At ``N = 512`` a window of up to 32 taps now takes ``W = 64``
+instead of 32.
 
 The cycle counts that the first implementation measured are kept for
 comparison in the following table.
