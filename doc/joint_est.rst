@@ -1520,11 +1520,20 @@ listed EVM check. The whole ``make test`` was not run.
 The testbench (``dv/joint_est``, ``make test-joint_est``) builds each
 full-pilot symbol from a channel of ``L`` taps with an exponential profile
 delayed by ``b``, Wiener phase noise and white noise, quantizes the window
-samples, and forms the FFT bins as the rounded ``2^(e-S)`` DFT. A model in
-real arithmetic, written from *Kinsale-OFDM receiver: algorithm*, computes the
-projections, the matrix with its first sum over the bins, the reduced
-solve, the taps and ``H_k``. The checks and their limits are given in the
-following table.
+samples, and forms the FFT bins as the rounded ``2^(e-S)`` DFT. A case can
+move the channel by a number of taps and add an echo at any tap. A model in
+real arithmetic, written from *Kinsale-OFDM receiver: algorithm* and
+*Kinsale-OFDM receiver: interface*, Section 8.2, places the window and
+computes on it the projections, the matrix with its first sum over the
+bins, the reduced solve, the taps and ``H_k``.
+
+The unit's window energies carry the rounding of its taps, so a start other
+than the model's can pass the rule when two candidates lie near the
+threshold. The model therefore allows every start that this rounding can
+make the latest, and runs its checks at the allowed start whose channel is
+nearest the unit's. A unit channel that fits some other start by more than
+6 dB is reported as a placement error. The checks and their limits are
+given in the following table.
 
 .. list-table:: Checks
    :header-rows: 1
@@ -1560,7 +1569,7 @@ following table.
 
 The integer window samples and the 16-bit bins leave off-centre components
 near 2e-4 in the flat invariant case, in the model as in the unit. The unit
-lands 71 to 81 dB from the model and 62 to 68 dB from the true channel in
+lands 71 to 79 dB from the model and 61 to 67 dB from the true channel in
 the noiseless cases.
 
 The cases cover ``N`` of 64, 128, 256 and 512, ``Q`` of 0, 2 and 4,
@@ -1573,6 +1582,41 @@ pilots at ``7 + 16 i`` for ``N`` = 512, 16 on the odd subcarriers for
 start to its result, read from inside the unit.
 The same testbench also passes from a random start state of every register
 of the unit. That run has no make target.
+
+The window placement has three further targets, listed in the following
+table. No case of any target gives a placement error.
+
+.. list-table:: Window placement cases
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Target
+     - Cases
+     - Result
+   * - ``make test-joint_est_window``
+     - The channel moved from -16 to +16 taps at ``N`` = 64 and 512 and
+       ``Q`` = 0, 2 and 4, and by -16, -5, 0, 9 and 16 taps at ``N`` = 128
+       and 256 with a back-off and at ``N`` = 512 with ``L'`` = 128
+       (213 cases)
+     - Passes. The channel lies 69 dB or more from the model, the
+       components within 3.4e-4, ``H`` from the reciprocals within 8.9e-4
+       of the rms and the coefficients within 0.89 FFT units.
+   * - ``make test-joint_est_placement``
+     - A first path 3, 6 or 10 dB under a decaying channel and 3, 7 or 12
+       taps ahead of it, a first path before the FFT window at ``N`` = 64,
+       a first path 24 taps ahead, beyond the guard, an echo at the rule's
+       threshold and 1.5 dB either side of it, and noise alone
+     - Passes. The starts follow the first path from -14 to -3, and the
+       channel lies 70 dB or more from the model except on noise alone,
+       where the per-subcarrier limits are not applied.
+   * - ``make test-joint_est_low_snr``
+     - 0, 3 and 6 dB SNR at ``N`` = 512 and ``Q`` = 0, 2 and 4, and at
+       ``N`` = 64
+     - Fails the per-subcarrier limits of ``H`` and the CSI by up to 24 %
+       (known issue ``joint_est_low_snr``). The start is the model's, and
+       the channel lies 68 dB or more from the model, but the channel rms
+       falls to about 250 FFT units, so the unit's error of about 0.3 FFT
+       units per subcarrier exceeds 1e-3 of it.
 
 The model also applies the estimate checks. It takes the pivots of its
 own elimination, the largest diagonal entry of its reduced system, the
@@ -1604,9 +1648,10 @@ following table.
    * - ``make test-joint_est_offset``
      - A symbol received one subcarrier off at ``N`` = 512, ``Q`` = 2 and
        ``N`` = 256, ``Q`` = 4
-     - Falls back as the model does, with the channel 64 dB from the
-       model, but fails the per-subcarrier and CSI limits (known issue
-       ``joint_est_offset``)
+     - Follows the model, which falls back at ``Q`` = 2 and, with the
+       window placed at tap 16, no longer at ``Q`` = 4. The channel lies 63
+       and 65 dB from the model, but the per-subcarrier and CSI limits fail
+       (known issue ``joint_est_offset``).
 
 In the usual cases the smallest pivot of the model lies between 0.71 and
 1.0 of the largest diagonal entry. The symbol of 25 LSB^2 passes both
