@@ -1514,6 +1514,50 @@ At the top level ``make test-top-smoke`` and
 meets its latency at 680 cycles against 784 and still fails only on its
 listed EVM check. The whole ``make test`` was not run.
 
+7.7 Window placement
+--------------------
+
+The unit with the window placement of Sections 5.10 to 5.12 was
+synthesized alone and flat by ``make synth-joint_est`` with 2 threads. Its
+figures are given in the following table beside those of the merged unit
+of Section 7.6. The slack is that of the layout estimate at 96 MHz.
+
+.. list-table:: Window placement, flat synthesis
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack (ns)
+   * - Merged unit (Section 7.6)
+     - 632,122
+     - 48,017
+     - -0.30
+   * - With the window placement
+     - 753,294
+     - 61,758
+     - 0.19
+
+The placement adds 121,172 cells and 13,741 registers, and the area is
+12.08 mm2 with the macros. The edge store holds 12 groups of 16 taps of 36
+bits at ``Q = 4``, 6,912 flops, beside its turn stages and 32 products by
+1/sqrt(2). The window unit keeps 33 tail and 48 head sums and the 33
+energies at 34 bits. The Gram path gained the lane selection between the
+workspace and the edge store and the key arithmetic, and the combining
+registers its channel bins. The worst path runs inside the Gram path, from
+its side registers into the tap sums. The unit remains over the cap of
+400,000 cells (known issue ``estimator-budget``) and over the cell limit
+of ``make pnr-joint_est``, so it is not laid out.
+
+At the top level, with the reference model placing its window by the same
+rule, ``make test-top-smoke``, ``make test-top-back-to-back-512``,
+``make test-top-accuracy-short`` and ``make test-top-latency-sweep-nobuf``
+pass. The worst data symbol of the no-buffer sweep comes 596 cycles after
+its last input sample against the target of 640, and the buffered sweep
+meets its latency at 689 cycles against 784 and fails only on its listed
+EVM check.
+
 8. Verification
 ===============
 
