@@ -11,6 +11,15 @@ localparam real CHANNEL_ENERGY_FLOOR = 16.0;
 localparam real EST_BAND             = 0.01;
 localparam real SYMBOL_BAND          = 0.02;
 
+// Window placement. A start is free unless a test forces it, and a start
+// whose margin lies within its band of the threshold can go either way.
+localparam int  WINDOW_NOISE_TAPS       = 32;
+localparam int  WINDOW_FREE             = 1 << 16;
+localparam real WINDOW_ROUNDING_FACTOR  = 2.0;
+localparam real WINDOW_TIE_FLOOR        = 1.0 / 32768.0;
+localparam real WINDOW_DEROT_VARIANCE   = 1.0 / 6.0;
+localparam real WINDOW_DEROT_DEVIATIONS = 5.0;
+
 typedef enum int {
   VERDICT_NO,
   VERDICT_YES,
@@ -62,6 +71,13 @@ class ks_tb_reception;
   real             pivot_ratio;
   real             component_peak;
   bit              fallback;
+
+  // Projection window: the start taken, every start that the rule can take
+  // within the rounding of the design's taps, and each start's margin over
+  // the threshold in noise taps
+  int              window_start;
+  int              window_choices[$];
+  real             window_margins[];
 
   // Equalized data symbol i (1 upward), subcarrier k
   function cplx_t data_value(int i, int k);
@@ -155,9 +171,24 @@ class ks_tb_reception;
                   below(channel_energy, CHANNEL_ENERGY_FLOOR));
   endfunction
 
+  function bit window_tie();
+    return window_choices.size() > 1;
+  endfunction
+
+  function string choices_text();
+    string text = "";
+    foreach (window_choices[c]) begin
+      int start = window_choices[c];
+      text = {text, $sformatf("%s%0d (%0.2f)", c == 0 ? "" : " ", start,
+                              window_margins[start + WINDOW_GUARD])};
+    end
+    return text;
+  endfunction
+
   function string estimate_text();
-    return $sformatf("symbol energy %0.2f LSB^2, channel energy %0.4g, pivot ratio %0.4g, component peak %0.3g%s",
-                     symbol_energy, channel_energy, pivot_ratio, component_peak,
+    return $sformatf("symbol energy %0.2f LSB^2, channel energy %0.4g, pivot ratio %0.4g, component peak %0.3g, window from %0d%s%s",
+                     symbol_energy, channel_energy, pivot_ratio, component_peak, window_start,
+                     window_tie() ? {" (near a tie, starts with margins in noise taps ", choices_text(), ")"} : "",
                      fallback ? ", fallen back" : "");
   endfunction
 
@@ -236,11 +267,120 @@ class ks_tb_ref_rx;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Window placement
+  // ---------------------------------------------------------------------------
+  function int noise_count();
+    return cfg.n / 4 < WINDOW_NOISE_TAPS ? cfg.n / 4 : WINDOW_NOISE_TAPS;
+  endfunction
+
+  // Energy of every candidate window of span taps, the threshold of the rule
+  // (four noise taps under the best), the noise sum and the energy of all taps
+  function void window_energies(cplx_t v[], int span, ref real energy[], output real threshold,
+                                output real noise, output real total);
+    int n = cfg.n;
+    real power[] = new[n];
+    real best = 0.0;
+
+    total = 0.0;
+    foreach (v[t]) begin
+      power[t] = cabs2(v[t]);
+      total += power[t];
+    end
+    energy = new[2 * WINDOW_GUARD + 1];
+    foreach (energy[i]) begin
+      energy[i] = 0.0;
+      for (int t = i - WINDOW_GUARD; t < i - WINDOW_GUARD + span; t++) energy[i] += power[(t + n) % n];
+      if (energy[i] > best) best = energy[i];
+    end
+    noise = 0.0;
+    for (int t = n / 2; t < n / 2 + noise_count(); t++) noise += power[t];
+    threshold = best - 4.0 * noise / noise_count();
+  endfunction
+
+  // Starts whose energy reaches the threshold less their band while no later
+  // start passes the threshold plus its band. Zero bands give the rule's start.
+  static function void window_starts(real energy[], real threshold, real bands[],
+                                     ref int starts[$]);
+    starts.delete();
+    foreach (energy[i]) begin
+      bit later = 1'b0;
+      for (int j = i + 1; j < energy.size(); j++) if (energy[j] >= threshold + bands[j]) later = 1'b1;
+      if (energy[i] >= threshold - bands[i] && !later) starts.push_back(i - WINDOW_GUARD);
+    end
+  endfunction
+
+  // Start of the rule on the exact taps v, and every start that the design
+  // can take. The band of a start is the largest of three: twice the largest
+  // move of a margin when the bins are rounded to whole FFT units (over the
+  // windows that hold half the best energy or more), WINDOW_TIE_FLOOR of the
+  // best energy for the rounding of the taps, and five deviations of the
+  // margin from the derotator's rounding of samples of mean power power.
+  function void place_window(cplx_t v[], cplx_t rounded[], int span, real power,
+                             output int start, ref int choices[$], ref real margins[]);
+    int n = cfg.n;
+    real energy[];
+    real energy_rounded[];
+    real bands[];
+    real zeros[];
+    real threshold;
+    real threshold_rounded;
+    real noise;
+    real noise_rounded;
+    real total;
+    real total_rounded;
+    real best = 0.0;
+    real move = 0.0;
+    real tap_variance;
+    int peak = 0;
+    int rule[$];
+
+    window_energies(v, span, energy, threshold, noise, total);
+    window_energies(rounded, span, energy_rounded, threshold_rounded, noise_rounded, total_rounded);
+    foreach (energy[i]) begin
+      if (energy[i] > best) begin
+        best = energy[i];
+        peak = i;
+      end
+    end
+    foreach (energy[i]) begin
+      real shift = abs_real((energy_rounded[i] - threshold_rounded) - (energy[i] - threshold));
+      if (energy[i] >= 0.5 * best && shift > move) move = shift;
+    end
+    tap_variance = power > 0.0 ? WINDOW_DEROT_VARIANCE * (total / n) / power : 0.0;
+
+    // Band of each start, from the taps that it and the best window do not share
+    bands   = new[energy.size()];
+    zeros   = new[energy.size()];
+    margins = new[energy.size()];
+    foreach (energy[i]) begin
+      real apart = (4.0 / noise_count()) ** 2 * noise;
+      real spread;
+      for (int t = i - WINDOW_GUARD; t < i - WINDOW_GUARD + span; t++) begin
+        if (t < peak - WINDOW_GUARD || t >= peak - WINDOW_GUARD + span) apart += cabs2(v[(t + n) % n]);
+      end
+      for (int t = peak - WINDOW_GUARD; t < peak - WINDOW_GUARD + span; t++) begin
+        if (t < i - WINDOW_GUARD || t >= i - WINDOW_GUARD + span) apart += cabs2(v[(t + n) % n]);
+      end
+      spread = WINDOW_DEROT_DEVIATIONS * $sqrt(2.0 * tap_variance * apart);
+      bands[i] = WINDOW_ROUNDING_FACTOR * move;
+      if (bands[i] < WINDOW_TIE_FLOOR * best) bands[i] = WINDOW_TIE_FLOOR * best;
+      if (bands[i] < spread) bands[i] = spread;
+      zeros[i] = 0.0;
+      margins[i] = noise > 0.0 ? (energy[i] - threshold) * noise_count() / noise : 0.0;
+    end
+
+    window_starts(energy, threshold, zeros, rule);
+    start = rule[0];
+    window_starts(energy, threshold, bands, choices);
+  endfunction
+
   // Joint estimate on the last full-pilot symbol. With fallback set the
   // components are replaced by the unit centre component once the checks
-  // have been measured.
-  function void joint_estimate(cplx_t freq[], ks_tb_pkt_cfg pkt, ks_tb_reception result,
-                               bit fallback = 1'b0);
+  // have been measured. A forced start replaces the rule's.
+  function void joint_estimate(cplx_t freq[], real power, ks_tb_pkt_cfg pkt,
+                               ks_tb_reception result, bit fallback = 1'b0,
+                               int forced_start = WINDOW_FREE);
     int n = cfg.n;
     int q_count = pkt.q + 1;
     int half = pkt.q / 2;
@@ -249,20 +389,39 @@ class ks_tb_ref_rx;
     cplx_t proj[][];
     cplx_t matrix[][];
     cplx_t pbar[];
+    int start;
 
-    // Shifted pilot products and projections
+    // Shifted pilot products
     products = new[q_count];
-    proj     = new[q_count];
     for (int a = 0; a < q_count; a++) begin
       int shift = a - half;
-      cplx_t full[];
       products[a] = new[n];
       for (int k = 0; k < n; k++) begin
         products[a][k] = cmul(cconj(qpsk_value(cfg.fp_code[k])), freq[(k + shift + n) % n]);
       end
-      full = ks_fft::inverse(products[a]);
+    end
+
+    // Window on the taps of the unshifted products
+    begin
+      cplx_t exact[] = ks_fft::inverse(products[half]);
+      cplx_t rounded[] = new[n];
+      for (int k = 0; k < n; k++) begin
+        cplx_t bin = cx(round_int(freq[k].re), round_int(freq[k].im));
+        rounded[k] = cmul(cconj(qpsk_value(cfg.fp_code[k])), bin);
+      end
+      rounded = ks_fft::inverse(rounded);
+      place_window(exact, rounded, window, power, start, result.window_choices,
+                   result.window_margins);
+      if (forced_start >= -WINDOW_GUARD && forced_start <= WINDOW_GUARD) start = forced_start;
+      result.window_start = start;
+    end
+
+    // Projections on taps start to start + L' - 1, tap start + i in place i
+    proj = new[q_count];
+    for (int a = 0; a < q_count; a++) begin
+      cplx_t full[] = ks_fft::inverse(products[a]);
       proj[a] = new[window];
-      for (int t = 0; t < window; t++) proj[a][t] = full[t];
+      for (int i = 0; i < window; i++) proj[a][i] = full[(start + i + n) % n];
     end
 
     // Out-of-window energy matrix
@@ -335,7 +494,7 @@ class ks_tb_ref_rx;
     end
     result.response = new[n];
     foreach (result.response[k]) result.response[k] = cx(0.0);
-    for (int t = 0; t < window; t++) result.response[t] = result.taps[t];
+    for (int i = 0; i < window; i++) result.response[(start + i + n) % n] = result.taps[i];
     ks_fft::transform(result.response, 1'b0);
     result.csi = new[n];
     foreach (result.csi[k]) result.csi[k] = cabs2(result.response[k]) / result.tap_energy;
@@ -423,9 +582,11 @@ class ks_tb_ref_rx;
   // samples, cfo the frequency removed in cycles per sample, and available the
   // number of data symbols present in the samples. With fallback set the
   // estimate takes the unit centre component, and the later symbols keep
-  // the Q + 1 components of their own trajectories.
+  // the Q + 1 components of their own trajectories. A forced start places
+  // the estimator's window instead of its rule.
   function ks_tb_reception receive(cplx_t samples[], int fp_body, real cfo, ks_tb_pkt_cfg pkt,
-                                   int available, bit fallback = 1'b0);
+                                   int available, bit fallback = 1'b0,
+                                   int forced_start = WINDOW_FREE);
     ks_tb_reception result = new();
     int fp = pkt.fp_count();
     int period = cfg.period();
@@ -446,7 +607,7 @@ class ks_tb_ref_rx;
     for (int s = 0; s < fp + 1; s++) begin
       freq[s] = symbol_bins(samples, fp_body, cfo, s, result.exponents[s], power[s]);
     end
-    joint_estimate(freq[fp - 1], pkt, result, fallback);
+    joint_estimate(freq[fp - 1], power[fp - 1], pkt, result, fallback, forced_start);
     result.symbol_energy = power[fp - 1];
 
     data_symbols = available;

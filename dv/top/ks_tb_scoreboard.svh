@@ -20,6 +20,7 @@ localparam real SINR_TOLERANCE   = 0.5;
 localparam real MEASURE_LOSS_DB  = 0.25;
 localparam real CLEAN_SNR_DB     = 40.0;
 localparam int  REPORT_LIMIT     = 5;
+localparam real LLR_FAULT_WEIGHT = 1.0e9;
 
 typedef enum int {
   EXPECT_OK,
@@ -164,6 +165,11 @@ class ks_tb_expected;
   // Record outcomes accepted besides the expected one
   int           also_accepted[$];
 
+  // Near a tie of the window rule, the model's start as the record decides
+  // it, and the starts whose estimate checks agree with the record
+  int           window_start;
+  int           window_agreeing[$];
+
   bit           have_record;
   status_item_t item;
   llr_beat_t    beats[$];
@@ -175,6 +181,7 @@ class ks_tb_expected;
     this.outcome     = outcome;
     this.epoch       = epoch;
     this.matched     = 1'b0;
+    this.window_start = WINDOW_FREE;
     this.have_record = 1'b0;
     this.stream_done = 1'b0;
     this.finished    = 1'b0;
@@ -390,7 +397,11 @@ class ks_tb_scoreboard;
     end
 
     if (header_passed(record) && record.outcome != OUT_DROPPED) begin
-      reference = receive(entry, 1'b1, 1'b0, estimate != null && estimate.fallback);
+      reference = receive(entry, 1'b1, 1'b0, estimate != null && estimate.fallback,
+                          entry.window_start);
+      if (estimate != null && estimate.window_tie()) begin
+        reference = nearest_start(entry, estimate, reference, delivered);
+      end
       $display("  %s: tag %0d outcome %0d delivered %0d, timing %0d, CFO %0.3g of spacing, gain %0d, SNR %0.2f dB, EVM %0.3g (reference %0.3g)",
                packet.describe(), record.tag, record.outcome, record.delivered,
                int'(record.timing) + source.reset_base - packet.air_fp_body,
@@ -442,7 +453,7 @@ class ks_tb_scoreboard;
   function void explain_header(ks_tb_expected entry);
     ks_tb_packet packet = entry.packet;
     ks_tb_static_cfg cfg = packet.cfg;
-    ks_tb_reception reference = receive(entry, 1'b1);
+    ks_tb_reception reference = receive(entry, 1'b1, 1'b0, 1'b0, entry.window_start);
     int wrong = 0;
     int used = 0;
     real weakest = 1.0e30;
@@ -467,7 +478,8 @@ class ks_tb_scoreboard;
   // Reference reception with the design's timing and CFO, or the true ones.
   // With estimate_only set, the symbols after the header are left out.
   function ks_tb_reception receive(ks_tb_expected entry, bit design_sync,
-                                   bit estimate_only = 1'b0, bit fallback = 1'b0);
+                                   bit estimate_only = 1'b0, bit fallback = 1'b0,
+                                   int window_start = WINDOW_FREE);
     ks_tb_packet packet = entry.packet;
     status_t record = entry.item.record;
     ks_tb_ref_rx receiver = new(packet.cfg, buffered);
@@ -489,18 +501,114 @@ class ks_tb_scoreboard;
     if (first < 0) first = 0;
     count = fp_body - first + (packet.pkt.fp_count() + 1 + symbols) * packet.cfg.period();
     return receiver.receive(source.samples(first, count), fp_body - first, cfo, packet.pkt,
-                            symbols, fallback);
+                            symbols, fallback, window_start);
   endfunction
 
   // Model of the estimate checks. The fallback reception is taken when the
-  // model calls for a fallback, or may and the record shows one.
+  // model calls for a fallback, or may and the record shows one. Near a tie
+  // of the window rule the rule's own start is kept while its checks agree
+  // with the record. Otherwise every start that the design can take is
+  // tried, those that agree are kept, and the first of them is taken.
   function ks_tb_reception model_estimate(ks_tb_expected entry);
-    ks_tb_reception result = receive(entry, 1'b1, 1'b1);
+    ks_tb_reception result = estimate_from(entry, WINDOW_FREE);
+    ks_tb_reception first = null;
+    entry.window_agreeing.delete();
+    if (!result.window_tie() || agrees(entry, result)) return result;
+
+    foreach (result.window_choices[c]) begin
+      int start = result.window_choices[c];
+      if (start != result.window_start) begin
+        ks_tb_reception option = estimate_from(entry, start);
+        if (agrees(entry, option)) begin
+          entry.window_agreeing.push_back(start);
+          if (first == null) first = option;
+        end
+      end
+    end
+    if (first == null) return result;
+    entry.window_start = first.window_start;
+    return first;
+  endfunction
+
+  function ks_tb_reception estimate_from(ks_tb_expected entry, int window_start);
+    ks_tb_reception result = receive(entry, 1'b1, 1'b1, 1'b0, window_start);
     verdict_e verdict = result.fallback_verdict();
     if (verdict == VERDICT_YES || (verdict == VERDICT_EITHER && entry.item.record.est_fallback)) begin
-      result = receive(entry, 1'b1, 1'b1, 1'b1);
+      result = receive(entry, 1'b1, 1'b1, 1'b1, window_start);
     end
     return result;
+  endfunction
+
+  // Fallback and failure checks of an estimate against the record
+  static function bit agrees(ks_tb_expected entry, ks_tb_reception estimate);
+    status_t record = entry.item.record;
+    verdict_e fallback = estimate.fallback_verdict();
+    verdict_e failed = estimate.failed_verdict();
+    bit settled = record.outcome inside {OUT_OK, OUT_HEADER_ERROR, OUT_OVERFLOW, OUT_TIMEOUT,
+                                         OUT_EST_FAILED};
+    if (settled && fallback != VERDICT_EITHER && record.est_fallback != (fallback == VERDICT_YES)) begin
+      return 1'b0;
+    end
+    if (settled && failed == VERDICT_YES && !(record.outcome inside {OUT_EST_FAILED, OUT_HEADER_ERROR})) begin
+      return 1'b0;
+    end
+    return !(failed == VERDICT_NO && record.outcome == OUT_EST_FAILED);
+  endfunction
+
+  // Near a tie of the window rule, a reference that leaves some of the
+  // design's LLRs out of range gives way to the start whose LLRs lie nearest
+  // the design's, from those that agree with the record when there are any
+  function ks_tb_reception nearest_start(ks_tb_expected entry, ks_tb_reception estimate,
+                                         ks_tb_reception reference, int delivered);
+    int starts[$] = entry.window_agreeing;
+    real best = llr_distance(entry, reference, delivered);
+    if (best < LLR_FAULT_WEIGHT) return reference;
+    if (starts.size() == 0) starts = estimate.window_choices;
+    foreach (starts[c]) begin
+      if (starts[c] != reference.window_start) begin
+        ks_tb_reception option = receive(entry, 1'b1, 1'b0, estimate.fallback, starts[c]);
+        real distance = llr_distance(entry, option, delivered);
+        if (distance < best) begin
+          best = distance;
+          reference = option;
+          entry.window_start = starts[c];
+        end
+      end
+    end
+    return reference;
+  endfunction
+
+  // Fit of the design's LLRs to a reference. The LLRs outside their range or
+  // against the slicer count first, and the squared distance from the
+  // unrounded LLRs breaks ties.
+  function real llr_distance(ks_tb_expected entry, ks_tb_reception reference, int delivered);
+    ks_tb_packet packet = entry.packet;
+    int per_symbol = packet.cfg.data_count() * packet.pkt.bits();
+    int checked = delivered;
+    int index = 0;
+    int faults = 0;
+    real distance = 0.0;
+
+    if (buffered && entry.item.record.outcome != OUT_OK) checked = delivered - 1;
+    for (int i = 1; i <= checked; i++) begin
+      for (int c = 0; c < per_symbol; c++) begin
+        llr_beat_t beat = entry.beats[index + c / LLRS_PER_BEAT];
+        int dut = llr_of(beat.data, c % LLRS_PER_BEAT);
+        real exact = reference.llr_exact(i, c);
+        real low;
+        real high;
+        reference.llr_range(i, c, EQ_TOLERANCE, CSI_TOLERANCE, low, high);
+        if (dut < ks_tb_reception::saturate(low) - 1 || dut > ks_tb_reception::saturate(high) + 1
+            || (low > 0.0 && dut < 0) || (high < 0.0 && dut > 0)) begin
+          faults++;
+        end
+        if (exact > LLR_MAX) exact = LLR_MAX;
+        if (exact < -LLR_MAX) exact = -LLR_MAX;
+        distance += (dut - exact) ** 2;
+      end
+      index += packet.beats_per_symbol();
+    end
+    return LLR_FAULT_WEIGHT * faults + distance;
   endfunction
 
   // The window may start anywhere that keeps the channel in the projection window

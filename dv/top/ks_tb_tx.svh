@@ -157,6 +157,9 @@ endfunction
 // =============================================================================
 // Packet
 // =============================================================================
+// Guard of the estimator's window start, in taps
+localparam int WINDOW_GUARD = 16;
+
 class ks_tb_packet;
 
   ks_tb_static_cfg cfg;
