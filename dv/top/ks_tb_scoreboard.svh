@@ -611,10 +611,11 @@ class ks_tb_scoreboard;
     return LLR_FAULT_WEIGHT * faults + distance;
   endfunction
 
-  // The window may start anywhere that keeps the channel in the projection window
+  // Any start whose timing loss of interface.rst Section 8.2 is within
+  // bound. Such a start also keeps the strong paths within the prefix, so
+  // the error needs no bound of its own.
   static function bit timing_ok(ks_tb_packet packet, int error);
-    return error <= packet.cfg.prefix / 2 && error >= -packet.cfg.prefix / 2
-           && packet.lost_energy(error) <= TIMING_LOSS;
+    return packet.timing_loss(error) <= TIMING_LOSS;
   endfunction
 
   function void check_record(ks_tb_expected entry, ks_tb_reception estimate);
@@ -706,8 +707,8 @@ class ks_tb_scoreboard;
     // Measurements
     if (!timing_ok(packet, timing_error)) begin
       fail($sformatf(
-          "%s: timing %0d is %0d samples from the first full-pilot body sample, leaving %0.2g of the channel energy outside the window (b %0d, taps %s dB)",
-          name, record.timing, timing_error, packet.lost_energy(timing_error), packet.cfg.backoff,
+          "%s: timing %0d is %0d samples from the first full-pilot body sample, a timing loss of %0.2g (b %0d, taps %s dB)",
+          name, record.timing, timing_error, packet.timing_loss(timing_error), packet.cfg.backoff,
           packet.tap_profile()));
     end
     cfo_limit = CFO_TOLERANCE / packet.cfg.n;

@@ -194,16 +194,34 @@ class ks_tb_packet;
     return air_body(pkt.fp_count() + i) + cfg.n - 1;
   endfunction
 
-  // Share of the channel energy that an FFT window starting error samples
-  // late (negative for early) leaves outside the projection window
-  function real lost_energy(int error);
+  // Timing loss of a start error samples late (negative for early): the
+  // share of the channel energy that the best candidate window misses, plus
+  // every path outside the prefix weighted by twice its distance over N
+  function real timing_loss(int error);
+    int n = cfg.n;
+    int span = pkt.chan_len + cfg.backoff;
     real total = 0.0;
-    real lost = 0.0;
-    foreach (taps[t]) begin
-      total += cabs2(taps[t]);
-      if (t < error - cfg.backoff || t > pkt.chan_len - 1 + error) lost += cabs2(taps[t]);
+    real weighted = 0.0;
+    real missed = 1.0e30;
+
+    foreach (taps[d]) begin
+      int t = d - error + cfg.backoff;
+      real power = cabs2(taps[d]);
+      total += power;
+      if (t < 0) weighted += power * 2.0 * (-t) / n;
+      else if (t > cfg.prefix) weighted += power * 2.0 * (t - cfg.prefix) / n;
     end
-    return lost / total;
+
+    // Best window, with the taps taken modulo N
+    for (int start = -WINDOW_GUARD; start <= WINDOW_GUARD; start++) begin
+      real outside = 0.0;
+      foreach (taps[d]) begin
+        int offset = ((d - error + cfg.backoff - start) % n + n) % n;
+        if (offset >= span) outside += cabs2(taps[d]);
+      end
+      if (outside < missed) missed = outside;
+    end
+    return total > 0.0 ? (missed + weighted) / total : 1.0e30;
   endfunction
 
   // Tap powers in dB against the strongest tap, for failure messages
