@@ -159,15 +159,28 @@ with the FFT scaling and block exponent of Section 1.1. It takes the
 front-end output of the recorded ADC codes, computed in the integer
 arithmetic that ``registers.rst`` gives for ``FE_DC`` and ``FE_IQ``. In the
 loop tests it uses the applied values that ``FE_DC_EST`` and ``FE_IQ_EST``
-read at each sample (Section 9). For the
-LLR and status
-checks it uses the design's reported timing and CFO when the timing is
-within tolerance, so that both receivers transform the same windows. For
+read at each sample (Section 9). For the LLR and status checks it uses the
+design's reported timing and CFO when the timing passes the check of
+Section 4, so that both receivers transform the same windows. For
 the hard decisions of the loopback test it uses the true values. The header
 is decoded by a soft Viterbi decoder over the summed metrics of the
 repeated coded bits, from the lower half of the band when ``N`` is 256 or
 more. LLRs are kept unrounded, and the delivered value is rounded and
 saturated as in ``interface.rst`` Section 6.1.
+
+The reference places the estimator's projection window by the rule of
+``interface.rst`` Section 8.2, on the taps of its own unshifted full-pilot
+products. The design forms those taps from rounded bins and derotated
+samples, so a start whose margin over the rule's threshold is small can go
+either way. A start is a possible choice when its margin lies within a band
+of the threshold. The band is the largest of twice the move of the margins
+when the bins are rounded to whole FFT units, ``2^-15`` of the best window
+energy, and five standard deviations of the margin under the derotator's
+rounding of 1/6 LSB^2 per sample. Where the estimate checks of the rule's
+start disagree with the record's fallback or failure, the first possible
+start that agrees is taken. Where the reference then leaves some of the
+design's LLRs outside their range or against the slicer, the possible start
+whose LLRs lie nearest the design's is taken.
 
 The reference also makes the estimate checks of ``interface.rst`` Section
 8.1 on its own values: the pivots of the ``LDL^H`` factorization of
@@ -217,13 +230,13 @@ its LLR stream have arrived. The checks are listed below.
      - Equal to the data symbols received in full on ``m_axis``, and to
        ``nsym`` for an ok packet.
    * - ``timing``
-     - An error ``e`` from the first full-pilot body sample within ``C/2``,
-       for which the channel taps outside delays ``e - b`` to ``L - 1 + e``
-       hold at most ``10^-3`` of the channel energy. These windows keep the
-       channel inside the projection window of ``algorithm.rst`` Section 3.3.
-       The timing, multipath and close false-trigger tests also require
-       the start error from the first path to lie in ``[Lc - L, b]``, with
-       ``Lc`` the channel's length in taps.
+     - A start error ``e`` from the first full-pilot body sample of the
+       first path whose timing loss of ``interface.rst`` Section 8.2, taken
+       over the true channel taps, is at most ``10^-3``. A start of zero
+       loss keeps the channel within the prefix and within one of the
+       estimator's candidate windows, so ``e`` has no further bound. The
+       timing, multipath and close false-trigger tests also apply it to the
+       nearest record of a packet that matched none.
    * - ``est_fallback``
      - Equal to the model's fallback check, except where it says either, in
        records of outcome ok, header error, overflow, timeout and estimate
@@ -742,33 +755,33 @@ simulator exits cleanly with the pass line. The tests are listed below.
        far gaps, then a packet, at ``N`` = 64, 128 and 256, 35 dB,
        ``AUTO_THRESH`` 0x8000, ``XCORR_THRESH`` 0x4000, ``STEP_THRESH``
        0x0A00. Three bursts of about 300 samples as controls. Every packet
-       ok with its start error in ``[Lc - L, b]``.
+       ok with a timing loss of at most ``10^-3``.
    * - ``test-top-multipath-confirm``
      - no-buffer
      - ``N`` = 64, ``C`` = 16, ``b`` = 2, ``L`` = 14, BPSK, 4 to 8 equal
        taps in phase on one data subcarrier at 30 dB, exponential Rayleigh
        profiles at 32 to 40 dB and channels with two notches. Every packet
-       confirmed and ok with its start error in ``[Lc - L, b]``, and no
+       confirmed and ok with a timing loss of at most ``10^-3``, and no
        false alarm.
    * - ``test-top-timing-first-path``
      - no-buffer
      - ``N`` = 512, ``C`` = 64, ``b`` = 0, ``L`` = 64, ``Q`` = 2, 64-QAM,
        36 dB, CFO within 0.005 cycles per sample, a first path 3, 6 and
        10 dB under a later path 3 to 12 samples after it with a Rayleigh
-       tail, 24 packets. Start error in ``[Lc - L, b]`` and LLRs within
+       tail, 24 packets. Timing loss at most ``10^-3`` and LLRs within
        the reference range.
    * - ``test-top-timing-dispersive``
      - no-buffer
      - 19-tap exponential Rayleigh profiles with the first tap at 10 % of
        the energy at ``N`` = 512, ``C`` = 64, 35 dB, and 25 profiles of
        ``C/4`` to ``3C/4`` taps at ``N`` of 128 to 512, 32 to 40 dB,
-       ``b`` = 0, ``L = C``, 16-QAM, ``Q`` = 4. Start error in
-       ``[Lc - L, b]``.
+       ``b`` = 0, ``L = C``, 16-QAM, ``Q`` = 4. Timing loss at most
+       ``10^-3``.
    * - ``test-top-timing-short-prefix``
      - no-buffer
      - 1,500 packets at ``N`` = 64, ``C`` = 8, flat, 35 dB, with a full-pilot
-       table drawn for every packet. No start outside ``[Lc - L, b]`` and
-       no header error.
+       table drawn for every packet. No timing loss over ``10^-3`` and no
+       header error.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
