@@ -85,15 +85,13 @@ class ks_tb_sync_tests extends ks_tb_tests;
   endfunction
 
   // The start error e is the record's first full-pilot body sample less that
-  // of the first path. The channel of Lc taps lies inside the projection
-  // window only for e in [Lc - L, b].
-  function void check_interval(ks_tb_packet packet, status_t record, int error);
-    int low = packet.taps.size() - packet.pkt.chan_len;
-    int high = packet.cfg.backoff;
-    if (error < low || error > high) begin
+  // of the first path, judged by its timing loss over the true taps
+  function void check_loss(ks_tb_packet packet, status_t record, int error);
+    real loss = packet.timing_loss(error);
+    if (loss > TIMING_LOSS) begin
       env.scoreboard.fail($sformatf(
-          "%s: start error %0d outside %0d to %0d (Lc %0d, L %0d, b %0d), record tag %0d outcome %0d timing %0d",
-          packet.describe(), error, low, high, packet.taps.size(), packet.pkt.chan_len,
+          "%s: start error %0d has a timing loss of %0.3g, over %0.2g (Lc %0d, L %0d, b %0d), record tag %0d outcome %0d timing %0d",
+          packet.describe(), error, loss, TIMING_LOSS, packet.taps.size(), packet.pkt.chan_len,
           packet.cfg.backoff, record.tag, record.outcome, record.timing));
     end
   endfunction
@@ -103,8 +101,6 @@ class ks_tb_sync_tests extends ks_tb_tests;
       ks_tb_packet packet = sent[p];
       ks_tb_expected entry = entry_of(packet);
       string note = p < notes.size() ? {", ", notes[p]} : "";
-      int low = packet.taps.size() - packet.pkt.chan_len;
-      int high = packet.cfg.backoff;
       int error;
       status_t record;
 
@@ -112,9 +108,9 @@ class ks_tb_sync_tests extends ks_tb_tests;
       if (entry == null || !entry.have_record) begin
         if (nearest_record(packet, record, error) && error >= -SHORT_LENGTH
             && error <= packet.cfg.period()) begin
-          $display("  %s packet %0d: no matched record, nearest record tag %0d outcome %0d at start error %0d, allowed %0d to %0d%s",
-                   label, packet.id, record.tag, record.outcome, error, low, high, note);
-          check_interval(packet, record, error);
+          $display("  %s packet %0d: no matched record, nearest record tag %0d outcome %0d at start error %0d, timing loss %0.3g%s",
+                   label, packet.id, record.tag, record.outcome, error, packet.timing_loss(error), note);
+          check_loss(packet, record, error);
         end else begin
           $display("  %s packet %0d: no record%s", label, packet.id, note);
         end
@@ -122,10 +118,10 @@ class ks_tb_sync_tests extends ks_tb_tests;
       end
       record = entry.item.record;
       error  = int'(record.timing) + env.source.reset_base - packet.air_fp_body;
-      $display("  %s packet %0d: start error %0d, allowed %0d to %0d, outcome %0d, SNR %0.2f dB, EVM %0.3g%s, taps %s dB",
-               label, packet.id, error, low, high, record.outcome, $signed(record.snr) / 256.0,
-               record.evm / 65536.0, note, packet.tap_profile());
-      check_interval(packet, record, error);
+      $display("  %s packet %0d: start error %0d, timing loss %0.3g, outcome %0d, SNR %0.2f dB, EVM %0.3g%s, taps %s dB",
+               label, packet.id, error, packet.timing_loss(error), record.outcome,
+               $signed(record.snr) / 256.0, record.evm / 65536.0, note, packet.tap_profile());
+      check_loss(packet, record, error);
     end
   endfunction
 
@@ -436,7 +432,8 @@ class ks_tb_sync_tests extends ks_tb_tests;
   // Timing at N = 64, C = 8
   // ---------------------------------------------------------------------------
   // Flat channel at 35 dB with freshly drawn tables for every packet. No
-  // packet may start outside [1 - L, b] or end as a header error.
+  // packet may start with a timing loss over the bound or end as a header
+  // error.
   task automatic timing_short_prefix();
     int packets = SHORT_PREFIX_PACKETS;
     int records;
