@@ -735,6 +735,44 @@ simulator exits cleanly with the pass line. The tests are listed below.
        to 1,000 samples after the full-pilot start in one-cycle steps. A
        record's ``evm`` and ``snr`` are zero without a measured symbol and
        within 3 dB of the reference otherwise, and no assertion fails.
+   * - ``test-top-window-far-path``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8, ``L`` = 56, 16 pilots, a path
+       10 dB under a path 40 samples after it, 30 dB, six 16- and 64-QAM
+       packets with ``Q`` of 0, 2 and 4. A start on the later path puts the
+       first path at tap -32, outside every candidate window. Every packet
+       ok with a timing loss (``interface.rst`` Section 8.2) of at most
+       ``10^-3``, computed by the test from the true taps.
+   * - ``test-top-window-before-fft``
+     - no-buffer
+     - ``N`` = 64, ``C`` = 16, ``b`` = 4, ``L`` = 12, 6 pilots, 16- and
+       64-QAM at 35 dB with ``Q`` of 0, 2 and 4, on a main path and a path
+       10 dB under it, 6 samples ahead in six packets and 10 ahead in six.
+       A start on the main path puts the weak path at tap -2 or -6, before
+       the FFT window. Every packet ok within the same loss.
+   * - ``test-top-window-offsets``
+     - no-buffer
+     - 16 pilots, 36 dB, 16- and 64-QAM with ``Q`` of 0, 2 and 4. At
+       ``N`` = 512, ``C`` = 64, ``b`` = 0, ``L`` = 64 and at ``N`` = 128,
+       ``C`` = 32, ``b`` = 4, ``L`` = 28, six packets with a first path 3,
+       6 and 10 dB under a strong path 3 to 12 samples after it, and three
+       with a first path 20 dB (``N`` = 512) or 26 dB (``N`` = 128) under
+       and 13 to 16 samples ahead. Each strong path is followed by 7 or 3
+       Rayleigh taps falling by 3 dB each. At ``N`` = 512, ``C`` = 64,
+       ``b`` = 16 and at ``N`` = 128, ``C`` = 32, ``b`` = 8, both with
+       ``L`` = 8, three channels of one to three taps, for which the rule
+       takes a window start of ``b``, or a later one after an early start.
+       Every packet ok within the same loss. The start error, the best
+       window starts and the loss of each packet are printed.
+   * - ``test-top-window-low-snr``
+     - no-buffer
+     - QPSK at 8, 10 and 12 dB on a path 6 dB under a main path and ahead
+       of it, ``Q`` of 0, 2 and 4: nine packets at ``N`` = 64, ``C`` = 16,
+       ``b`` = 4, ``L`` = 12, 6 pilots, 4 samples ahead, and three at
+       ``N`` = 512, ``C`` = 64, ``b`` = 8, ``L`` = 56, 16 pilots, 8 samples
+       ahead. Every packet ok within the same loss, or with the outcome of
+       the reference. A header error is accepted only where the reference
+       does not decode the header either.
    * - ``test-top-false-trigger-close``
      - no-buffer
      - A burst repeating a 16-sample pattern for 860 to 940 samples at the

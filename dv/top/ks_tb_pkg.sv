@@ -14,6 +14,7 @@ package ks_tb_pkg;
   typedef class ks_tb_fault_tests;
   typedef class ks_tb_header_tests;
   typedef class ks_tb_sync_tests;
+  typedef class ks_tb_window_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -27,5 +28,6 @@ package ks_tb_pkg;
   `include "ks_tb_tests_faults.svh"
   `include "ks_tb_tests_header.svh"
   `include "ks_tb_tests_sync.svh"
+  `include "ks_tb_tests_window.svh"
 
 endpackage

@@ -42,6 +42,7 @@ class ks_tb_tests;
         ks_tb_fault_tests faults;
         ks_tb_header_tests header;
         ks_tb_sync_tests sync_tests;
+        ks_tb_window_tests window;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -67,6 +68,10 @@ class ks_tb_tests;
         if (!known) begin
           sync_tests = new(env);
           sync_tests.run_sync(name, known);
+        end
+        if (!known) begin
+          window = new(env);
+          window.run_window(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

@@ -118,6 +118,14 @@ TOP_RUNS += \
   top-timing-dispersive:top_nobuf:timing_dispersive:143 \
   top-timing-short-prefix:top_nobuf:timing_short_prefix:144
 
+# Window placement of the estimator: a first path beyond the candidate
+# starts, a path ahead of the FFT window, offsets up to the guard and low SNR
+TOP_RUNS += \
+  top-window-far-path:top_nobuf:window_far_path:150 \
+  top-window-before-fft:top_nobuf:window_before_fft:151 \
+  top-window-offsets:top_nobuf:window_offsets:152 \
+  top-window-low-snr:top_nobuf:window_low_snr:153
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
