@@ -201,8 +201,8 @@ class ks_tb_window_tests extends ks_tb_tests;
   // A path 10 dB under one 40 samples after it
   // ---------------------------------------------------------------------------
   // A start on the later path puts the first path at tap -32, outside every
-  // candidate window, so the start must lie within 16 samples of the first
-  // path for the packet to be received.
+  // candidate window, so the packet is received only when the start lies
+  // near the first path.
   task automatic far_path();
     int modulations[2] = '{MOD_QAM16, MOD_QAM64};
     ks_tb_pkt_cfg list[$];
