@@ -36,6 +36,14 @@ module tb_joint_est;
   localparam real LIMIT_BAND = 0.01;
   // Window sample amplitude of the usual case
   localparam real AMPLITUDE = 340.0;
+  // Window placement of the interface specification, Section 8.2
+  localparam int GUARD = 16;
+  localparam real TIE_NOISE_TAPS = 4.0;
+  // The unit's projection taps differ from the model's by a few LSBs of V''.
+  // A start whose margin lies within that rounding of the threshold may go
+  // either way, so the placement check accepts every start that such an
+  // error can make the latest.
+  localparam real TAP_ERROR = 4.0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -87,7 +95,9 @@ module tb_joint_est;
   typedef enum int {
     CHANNEL_FLAT,
     CHANNEL_EXPONENTIAL,
-    CHANNEL_EXACT
+    CHANNEL_EXACT,
+    CHANNEL_DECAY,
+    CHANNEL_EQUAL
   } channel_e;
 
   typedef struct {
@@ -116,6 +126,12 @@ module tb_joint_est;
     real      tone;
     int       tone_bin;
     bit       flags_only;
+    int       delay;
+    real      echo_db;
+    int       echo_tap;
+    int       paths;
+    real      tie_power;
+    real      noise_lsb;
   } case_t;
 
   // ---------------------------------------------------------------------------
@@ -203,7 +219,7 @@ module tb_joint_est;
   int    bin_im            [];
   int    exponent;
 
-  cplx_t model_pbar        [5 ];
+  cplx_t model_pbar        [5        ];
   cplx_t model_taps        [];
   cplx_t model_h           [];
   real   model_energy;
@@ -212,15 +228,30 @@ module tb_joint_est;
   bit    model_near_limit;
   real   model_pivot_ratio;
 
+  // Projections on the span of every window (tap t at t + GUARD), the power
+  // of the unshifted taps over all N, and the placement
+  cplx_t products          [5        ] [];
+  cplx_t projection        [5        ] [];
+  real   tap_power         [];
+  real   window_energy     [2*GUARD+1];
+  real   noise_energy;
+  real   tap_lsb;
+  int    rule_start;
+  int    allowed_starts    [$        ];
+
   // exp(-j 2 pi i / N)
   function automatic cplx_t w_n(int i);
     return twiddle[((i%size)+size)%size];
   endfunction
 
+  function automatic int wrap(int t);
+    return ((t % size) + size) % size;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Received full-pilot symbol
   // ---------------------------------------------------------------------------
-  task automatic make_symbol(case_t c);
+  task automatic make_symbol(case_t c, bit quiet = 1'b0);
     cplx_t body      [];
     cplx_t received  [];
     real   profile   [];
@@ -229,8 +260,8 @@ module tb_joint_est;
     real   amplitude;
     real   noise;
     real   power;
-    int    window;
     int    peak;
+    int    paths     [$ ];
 
     size    = 1 << c.log2n;
     twiddle = new[size];
@@ -246,31 +277,54 @@ module tb_joint_est;
       body[n] = cscale(acc, 1.0 / $sqrt(real'(size)));
     end
 
-    // Channel of L taps delayed by b, unit energy
-    window  = c.taps + c.backoff;
-    channel = new[window];
-    for (int t = 0; t < window; t++) channel[t] = cx(0.0, 0.0);
+    // Channel of L taps delayed by b and by the case's delay, an echo at
+    // any tap, unit energy
+    channel = new[size];
+    foreach (channel[t]) channel[t] = cx(0.0, 0.0);
     profile = new[c.taps];
     total   = 0.0;
     for (int t = 0; t < c.taps; t++) begin
       case (c.channel)
         CHANNEL_FLAT:        profile[t] = t == 0 ? 1.0 : 0.0;
         CHANNEL_EXPONENTIAL: profile[t] = $exp(-3.0 * t / c.taps);
+        CHANNEL_DECAY:       profile[t] = t < 8 ? $pow(10.0, -0.3 * t) : 0.0;
+        CHANNEL_EQUAL:       profile[t] = t < c.paths ? 1.0 : 0.0;
         default:             profile[t] = 1.0;
       endcase
     end
     for (int t = 0; t < c.taps; t++) begin
-      if (c.channel == CHANNEL_FLAT) channel[c.backoff+t] = cx(profile[t], 0.0);
-      else channel[c.backoff+t] = cscale(cx(gauss(), gauss()), $sqrt(profile[t] / 2.0));
-      total += cabs2(channel[c.backoff+t]);
+      int tap;
+      tap = wrap(c.delay + c.backoff + t);
+      if (c.channel == CHANNEL_FLAT || (c.channel == CHANNEL_DECAY && t == 0)) begin
+        channel[tap] = cx(profile[t], 0.0);
+      end else if (c.channel == CHANNEL_EQUAL && profile[t] > 0.0) begin
+        real angle;
+        angle        = 2.0 * PI * real'($urandom_range(999)) / 1000.0;
+        channel[tap] = cx($cos(angle), $sin(angle));
+      end else if (profile[t] > 0.0) begin
+        channel[tap] = cscale(cx(gauss(), gauss()), $sqrt(profile[t] / 2.0));
+      end
+      total += cabs2(channel[tap]);
     end
-    for (int t = 0; t < window; t++) channel[t] = cscale(channel[t], 1.0 / $sqrt(total));
+    if (c.echo_db > -200.0) begin
+      real angle;
+      real level;
+      angle = 2.0 * PI * real'($urandom_range(999)) / 1000.0;
+      level = $pow(10.0, c.echo_db / 20.0) * $sqrt(cabs2(channel[wrap(c.delay+c.backoff)]));
+      channel[wrap(c.echo_tap)] =
+        cadd(channel[wrap(c.echo_tap)], cx(level * $cos(angle), level * $sin(angle)));
+      total = 0.0;
+      foreach (channel[t]) total += cabs2(channel[t]);
+    end
+    foreach (channel[t]) channel[t] = cscale(channel[t], 1.0 / $sqrt(total));
+    paths.delete();
+    foreach (channel[t]) if (cabs2(channel[t]) > 0.0) paths.push_back(t);
 
     true_response = new[size];
     for (int k = 0; k < size; k++) begin
       true_response[k] = cx(0.0, 0.0);
-      for (int t = 0; t < window; t++) begin
-        true_response[k] = cadd(true_response[k], cmul(channel[t], w_n(k * t)));
+      foreach (paths[i]) begin
+        true_response[k] = cadd(true_response[k], cmul(channel[paths[i]], w_n(k * paths[i])));
       end
     end
 
@@ -281,13 +335,12 @@ module tb_joint_est;
     for (int n = 0; n < size; n++) begin
       cplx_t acc;
       acc = cx(0.0, 0.0);
-      for (int t = 0; t < window; t++) begin
-        acc = cadd(acc, cmul(channel[t], body[((n-t)%size+size)%size]));
-      end
+      foreach (paths[i]) acc = cadd(acc, cmul(channel[paths[i]], body[wrap(n-paths[i])]));
       if (c.pn_bandwidth > 0.0) phase += gauss() * $sqrt(2.0 * PI * c.pn_bandwidth / SAMPLE_RATE);
       received[n] = cscale(cmul(acc, cx($cos(phase), $sin(phase))), amplitude);
     end
     noise = c.noiseless ? 0.0 : amplitude / $sqrt(2.0) * $pow(10.0, -c.snr_db / 20.0);
+    if (c.noise_lsb > 0.0) noise = c.noise_lsb;
 
     // A tone instead of the symbol, at N/2 unless a subcarrier is given
     if (c.tone > 0.0) begin
@@ -350,17 +403,155 @@ module tb_joint_est;
       true_response[k] = cscale(
         true_response[k], amplitude * $sqrt(real'(size)) * 2.0 ** (exponent - fft_shift(c.log2n)));
     end
-    $display("  bins: exponent %0d, rms %0.1f, peak sample %0d", exponent, $sqrt(power / size),
-             peak);
+    if (!quiet) begin
+      $display("  bins: exponent %0d, rms %0.1f, peak sample %0d", exponent, $sqrt(power / size),
+               peak);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Projections and window placement
+  // ---------------------------------------------------------------------------
+  task automatic project(case_t c);
+    int window;
+    int count;
+
+    window = c.taps + c.backoff;
+    count  = 2 * c.qhalf + 1;
+    for (int qi = 0; qi < count; qi++) begin
+      int q;
+      q = qi - c.qhalf;
+      products[qi] = new[size];
+      for (int k = 0; k < size; k++) begin
+        products[qi][k] = cmul(cconj(qpsk(fp_table[k])), cx(bin_re[wrap(k+q)], bin_im[wrap(k+q)]));
+      end
+      projection[qi] = new[window + 2 * GUARD];
+      for (int t = -GUARD; t < window + GUARD; t++) begin
+        cplx_t acc;
+        acc = cx(0.0, 0.0);
+        for (int k = 0; k < size; k++) acc = cadd(acc, cmul(products[qi][k], cconj(w_n(k * t))));
+        projection[qi][t+GUARD] = cscale(acc, 1.0 / size);
+      end
+    end
+
+    // Unshifted taps over all N
+    tap_power = new[size];
+    for (int t = 0; t < size; t++) begin
+      cplx_t acc;
+      acc = cx(0.0, 0.0);
+      for (int k = 0; k < size; k++) acc = cadd(acc, cmul(products[c.qhalf][k], cconj(w_n(k * t))));
+      tap_power[t] = cabs2(acc) / real'(size) / real'(size);
+    end
+
+    // One LSB of the stored projections, from the unit's projection scale
+    begin
+      longint symbol_energy;
+      int     leading;
+      int     scale;
+      symbol_energy = 0;
+      for (int n = 0; n < size; n++) begin
+        symbol_energy += longint'(window_sample_re[n]) ** 2 + longint'(window_sample_im[n]) ** 2;
+      end
+      leading = 0;
+      for (int b = 0; b < 63; b++) if ((symbol_energy >> b) != 0) leading = b;
+      scale = c.log2n + exponent - fft_shift(c.log2n) + (leading + 2) / 2 - 16;
+      if (scale < 0) scale = 0;
+      tap_lsb = 2.0 ** scale / real'(size);
+    end
+  endtask
+
+  // The latest start whose window energy lies within four noise taps of the
+  // best. Every start that the rounding of the unit's taps can make the
+  // latest is kept as an allowed start.
+  task automatic place_window(case_t c, bit quiet = 1'b0);
+    int  window;
+    int  noise_taps;
+    int  best_start;
+    real best;
+    real tap_error  [];
+    real margin     [2*GUARD+1];
+    real band       [2*GUARD+1];
+    real noise_band;
+    real error;
+
+    window     = c.taps + c.backoff;
+    noise_taps = size / 4 < 32 ? size / 4 : 32;
+    error      = TAP_ERROR * tap_lsb;
+    tap_error  = new[size];
+    for (int t = 0; t < size; t++) tap_error[t] = 2.0 * $sqrt(tap_power[t]) * error + error ** 2;
+
+    noise_energy = 0.0;
+    noise_band   = 0.0;
+    for (int t = size / 2; t < size / 2 + noise_taps; t++) begin
+      noise_energy += tap_power[t];
+      noise_band += tap_error[t];
+    end
+
+    best       = -1.0;
+    best_start = 0;
+    for (int start = -GUARD; start <= GUARD; start++) begin
+      real sum;
+      sum = 0.0;
+      for (int t = start; t < start + window; t++) sum += tap_power[wrap(t)];
+      window_energy[start+GUARD] = sum;
+      if (sum > best) begin
+        best       = sum;
+        best_start = start;
+      end
+    end
+
+    // Margin of each start against the threshold, and its rounding band over
+    // the taps that it does not share with the best window
+    rule_start = -GUARD;
+    for (int start = -GUARD; start <= GUARD; start++) begin
+      margin[start+GUARD] = noise_taps * (window_energy[start+GUARD] - best)
+        + TIE_NOISE_TAPS * noise_energy;
+      band[start+GUARD] = TIE_NOISE_TAPS * noise_band;
+      for (int t = start; t < start + window; t++) begin
+        if (t < best_start || t >= best_start + window) begin
+          band[start+GUARD] += noise_taps * tap_error[wrap(t)];
+        end
+      end
+      for (int t = best_start; t < best_start + window; t++) begin
+        if (t < start || t >= start + window) begin
+          band[start+GUARD] += noise_taps * tap_error[wrap(t)];
+        end
+      end
+      if (margin[start+GUARD] >= 0.0) rule_start = start;
+    end
+
+    allowed_starts.delete();
+    for (int start = -GUARD; start <= GUARD; start++) begin
+      bit latest;
+      latest = margin[start+GUARD] >= -band[start+GUARD];
+      for (int later = start + 1; later <= GUARD; later++) begin
+        if (margin[later+GUARD] >= band[later+GUARD]) latest = 1'b0;
+      end
+      if (latest) allowed_starts.push_back(start);
+    end
+    // The nearest later start, for the report
+    if (!quiet) begin
+      int nearest;
+      nearest = rule_start;
+      for (int later = rule_start + 1; later <= GUARD; later++) begin
+        if (nearest == rule_start || margin[later+GUARD] > margin[nearest+GUARD]) nearest = later;
+      end
+      $display("  model: window start %0d, allowed starts %s", rule_start, start_list(
+               allowed_starts));
+      if (nearest != rule_start) begin
+        $display("  model: start %0d misses the threshold by %0.3f of the noise term", nearest,
+                 -margin[nearest+GUARD] / (TIE_NOISE_TAPS * noise_energy + 1.0e-30));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
   // Model, as the algorithm specification states it
   // ---------------------------------------------------------------------------
-  task automatic run_model(case_t c);
+  // Every quantity of the estimate is taken on the taps t0 to t0 + L' - 1
+  task automatic run_model(case_t c, int t0, bit quiet = 1'b0);
     int    window;
     int    count;
-    cplx_t s      [5] [];
     cplx_t v      [5] [];
     cplx_t m      [5] [5 ];
     cplx_t a      [4] [5 ];
@@ -370,21 +561,8 @@ module tb_joint_est;
     count  = 2 * c.qhalf + 1;
 
     for (int qi = 0; qi < count; qi++) begin
-      int q;
-      q     = qi - c.qhalf;
-      s[qi] = new[size];
       v[qi] = new[window];
-      for (int k = 0; k < size; k++) begin
-        int shifted;
-        shifted  = ((k + q) % size + size) % size;
-        s[qi][k] = cmul(cconj(qpsk(fp_table[k])), cx(bin_re[shifted], bin_im[shifted]));
-      end
-      for (int t = 0; t < window; t++) begin
-        cplx_t acc;
-        acc = cx(0.0, 0.0);
-        for (int k = 0; k < size; k++) acc = cadd(acc, cmul(s[qi][k], cconj(w_n(k * t))));
-        v[qi][t] = cscale(acc, 1.0 / size);
-      end
+      for (int i = 0; i < window; i++) v[qi][i] = projection[qi][t0+i+GUARD];
     end
 
     for (int ai = 0; ai < count; ai++) begin
@@ -393,7 +571,9 @@ module tb_joint_est;
         cplx_t within_window;
         full = cx(0.0, 0.0);
         within_window = cx(0.0, 0.0);
-        for (int k = 0; k < size; k++) full = cadd(full, cmul(cconj(s[ai][k]), s[bi][k]));
+        for (int k = 0; k < size; k++) begin
+          full = cadd(full, cmul(cconj(products[ai][k]), products[bi][k]));
+        end
         for (int t = 0; t < window; t++) begin
           within_window = cadd(within_window, cmul(cconj(v[ai][t]), v[bi][t]));
         end
@@ -477,7 +657,7 @@ module tb_joint_est;
     for (int k = 0; k < size; k++) begin
       model_h[k] = cx(0.0, 0.0);
       for (int t = 0; t < window; t++) begin
-        model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * t)));
+        model_h[k] = cadd(model_h[k], cmul(model_taps[t], w_n(k * (t0 + t))));
       end
     end
 
@@ -506,11 +686,13 @@ module tb_joint_est;
           && channel_mean < CHANNEL_FLOOR * (1.0 + LIMIT_BAND)) begin
         model_near_limit = 1'b1;
       end
-      $display("  model: smallest pivot %0.3f of the largest diagonal entry, fallback %0b",
-               model_pivot_ratio, model_fallback);
-      $display(
-        "  model: mean sample power %0.1f LSB^2, mean channel power %0.1f FFT units^2, failed %0b",
-        symbol_mean, channel_mean, model_failed);
+      if (!quiet) begin
+        $display("  model: smallest pivot %0.3f of the largest diagonal entry, fallback %0b",
+                 model_pivot_ratio, model_fallback);
+        $display(
+          "  model: mean sample power %0.1f LSB^2, mean channel power %0.1f FFT units^2, failed %0b",
+          symbol_mean, channel_mean, model_failed);
+      end
     end
   endtask
 
@@ -671,6 +853,80 @@ module tb_joint_est;
     return 10.0 * $log10(ratio > 1.0e-30 ? ratio : 1.0e-30);
   endfunction
 
+  // Error energy of the unit's channel, from its reciprocals, against the
+  // model's over the occupied subcarriers
+  function automatic real channel_error_db();
+    real error_energy;
+    real reference_energy;
+    error_energy     = 0.0;
+    reference_energy = 0.0;
+    foreach (inverses[j]) begin
+      for (int l = 0; l < LANES; l++) begin
+        int          k;
+        chan_entry_t entry;
+        cplx_t       inverse;
+        k     = LANES * j + l;
+        entry = inverses[j].entry[l];
+        if (k >= size || occ_table[k].kind == SC_NULL) continue;
+        reference_energy += cabs2(model_h[k]);
+        if (entry.inv.mant == '0) continue;
+        inverse = cscale(
+          cx(
+            real'(entry.inv.mant.i), real'(entry.inv.mant.q)
+          ),
+          2.0 ** real'(-(14 + int'(entry.inv.shift)))
+        );
+        error_energy += cabs2(csub(cdiv(cx(1.0, 0.0), inverse), model_h[k]));
+      end
+    end
+    return db(error_energy / (reference_energy > 0.0 ? reference_energy : 1.0e-30));
+  endfunction
+
+  // The model runs on the allowed start that fits the unit's channel best. A
+  // channel that fits another start clearly better is a placement error, and
+  // its values are not compared further.
+  localparam real PLACEMENT_MARGIN_DB = 6.0;
+
+  int model_start;
+  bit placement_error;
+
+  function automatic string start_list(int starts[$]);
+    string text;
+    text = "";
+    foreach (starts[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", starts[i])};
+    return text;
+  endfunction
+
+  task automatic choose_start(case_t c);
+    real fit     [2*GUARD+1];
+    int  fitting;
+
+    fitting = -GUARD;
+    for (int start = -GUARD; start <= GUARD; start++) begin
+      run_model(c, start, 1'b1);
+      fit[start+GUARD] = channel_error_db();
+      if (fit[start+GUARD] < fit[fitting+GUARD]) fitting = start;
+    end
+    model_start = allowed_starts[0];
+    foreach (allowed_starts[i]) begin
+      if (fit[allowed_starts[i]+GUARD] < fit[model_start+GUARD]) model_start = allowed_starts[i];
+    end
+    if (allowed_starts.size() > 1) begin
+      $display("  window start %0d fits the unit's channel best of those allowed", model_start);
+    end
+    run_model(c, model_start);
+
+    placement_error = 1'b0;
+    if (!model_failed && !c.flags_only && !(fitting inside {allowed_starts})
+        && fit[model_start+GUARD] - fit[fitting+GUARD] > PLACEMENT_MARGIN_DB) begin
+      $error(
+        "%s: the unit's channel fits window start %0d (%0.1f dB), the rule gives %0d (%0.1f dB)",
+        c.name, fitting, fit[fitting+GUARD], model_start, fit[model_start+GUARD]);
+      errors++;
+      placement_error = 1'b1;
+    end
+  endtask
+
   task automatic check_case(case_t c);
     int    pilots_seen [int];
     real   worst_pbar;
@@ -686,11 +942,11 @@ module tb_joint_est;
     bit    values;
 
     case_errors = 0;
-    values      = !model_failed && !c.flags_only;
+    values      = !model_failed && !c.flags_only && !placement_error;
 
     // Components
     worst_pbar  = 0.0;
-    if (c.qhalf > 0) begin
+    if (c.qhalf > 0 && !placement_error) begin
       for (int qi = 2 - c.qhalf; qi <= 2 + c.qhalf; qi++) begin
         cplx_t got;
         real   difference;
@@ -889,9 +1145,11 @@ module tb_joint_est;
 
     $display("%s: N=%0d C=%0d L=%0d b=%0d Q=%0d P=%0d", c.name, 1 << c.log2n, c.prefix, c.taps,
              c.backoff, 2 * c.qhalf, c.pilots);
+    if (c.tie_power > 0.0) find_tie(c);
     make_tables(c);
     make_symbol(c);
-    run_model(c);
+    project(c);
+    place_window(c);
     coefs.delete();
     inverses.delete();
     stray       = 0;
@@ -944,6 +1202,7 @@ module tb_joint_est;
       errors++;
     end
     writes_open = 1'b0;
+    choose_start(c);
 
     latency = int'(last_coef_cycle - last_bin_cycle);
     if (c.qhalf != 0) begin
@@ -963,6 +1222,37 @@ module tb_joint_est;
       end
     end
     check_case(c);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Near tie
+  // ---------------------------------------------------------------------------
+  // The echo level at which the rule's start first takes the echo in is
+  // found by bisection on the same draws, then scaled by the case's factor
+  task automatic find_tie(ref case_t c);
+    int  seed;
+    int  window;
+    real low;
+    real high;
+
+    seed   = $urandom();
+    window = c.taps + c.backoff;
+    low    = -80.0;
+    high   = 0.0;
+    repeat (30) begin
+      c.echo_db = (low + high) / 2.0;
+      void'($urandom(seed));
+      make_tables(c);
+      make_symbol(c, 1'b1);
+      project(c);
+      place_window(c, 1'b1);
+      if (rule_start <= c.echo_tap && c.echo_tap < rule_start + window) high = c.echo_db;
+      else low = c.echo_db;
+    end
+    c.echo_db = high + 10.0 * $log10(c.tie_power);
+    $display("  echo at tap %0d, %0.2f dB under the first tap of the channel", c.echo_tap,
+             -c.echo_db);
+    void'($urandom(seed));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1026,8 +1316,20 @@ module tb_joint_est;
     c.tone         = 0.0;
     c.tone_bin     = -1;
     c.flags_only   = 1'b0;
+    c.delay        = 0;
+    c.echo_db      = -300.0;
+    c.echo_tap     = 0;
+    c.paths        = 0;
+    c.tie_power    = 0.0;
+    c.noise_lsb    = 0.0;
     return c;
   endfunction
+
+  int  window_offsets[5] = '{-16, -5, 0, 9, 16};
+  real lead_levels   [3] = '{3.0, 6.0, 10.0};
+  int  lead_taps     [3] = '{3, 7, 12};
+  real tie_factors   [3] = '{0.7, 1.0, 1.4};
+  real low_levels    [3] = '{0.0, 3.0, 6.0};
 
   initial begin
     case_t c;
@@ -1116,6 +1418,150 @@ module tb_joint_est;
       c = base_case("one subcarrier off Q=4", 8, 32, 20, 8, 2);
       c.bin_offset = -1;
       run_case(c, 1'b1);
+    end
+
+    // Channel offset from -G to +G taps, so that only the window at the
+    // offset holds every tap
+    if (test == "window") begin
+      for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+        for (int delay = -GUARD; delay <= GUARD; delay++) begin
+          c = base_case($sformatf("offset %0d N=64 Q=%0d", delay, 2 * qhalf), 6, 16, 16, 0, qhalf);
+          c.delay = delay;
+          run_case(c, delay % 4 == 1);
+        end
+      end
+      for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+        for (int delay = -GUARD; delay <= GUARD; delay++) begin
+          c = base_case($sformatf("offset %0d N=512 Q=%0d", delay, 2 * qhalf), 9, 64, 64, 0, qhalf);
+          c.delay = delay;
+          c.pilots = 32;
+          run_case(c, delay % 4 == 1);
+        end
+      end
+
+      // Other sizes, a back-off, and a window of 128 taps
+      foreach (window_offsets[i]) begin
+        for (int log2n = 7; log2n <= 8; log2n++) begin
+          c = base_case(
+            $sformatf(
+              "offset %0d N=%0d", window_offsets[i], 1 << log2n
+            ),
+            log2n,
+            1 << (log2n - 2),
+            (1 << (log2n - 2)) - 4,
+            4,
+            1
+          );
+          c.delay = window_offsets[i];
+          c.guard = 1'b0;
+          run_case(c, 1'b1);
+        end
+        c = base_case($sformatf("offset %0d N=512 L'=128", window_offsets[i]), 9, 128, 100, 28, 2);
+        c.delay = window_offsets[i];
+        c.pilots = 32;
+        run_case(c, 1'b0);
+      end
+    end
+
+    if (test == "placement") begin
+      // A first path 3, 6 or 10 dB under the strong path and 3 to 12 taps
+      // ahead of it, before the FFT window, and seven taps decaying 3 dB each
+      // behind the strong path
+      foreach (lead_levels[i]) begin
+        foreach (lead_taps[j]) begin
+          c = base_case(
+            $sformatf(
+              "first path %0d taps early, %0.0f dB under", lead_taps[j], lead_levels[i]
+            ),
+            9,
+            64,
+            64,
+            0,
+            1
+          );
+          c.channel = CHANNEL_DECAY;
+          c.snr_db = 36.0;
+          c.echo_db = -lead_levels[i];
+          c.echo_tap = -lead_taps[j];
+          run_case(c, 1'b0);
+        end
+      end
+      for (int qhalf = 0; qhalf <= 2; qhalf += 2) begin
+        c = base_case($sformatf("first path 7 taps early Q=%0d", 2 * qhalf), 9, 64, 64, 0, qhalf);
+        c.channel = CHANNEL_DECAY;
+        c.snr_db = 36.0;
+        c.echo_db = -6.0;
+        c.echo_tap = -7;
+        run_case(c, 1'b1);
+      end
+      for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+        c = base_case($sformatf("first path before the window N=64 Q=%0d", 2 * qhalf), 6, 16, 12, 4,
+                      qhalf);
+        c.channel = CHANNEL_FLAT;
+        c.echo_db = -6.0;
+        c.echo_tap = -5;
+        run_case(c, 1'b0);
+      end
+
+      // A first path beyond the guard, which no window reaches
+      c = base_case("first path 24 taps early", 9, 64, 64, 0, 1);
+      c.channel = CHANNEL_DECAY;
+      c.echo_db = -10.0;
+      c.echo_tap = -24;
+      run_case(c, 1'b0);
+
+      // An echo at the threshold of the rule, and 1.5 dB either side of it.
+      // Equal taps and the echo fill the window exactly, so the echo alone
+      // decides between the window that starts on it and a later one.
+      foreach (tie_factors[i]) begin
+        for (int qhalf = 0; qhalf <= 1; qhalf++) begin
+          c = base_case($sformatf("near tie x%0.2f N=64 Q=%0d", tie_factors[i], 2 * qhalf), 6, 16,
+                        13, 0, qhalf);
+          c.channel = CHANNEL_EQUAL;
+          c.paths = 10;
+          c.snr_db = 20.0;
+          c.echo_tap = -3;
+          c.tie_power = tie_factors[i];
+          run_case(c, 1'b0);
+        end
+        c = base_case($sformatf("near tie x%0.2f N=512 Q=4", tie_factors[i]), 9, 64, 64, 0, 2);
+        c.channel = CHANNEL_EQUAL;
+        c.paths = 59;
+        c.echo_tap = -5;
+        c.tie_power = tie_factors[i];
+        run_case(c, 1'b0);
+      end
+
+      // Low SNR, where four noise taps weigh as much as the tail
+      foreach (low_levels[i]) begin
+        for (int qhalf = 0; qhalf <= 2; qhalf++) begin
+          c =
+            base_case($sformatf("%0.0f dB Q=%0d", low_levels[i], 2 * qhalf), 9, 64, 48, 16, qhalf);
+          c.snr_db = low_levels[i];
+          run_case(c, 1'b0);
+        end
+        c = base_case($sformatf("%0.0f dB N=64", low_levels[i]), 6, 16, 12, 4, 1);
+        c.snr_db = low_levels[i];
+        run_case(c, 1'b0);
+      end
+
+      // Noise alone, so the window lies on the noise floor. At 3 LSB rms the
+      // symbol is just over its floor and only the flags are checked.
+      for (int qhalf = 0; qhalf <= 1; qhalf++) begin
+        c = base_case($sformatf("noise alone Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
+        c.zero_symbol = 1'b1;
+        c.noise_lsb = 20.0;
+        run_case(c, 1'b0);
+      end
+      c = base_case("noise alone N=64", 6, 16, 16, 0, 0);
+      c.zero_symbol = 1'b1;
+      c.noise_lsb = 20.0;
+      run_case(c, 1'b0);
+      c = base_case("noise at the symbol floor", 9, 64, 48, 16, 0);
+      c.zero_symbol = 1'b1;
+      c.noise_lsb = 3.0;
+      c.flags_only = 1'b1;
+      run_case(c, 1'b0);
     end
 
     if (test == "estimate") begin
