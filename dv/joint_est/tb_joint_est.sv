@@ -530,19 +530,22 @@ module tb_joint_est;
       end
       if (latest) allowed_starts.push_back(start);
     end
-    // The nearest later start, for the report
+    // The rule's start clears the threshold, and the nearest later start
+    // misses it, by the margins reported here
     if (!quiet) begin
-      int nearest;
+      int  nearest;
+      real term;
+      term    = TIE_NOISE_TAPS * noise_energy + 1.0e-30;
       nearest = rule_start;
       for (int later = rule_start + 1; later <= GUARD; later++) begin
         if (nearest == rule_start || margin[later+GUARD] > margin[nearest+GUARD]) nearest = later;
       end
-      $display("  model: window start %0d, allowed starts %s", rule_start, start_list(
-               allowed_starts));
+      $display("  model: window start %0d clears the threshold by %0.3f of the noise term",
+               rule_start, margin[rule_start+GUARD] / term);
       if (nearest != rule_start) begin
-        $display("  model: start %0d misses the threshold by %0.3f of the noise term", nearest,
-                 -margin[nearest+GUARD] / (TIE_NOISE_TAPS * noise_energy + 1.0e-30));
+        $display("  model: start %0d misses it by %0.3f", nearest, -margin[nearest+GUARD] / term);
       end
+      $display("  model: allowed starts %s", start_list(allowed_starts));
     end
   endtask
 
