@@ -1149,7 +1149,7 @@ module tb_joint_est;
 
     $display("%s: N=%0d C=%0d L=%0d b=%0d Q=%0d P=%0d", c.name, 1 << c.log2n, c.prefix, c.taps,
              c.backoff, 2 * c.qhalf, c.pilots);
-    if (c.tie_power > 0.0) find_tie(c);
+    if (c.tie_power > 0.0) find_tie(c, c.echo_db);
     make_tables(c);
     make_symbol(c);
     project(c);
@@ -1233,7 +1233,7 @@ module tb_joint_est;
   // ---------------------------------------------------------------------------
   // The echo level at which the rule's start first takes the echo in is
   // found by bisection on the same draws, then scaled by the case's factor
-  task automatic find_tie(ref case_t c);
+  task automatic find_tie(case_t c, output real level);
     int  seed;
     int  window;
     real low;
@@ -1253,9 +1253,8 @@ module tb_joint_est;
       if (rule_start <= c.echo_tap && c.echo_tap < rule_start + window) high = c.echo_db;
       else low = c.echo_db;
     end
-    c.echo_db = high + 10.0 * $log10(c.tie_power);
-    $display("  echo at tap %0d, %0.2f dB under the first tap of the channel", c.echo_tap,
-             -c.echo_db);
+    level = high + 10.0 * $log10(c.tie_power);
+    $display("  echo at tap %0d, %0.2f dB under the first tap of the channel", c.echo_tap, -level);
     void'($urandom(seed));
   endtask
 
