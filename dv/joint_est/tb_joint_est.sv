@@ -36,13 +36,11 @@ module tb_joint_est;
   localparam real LIMIT_BAND = 0.01;
   // Window sample amplitude of the usual case
   localparam real AMPLITUDE = 340.0;
-  // Window placement of the interface specification, Section 8.2
+  // Window placement
   localparam int GUARD = 16;
   localparam real TIE_NOISE_TAPS = 4.0;
-  // The unit's projection taps differ from the model's by a few LSBs of V''.
-  // A start whose margin lies within that rounding of the threshold may go
-  // either way, so the placement check accepts every start that such an
-  // error can make the latest.
+  // The unit's taps differ from the model's by a few LSBs of V'', so every
+  // start that an error of this size per tap can make the latest is accepted.
   localparam real TAP_ERROR = 4.0;
 
   // ---------------------------------------------------------------------------
@@ -229,8 +227,7 @@ module tb_joint_est;
   bit    model_near_limit;
   real   model_pivot_ratio;
 
-  // Projections on the span of every window (tap t at t + GUARD), the power
-  // of the unshifted taps over all N, and the placement
+  // Projections over the span (tap t at t + GUARD), tap powers, placement
   cplx_t products          [5        ] [];
   cplx_t projection        [5        ] [];
   real   tap_power         [];
@@ -278,8 +275,7 @@ module tb_joint_est;
       body[n] = cscale(acc, 1.0 / $sqrt(real'(size)));
     end
 
-    // Channel of L taps delayed by b and by the case's delay, an echo at
-    // any tap, unit energy
+    // Channel, its shift and echo, unit energy
     channel = new[size];
     foreach (channel[t]) channel[t] = cx(0.0, 0.0);
     profile = new[c.taps];
@@ -444,7 +440,7 @@ module tb_joint_est;
       tap_power[t] = cabs2(acc) / real'(size) / real'(size);
     end
 
-    // One LSB of the stored projections, from the unit's projection scale
+    // One LSB of V''
     begin
       longint symbol_energy;
       int     leading;
@@ -461,9 +457,7 @@ module tb_joint_est;
     end
   endtask
 
-  // The latest start whose window energy lies within four noise taps of the
-  // best. Every start that the rounding of the unit's taps can make the
-  // latest is kept as an allowed start.
+  // Latest start within four noise taps of the best window
   task automatic place_window(case_t c, bit quiet = 1'b0);
     int  window;
     int  noise_taps;
@@ -501,8 +495,7 @@ module tb_joint_est;
       end
     end
 
-    // Margin of each start against the threshold, and its rounding band over
-    // the taps that it does not share with the best window
+    // Margins and rounding bands
     rule_start = -GUARD;
     for (int start = -GUARD; start <= GUARD; start++) begin
       margin[start+GUARD] = noise_taps * (window_energy[start+GUARD] - best)
@@ -530,8 +523,7 @@ module tb_joint_est;
       end
       if (latest) allowed_starts.push_back(start);
     end
-    // The rule's start clears the threshold, and the nearest later start
-    // misses it, by the margins reported here
+    // Margins for the report
     if (!quiet) begin
       int  nearest;
       real term;
@@ -552,7 +544,7 @@ module tb_joint_est;
   // ---------------------------------------------------------------------------
   // Model, as the algorithm specification states it
   // ---------------------------------------------------------------------------
-  // Every quantity of the estimate is taken on the taps t0 to t0 + L' - 1
+  // Estimate on the taps t0 to t0 + L' - 1
   task automatic run_model(case_t c, int t0, bit quiet = 1'b0);
     int    window;
     int    count;
@@ -857,8 +849,7 @@ module tb_joint_est;
     return 10.0 * $log10(ratio > 1.0e-30 ? ratio : 1.0e-30);
   endfunction
 
-  // Error energy of the unit's channel, from its reciprocals, against the
-  // model's over the occupied subcarriers
+  // Channel error against the model, from the reciprocals
   function automatic real channel_error_db();
     real error_energy;
     real reference_energy;
@@ -886,9 +877,9 @@ module tb_joint_est;
     return db(error_energy / (reference_energy > 0.0 ? reference_energy : 1.0e-30));
   endfunction
 
-  // The model runs on the allowed start that fits the unit's channel best. A
-  // channel that fits another start clearly better is a placement error, and
-  // its values are not compared further.
+  // The model runs on the allowed start nearest the unit's channel. A channel
+  // that fits another start clearly better is a placement error, and its
+  // values are not compared further.
   localparam real PLACEMENT_MARGIN_DB = 6.0;
 
   int model_start;
@@ -1231,8 +1222,7 @@ module tb_joint_est;
   // ---------------------------------------------------------------------------
   // Near tie
   // ---------------------------------------------------------------------------
-  // The echo level at which the rule's start first takes the echo in is
-  // found by bisection on the same draws, then scaled by the case's factor
+  // Echo level at the rule's threshold, by bisection on replayed draws
   task automatic find_tie(case_t c, output real level);
     int  seed;
     int  window;
@@ -1424,8 +1414,7 @@ module tb_joint_est;
       run_case(c, 1'b1);
     end
 
-    // Channel offset from -G to +G taps, so that only the window at the
-    // offset holds every tap
+    // Channel shifted by -G to +G taps
     if (test == "window") begin
       for (int qhalf = 0; qhalf <= 2; qhalf++) begin
         for (int delay = -GUARD; delay <= GUARD; delay++) begin
@@ -1468,9 +1457,7 @@ module tb_joint_est;
     end
 
     if (test == "placement") begin
-      // A first path 3, 6 or 10 dB under the strong path and 3 to 12 taps
-      // ahead of it, before the FFT window, and seven taps decaying 3 dB each
-      // behind the strong path
+      // First path ahead of a decaying channel, before the FFT window
       foreach (lead_levels[i]) begin
         foreach (lead_taps[j]) begin
           c = base_case(
@@ -1507,16 +1494,15 @@ module tb_joint_est;
         run_case(c, 1'b0);
       end
 
-      // A first path beyond the guard, which no window reaches
+      // First path beyond the guard
       c = base_case("first path 24 taps early", 9, 64, 64, 0, 1);
       c.channel = CHANNEL_DECAY;
       c.echo_db = -10.0;
       c.echo_tap = -24;
       run_case(c, 1'b0);
 
-      // An echo at the threshold of the rule, and 1.5 dB either side of it.
-      // Equal taps and the echo fill the window exactly, so the echo alone
-      // decides between the window that starts on it and a later one.
+      // Echo at the rule's threshold and 1.5 dB either side. The equal taps
+      // and the echo fill the window, so only the echo decides the start.
       foreach (tie_factors[i]) begin
         for (int qhalf = 0; qhalf <= 1; qhalf++) begin
           c = base_case($sformatf("near tie x%0.2f N=64 Q=%0d", tie_factors[i], 2 * qhalf), 6, 16,
@@ -1536,11 +1522,9 @@ module tb_joint_est;
         run_case(c, 1'b0);
       end
 
-      // Noise alone, so the window lies on the noise floor. The channel is
-      // then 18 dB under the usual level, where the unit's fixed error in FFT
-      // units exceeds the per-subcarrier limits, so those two are not applied.
-      // At 3 LSB rms the symbol is just over its floor and only the flags are
-      // checked.
+      // Noise alone. Its channel is 18 dB under the usual level, where the
+      // unit's fixed error in FFT units exceeds the per-subcarrier limits, so
+      // those two are not applied. At 3 LSB rms only the flags are checked.
       for (int qhalf = 0; qhalf <= 1; qhalf++) begin
         c = base_case($sformatf("noise alone Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
         c.zero_symbol = 1'b1;
@@ -1561,7 +1545,7 @@ module tb_joint_est;
     end
 
     if (test == "low_snr") begin
-      // Low SNR, where four noise taps weigh as much as a tap of the tail
+      // Low SNR
       foreach (low_levels[i]) begin
         for (int qhalf = 0; qhalf <= 2; qhalf++) begin
           c =
