@@ -1325,6 +1325,28 @@ module tb_joint_est;
   real tie_factors   [3] = '{0.7, 1.0, 1.4};
   real low_levels    [3] = '{0.0, 3.0, 6.0};
 
+  // Case runner
+  // Every case runs from this one call, because the simulator inlines a task
+  // at each of its calls and the cases would multiply the model's code.
+  case_t pending_case;
+  bit    pending_gaps;
+  bit    pending = 1'b0;
+
+  task automatic queue_case(case_t c, bit gaps);
+    pending_case = c;
+    pending_gaps = gaps;
+    pending      = 1'b1;
+    wait (!pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (pending);
+      run_case(pending_case, pending_gaps);
+      pending = 1'b0;
+    end
+  end
+
   initial begin
     case_t c;
     int    seed;
@@ -1360,7 +1382,7 @@ module tb_joint_est;
       for (int qhalf = 0; qhalf <= 2; qhalf++) begin
         c = base_case($sformatf("zero symbol Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
         c.zero_symbol = 1'b1;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
 
       // A symbol of about 9 and about 25 LSB^2, either side of its floor, with
@@ -1370,11 +1392,11 @@ module tb_joint_est;
       c = base_case("symbol under its floor", 9, 64, 48, 16, 0);
       c.amplitude = 3.0;
       c.flags_only = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
       c = base_case("symbol over its floor", 9, 64, 48, 16, 0);
       c.amplitude = 5.0;
       c.flags_only = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // A symbol exactly at its floor (16 LSB^2 in every sample) is not under
       // it, and its channel is well over its own
@@ -1384,7 +1406,7 @@ module tb_joint_est;
       c.guard = 1'b0;
       c.noiseless = 1'b1;
       c.flags_only = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // A tone among the null subcarriers passes the symbol floor, but leaves
       // the channel over the occupied subcarriers under its floor
@@ -1392,14 +1414,14 @@ module tb_joint_est;
         c = base_case($sformatf("null-band tone Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
         c.tone = 8.0;
         c.noiseless = 1'b1;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
 
       // A healthy packet 12 dB weaker trips neither check
       for (int qhalf = 0; qhalf <= 2; qhalf++) begin
         c = base_case($sformatf("12 dB weaker Q=%0d", 2 * qhalf), 9, 64, 48, 16, qhalf);
         c.amplitude = AMPLITUDE / 4.0;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
     end
 
@@ -1407,11 +1429,11 @@ module tb_joint_est;
       // A symbol received one subcarrier off makes an ill-conditioned system
       c = base_case("one subcarrier off Q=2", 9, 64, 48, 16, 1);
       c.bin_offset = 1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("one subcarrier off Q=4", 8, 32, 20, 8, 2);
       c.bin_offset = -1;
-      run_case(c, 1'b1);
+      queue_case(c, 1'b1);
     end
 
     // Channel shifted by -G to +G taps
@@ -1420,7 +1442,7 @@ module tb_joint_est;
         for (int delay = -GUARD; delay <= GUARD; delay++) begin
           c = base_case($sformatf("offset %0d N=64 Q=%0d", delay, 2 * qhalf), 6, 16, 16, 0, qhalf);
           c.delay = delay;
-          run_case(c, delay % 4 == 1);
+          queue_case(c, delay % 4 == 1);
         end
       end
       for (int qhalf = 0; qhalf <= 2; qhalf++) begin
@@ -1428,7 +1450,7 @@ module tb_joint_est;
           c = base_case($sformatf("offset %0d N=512 Q=%0d", delay, 2 * qhalf), 9, 64, 64, 0, qhalf);
           c.delay = delay;
           c.pilots = 32;
-          run_case(c, delay % 4 == 1);
+          queue_case(c, delay % 4 == 1);
         end
       end
 
@@ -1447,12 +1469,12 @@ module tb_joint_est;
           );
           c.delay = window_offsets[i];
           c.guard = 1'b0;
-          run_case(c, 1'b1);
+          queue_case(c, 1'b1);
         end
         c = base_case($sformatf("offset %0d N=512 L'=128", window_offsets[i]), 9, 128, 100, 28, 2);
         c.delay = window_offsets[i];
         c.pilots = 32;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
     end
 
@@ -1474,7 +1496,7 @@ module tb_joint_est;
           c.snr_db = 36.0;
           c.echo_db = -lead_levels[i];
           c.echo_tap = -lead_taps[j];
-          run_case(c, 1'b0);
+          queue_case(c, 1'b0);
         end
       end
       for (int qhalf = 0; qhalf <= 2; qhalf += 2) begin
@@ -1483,7 +1505,7 @@ module tb_joint_est;
         c.snr_db = 36.0;
         c.echo_db = -6.0;
         c.echo_tap = -7;
-        run_case(c, 1'b1);
+        queue_case(c, 1'b1);
       end
       for (int qhalf = 0; qhalf <= 2; qhalf++) begin
         c = base_case($sformatf("first path before the window N=64 Q=%0d", 2 * qhalf), 6, 16, 12, 4,
@@ -1491,7 +1513,7 @@ module tb_joint_est;
         c.channel = CHANNEL_FLAT;
         c.echo_db = -6.0;
         c.echo_tap = -5;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
 
       // First path beyond the guard
@@ -1499,7 +1521,7 @@ module tb_joint_est;
       c.channel = CHANNEL_DECAY;
       c.echo_db = -10.0;
       c.echo_tap = -24;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // Echo at the rule's threshold and 1.5 dB either side. The equal taps
       // and the echo fill the window, so only the echo decides the start.
@@ -1512,14 +1534,14 @@ module tb_joint_est;
           c.snr_db = 20.0;
           c.echo_tap = -3;
           c.tie_power = tie_factors[i];
-          run_case(c, 1'b0);
+          queue_case(c, 1'b0);
         end
         c = base_case($sformatf("near tie x%0.2f N=512 Q=4", tie_factors[i]), 9, 64, 64, 0, 2);
         c.channel = CHANNEL_EQUAL;
         c.paths = 59;
         c.echo_tap = -5;
         c.tie_power = tie_factors[i];
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
 
       // Noise alone. Its channel is 18 dB under the usual level, where the
@@ -1530,18 +1552,18 @@ module tb_joint_est;
         c.zero_symbol = 1'b1;
         c.noise_lsb = 20.0;
         c.low_level = 1'b1;
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
       c = base_case("noise alone N=64", 6, 16, 16, 0, 0);
       c.zero_symbol = 1'b1;
       c.noise_lsb = 20.0;
       c.low_level = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
       c = base_case("noise at the symbol floor", 9, 64, 48, 16, 0);
       c.zero_symbol = 1'b1;
       c.noise_lsb = 3.0;
       c.flags_only = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
     end
 
     if (test == "low_snr") begin
@@ -1551,11 +1573,11 @@ module tb_joint_est;
           c =
             base_case($sformatf("%0.0f dB Q=%0d", low_levels[i], 2 * qhalf), 9, 64, 48, 16, qhalf);
           c.snr_db = low_levels[i];
-          run_case(c, 1'b0);
+          queue_case(c, 1'b0);
         end
         c = base_case($sformatf("%0.0f dB N=64", low_levels[i]), 6, 16, 12, 4, 1);
         c.snr_db = low_levels[i];
-        run_case(c, 1'b0);
+        queue_case(c, 1'b0);
       end
     end
 
@@ -1566,14 +1588,14 @@ module tb_joint_est;
       c.pn_bandwidth = 0.0;
       c.noiseless = 1'b1;
       c.invariant = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("invariant N=512", 9, 64, 48, 16, 1);
       c.channel = CHANNEL_FLAT;
       c.pn_bandwidth = 0.0;
       c.noiseless = 1'b1;
       c.invariant = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // Back-off with a channel of exactly L taps, no noise
       c = base_case("backoff Q=0", 6, 16, 8, 2, 0);
@@ -1581,34 +1603,34 @@ module tb_joint_est;
       c.pn_bandwidth = 0.0;
       c.noiseless = 1'b1;
       c.invariant = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("backoff Q=2", 8, 64, 20, 12, 1);
       c.channel = CHANNEL_EXACT;
       c.pn_bandwidth = 0.0;
       c.noiseless = 1'b1;
       c.invariant = 1'b1;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // Budget rows
       c = base_case("budget N=512 Q=2", 9, 64, 48, 16, 1);
       c.budget = 320;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("budget N=512 Q=4", 9, 128, 100, 28, 2);
       c.budget = 750;
       c.pilots = 32;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("budget N=64 Q=4", 6, 16, 12, 4, 2);
       c.budget = 200;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // The setting that sizes the unit: what the first data symbol can afford
       c = base_case("budget N=512 Q=4 L'=64", 9, 64, 48, 16, 2);
       c.budget = 360;
       c.pilots = 32;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // Every pilot in the last class, which leaves 352 cycles with the longer
       // CPE of 32 pilots
@@ -1618,7 +1640,7 @@ module tb_joint_est;
       c.guard = 1'b0;
       c.pilot_first = 7;
       c.pilot_stride = 16;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       c = base_case("budget N=64 Q=4 pilots in one class", 6, 16, 12, 4, 2);
       c.budget = 200;
@@ -1626,11 +1648,11 @@ module tb_joint_est;
       c.guard = 1'b0;
       c.pilot_first = 1;
       c.pilot_stride = 2;
-      run_case(c, 1'b0);
+      queue_case(c, 1'b0);
 
       // Q = 0 and other sizes, stronger phase noise, context 1, two pilot symbols
       c = base_case("Q=0 N=256", 8, 32, 24, 4, 0);
-      run_case(c, 1'b1);
+      queue_case(c, 1'b1);
 
       c = base_case("Q=2 N=128 two symbols", 7, 32, 10, 6, 1);
       c.two_fp = 1'b1;
@@ -1638,7 +1660,7 @@ module tb_joint_est;
       c.pn_bandwidth = 100.0e3;
       c.guard = 1'b0;
       c.intruder = 1'b1;
-      run_case(c, 1'b1);
+      queue_case(c, 1'b1);
 
       // Reset during the projections and during the reciprocal stream
       c = base_case("reset", 9, 64, 48, 16, 1);
@@ -1661,7 +1683,7 @@ module tb_joint_est;
         c.pn_bandwidth = real'($urandom_range(100)) * 1.0e3;
         c.snr_db = real'($urandom_range(40, 20));
         c.guard = $urandom_range(1) != 0;
-        run_case(c, 1'b1);
+        queue_case(c, 1'b1);
       end
     end
 
