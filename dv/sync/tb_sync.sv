@@ -7,8 +7,13 @@ module tb_sync;
   import tb_ofdm_pkg::*;
 
   localparam int DEADLINE = 192;
-  localparam int TIMING_TOLERANCE = 2;
   localparam int MATCH_WINDOW = 128;
+  // Timing loss of a start against the true taps, with the placement guard
+  // of the estimator's projection window
+  localparam int GUARD = 16;
+  localparam real LOSS_BOUND = 1.0e-3;
+  // Start window of a channel that no start receives without loss
+  localparam int TIMING_TOLERANCE = 2;
   localparam real NOISE_RMS = 16.0;
   // Keeps a 45 dB packet with its echo below the ADC's full scale
   localparam real ECHO_NOISE_RMS = 2.0;
@@ -261,11 +266,123 @@ module tb_sync;
   real sum_square_fine;
   int  measured;
 
+  // ---------------------------------------------------------------------------
+  // Timing loss
+  // ---------------------------------------------------------------------------
+  // The taps of every placed packet are kept by its index in the stream, so
+  // that the start is judged on the channel itself. They are not held in
+  // objects, because creating one draws from the random numbers of the cases.
+  int  channel_delays[int][$];
+  real channel_power [int][$];
+
+  function automatic void place_packet(stream_model stream, packet_model packet, real snr_db,
+                                       real cfo_hz, int delays[], real gains[],
+                                       bit real_packet = 1'b1);
+    int p;
+    p = stream.placed.size();
+    channel_delays[p] = {};
+    channel_power[p]  = {};
+    foreach (gains[t]) begin
+      channel_delays[p].push_back(delays[t]);
+      channel_power[p].push_back(gains[t] * gains[t]);
+    end
+    stream.place(packet, snr_db, cfo_hz, delays, gains, real_packet);
+  endfunction
+
+  function automatic void place_packet_taps(stream_model stream, packet_model packet, real snr_db,
+                                            real cfo_hz, int delays[], real tap_re[],
+                                            real tap_im[]);
+    int p;
+    p = stream.placed.size();
+    channel_delays[p] = {};
+    channel_power[p]  = {};
+    foreach (tap_re[t]) begin
+      channel_delays[p].push_back(delays[t]);
+      channel_power[p].push_back(tap_re[t] * tap_re[t] + tap_im[t] * tap_im[t]);
+    end
+    stream.place_taps(packet, snr_db, cfo_hz, delays, tap_re, tap_im);
+  endfunction
+
+  // Energy that the best projection window misses, plus each path outside
+  // the prefix weighted by twice its distance over N, as a fraction of the
+  // channel energy. A path of delay d lies at tap d - error + b of the FFT
+  // window.
+  function automatic real timing_loss(int delays[$], real power[$], longint error, int n,
+                                      int prefix, int backoff, int length);
+    real total;
+    real least;
+    real outside;
+    real spill;
+    int  taps;
+    int  tap;
+
+    taps  = length + backoff;
+    total = 0.0;
+    foreach (power[k]) total += power[k];
+
+    least = total;
+    for (int first = -GUARD; first <= GUARD; first++) begin
+      outside = 0.0;
+      foreach (delays[k]) begin
+        tap = delays[k] - int'(error) + backoff;
+        if (tap < first || tap > first + taps - 1) outside += power[k];
+      end
+      if (outside < least) least = outside;
+    end
+
+    spill = 0.0;
+    foreach (delays[k]) begin
+      tap = delays[k] - int'(error) + backoff;
+      if (tap < 0) spill += power[k] * 2.0 * real'(-tap) / real'(n);
+      else if (tap > prefix) spill += power[k] * 2.0 * real'(tap - prefix) / real'(n);
+    end
+    return (least + spill) / total;
+  endfunction
+
+  // Least loss of any start, zero for a channel within the prefix
+  function automatic real least_loss(int delays[$], real power[$], int n, int prefix,
+                                     int backoff, int length);
+    real least;
+    real loss;
+    int  last;
+    last = 0;
+    foreach (delays[k]) if (delays[k] > last) last = delays[k];
+    least = 1.0;
+    for (int error = -prefix - GUARD; error <= last + GUARD; error++) begin
+      loss = timing_loss(delays, power, error, n, prefix, backoff, length);
+      if (loss < least) least = loss;
+    end
+    return least;
+  endfunction
+
+  // A start is right when its loss, with the channel length and back-off of
+  // the packet settings, is within the bound. A channel that no start
+  // receives within the bound, such as an echo past the prefix, must be
+  // started within a few samples of its first path or lose no more than the
+  // best start plus the bound.
+  function automatic bit start_right(stream_model stream, int p, longint error, output real loss);
+    int  n;
+    int  prefix;
+    int  length;
+    int  backoff;
+    real least;
+    n       = stream.placed[p].n;
+    prefix  = stream.placed[p].prefix;
+    length  = chan_len == '0 ? 1 : int'(chan_len);
+    backoff = int'(static_set.backoff);
+    loss    = timing_loss(channel_delays[p], channel_power[p], error, n, prefix, backoff, length);
+    least   = least_loss(channel_delays[p], channel_power[p], n, prefix, backoff, length);
+    if (least > LOSS_BOUND) begin
+      return (error >= -TIMING_TOLERANCE && error <= TIMING_TOLERANCE)
+          || loss <= least + LOSS_BOUND;
+    end
+    return loss <= LOSS_BOUND;
+  endfunction
+
   // Every real packet is found once, on time and with its CFO, and nothing
   // else is found
   task automatic check(string name, stream_model stream, longint base, int expect_false_alarms = -1,
-                       int alarms_before = 0, int early = TIMING_TOLERANCE,
-                       int late = TIMING_TOLERANCE);
+                       int alarms_before = 0, bit timing = 1'b1);
     bit used[$];
     foreach (detections[k]) used.push_back(1'b0);
     foreach (stream.placed[p]) begin
@@ -282,10 +399,14 @@ module tb_sync;
             continue;
           end
           found++;
-          if (detections[k].start > want + late || detections[k].start < want - early) begin
-            $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d", name, p,
-                   stream.placed[p].n, stream.placed[p].snr_db, detections[k].start, want);
-            errors++;
+          if (timing) begin
+            real loss;
+            if (!start_right(stream, p, detections[k].start - want, loss)) begin
+              $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d, loss %.2e", name, p,
+                     stream.placed[p].n, stream.placed[p].snr_db, detections[k].start, want,
+                     loss);
+              errors++;
+            end
           end
           begin
             real coarse_error;
@@ -346,6 +467,8 @@ module tb_sync;
     $display("%s: %0d detections, %0d false alarms", name, detections.size(),
              false_alarms - alarms_before);
     detections.delete();
+    channel_delays.delete();
+    channel_power.delete();
   endtask
 
   // A training with its multipath tail is shorter than the restart limit
@@ -388,10 +511,10 @@ module tb_sync;
     set_symbol(c.n, c.prefix);
     stream.silence(LEAD + $urandom_range(63));
     case (c.channel)
-      0:       stream.place(packet, c.snr_db, c.cfo_hz, flat_delays, flat_gains);
-      1:       stream.place(packet, c.snr_db, c.cfo_hz, mild_delays, mild_gains);
-      2:       stream.place(packet, c.snr_db, c.cfo_hz, rich_delays, rich_gains);
-      default: stream.place(packet, c.snr_db, c.cfo_hz, late_delays, late_gains);
+      0:       place_packet(stream, packet, c.snr_db, c.cfo_hz, flat_delays, flat_gains);
+      1:       place_packet(stream, packet, c.snr_db, c.cfo_hz, mild_delays, mild_gains);
+      2:       place_packet(stream, packet, c.snr_db, c.cfo_hz, rich_delays, rich_gains);
+      default: place_packet(stream, packet, c.snr_db, c.cfo_hz, late_delays, late_gains);
     endcase
     stream.silence(GAP);
     stream.digitize();
@@ -418,7 +541,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     set_symbol(n, prefix);
     stream.silence(LEAD + $urandom_range(63));
-    stream.place(packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
+    place_packet(stream, packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -429,8 +552,7 @@ module tb_sync;
   endtask
 
   // A first path under a later one at N = 512, with a channel length near
-  // C - b. Both paths must fall in the projection window, which runs from b
-  // samples before the start to L samples after it.
+  // C - b
   task automatic weak_first_path_window(int prefix, int backoff, int length, real under_db,
                                         int delay);
     stream_model stream;
@@ -449,7 +571,7 @@ module tb_sync;
     set_symbol(512, prefix);
     static_set.backoff = BACKOFF_W'(backoff);
     stream.silence(LEAD + $urandom_range(63));
-    stream.place(packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
+    place_packet(stream, packet, 30.0, uniform_range(-1.0e6, 1.0e6), delays, gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -457,7 +579,7 @@ module tb_sync;
     flush();
     name = $sformatf("first path %.0f dB under one %0d later, N 512", under_db, delay);
     name = $sformatf("%s, C %0d, b %0d, L %0d", name, prefix, backoff, length);
-    check(name, stream, base, -1, false_alarms, length - 1 - delay, backoff);
+    check(name, stream, base, -1, false_alarms);
     static_set.backoff = '0;
   endtask
 
@@ -479,7 +601,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     set_symbol(n, prefix);
     stream.silence(LEAD + $urandom_range(63));
-    stream.place(packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
+    place_packet(stream, packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
     stream.silence(GAP);
     stream.digitize();
     base            = sent;
@@ -504,7 +626,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     set_symbol(n, prefix);
     stream.silence(LEAD + $urandom_range(63));
-    stream.place(packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
+    place_packet(stream, packet, snr_db, uniform_range(-2.0e5, 2.0e5), delays, gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -538,11 +660,9 @@ module tb_sync;
   endtask
 
   // A channel given by complex taps, with the channel length and back-off of
-  // the packet settings. The start counts when every tap falls in the
-  // projection window, from b samples before the start to L - 1 after it.
+  // the packet settings
   task automatic tap_channel(string name, int n, int prefix, int backoff, int length,
-                             int delays[], real tap_re[], real tap_im[], real snr_db,
-                             int early = TIMING_TOLERANCE, int late = TIMING_TOLERANCE);
+                             int delays[], real tap_re[], real tap_im[], real snr_db);
     stream_model stream;
     packet_model packet;
     longint      base;
@@ -554,13 +674,13 @@ module tb_sync;
     set_symbol(n, prefix);
     static_set.backoff = BACKOFF_W'(backoff);
     stream.silence(LEAD + $urandom_range(63));
-    stream.place_taps(packet, snr_db, uniform_range(-1.0e5, 1.0e5), delays, tap_re, tap_im);
+    place_packet_taps(stream, packet, snr_db, uniform_range(-1.0e5, 1.0e5), delays, tap_re, tap_im);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
     play(stream, 1'b0, length);
     flush();
-    check(name, stream, base, -1, false_alarms, early, late);
+    check(name, stream, base, -1, false_alarms);
     static_set.backoff = '0;
   endtask
 
@@ -579,8 +699,7 @@ module tb_sync;
       tap_im[t] = $sin(2.0 * PI * peak * t / n) / $sqrt(real'(taps));
     end
     tap_channel($sformatf("%0d equal taps in phase on subcarrier %0d, N %0d", taps, peak, n), n,
-                prefix, backoff, prefix - backoff, delays, tap_re, tap_im, 30.0,
-                prefix - backoff - taps, backoff);
+                prefix, backoff, prefix - backoff, delays, tap_re, tap_im, 30.0);
   endtask
 
   // Exponential power profile with Rayleigh taps, e^(-k / decay) on tap k
@@ -599,7 +718,7 @@ module tb_sync;
     end
     tap_channel($sformatf("Rayleigh decay %.0f over %0d taps, N %0d, %.0f dB", decay, taps, n,
                           snr_db), n, prefix, backoff, prefix - backoff, delays, tap_re, tap_im,
-                snr_db, prefix - backoff - taps, backoff);
+                snr_db);
   endtask
 
   // Three taps with zeros on subcarriers k1 and k2 of N = 64
@@ -617,7 +736,7 @@ module tb_sync;
     tap_im       = '{0.0, -$sin(angle_first) - $sin(angle_second),
                      $sin(angle_first + angle_second)};
     tap_channel($sformatf("notches on subcarriers %0d and %0d, N 64", first, second), 64, prefix,
-                0, prefix, delays, tap_re, tap_im, 30.0, prefix - 3, 0);
+                0, prefix, delays, tap_re, tap_im, 30.0);
   endtask
 
   // Channels within the prefix whose correlation no single lag carries
@@ -679,7 +798,7 @@ module tb_sync;
     stream.silence(LEAD);
     stream.pattern(length, 35.0, burst_cfo_hz);
     stream.silence(distance);
-    stream.place(packet, 35.0, cfo_hz, flat_delays, flat_gains);
+    place_packet(stream, packet, 35.0, cfo_hz, flat_delays, flat_gains);
     stream.silence(GAP);
     stream.digitize();
     base   = sent;
@@ -774,15 +893,12 @@ module tb_sync;
     weak_first_path_window(128, 8, 118, 10.0, 5);
   endtask
 
-  // A channel in a projection window of L taps from b taps before the start.
-  // The start may lie up to b samples late, or early by as much as L exceeds
-  // the channel span.
+  // A channel with the channel length and back-off of the packet settings
   task automatic window_channel(string name, int n, int prefix, int backoff, int length,
                                 int delays[], real gains[], real snr_db, real cfo_hz);
     stream_model stream;
     packet_model packet;
     longint      base;
-    int          span;
     stream = new(NOISE_RMS);
     packet = new(n, prefix, 1'b0, 2);
     packet.build();
@@ -790,17 +906,15 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     set_symbol(n, prefix);
     static_set.backoff = BACKOFF_W'(backoff);
-    span = 0;
-    foreach (delays[t]) if (delays[t] > span) span = delays[t];
     stream.silence(LEAD + $urandom_range(63));
-    stream.place(packet, snr_db, cfo_hz, delays, gains);
+    place_packet(stream, packet, snr_db, cfo_hz, delays, gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
     play(stream, 1'b0, length);
     flush();
     check($sformatf("%s, N %0d, C %0d, b %0d, L %0d", name, n, prefix, backoff, length), stream,
-          base, -1, false_alarms, length - 1 - span, backoff);
+          base, -1, false_alarms);
     static_set.backoff = '0;
   endtask
 
@@ -1059,7 +1173,7 @@ module tb_sync;
       set_symbol(512, 64);
       cfo = uniform_range(-2.0e5, 2.0e5);
       stream.silence(LEAD + $urandom_range(63));
-      stream.place(packet, snr_db, cfo, flat_delays, flat_gains);
+      place_packet(stream, packet, snr_db, cfo, flat_delays, flat_gains);
       stream.silence(GAP);
       stream.digitize();
       base = sent;
@@ -1082,14 +1196,15 @@ module tb_sync;
       end
       if (detections.size() == 1) begin
         longint offset;
+        real    loss;
         offset = detections[0].start - (base + stream.placed[0].fp_body);
-        if (offset > TIMING_TOLERANCE || offset < -TIMING_TOLERANCE) begin
+        if (!start_right(stream, 0, offset, loss)) begin
           $display("statistics %.0f dB, packet %0d: start %0d samples off", snr_db, k, offset);
           off_start++;
         end
       end
       check($sformatf("statistics %.0f dB, packet %0d", snr_db, k), stream, base, -1, false_alarms,
-            MATCH_WINDOW, MATCH_WINDOW);
+            1'b0);
     end
 
     // Report in units of 1e-5 cycles per sample
@@ -1111,8 +1226,8 @@ module tb_sync;
       snr_db, 1.0e5 * $sqrt(fine_square / count), 1.0e5 * $sqrt(residual_square / count),
       1.0e5 * fine_sigma(snr_db), 1.0e5 * $sqrt(NOISE_VARIANCE / $pow(10.0, snr_db / 10.0))
       / (2.0 * PI * 32.0));
-    $display("sync: %0d of %0d packets at %.0f dB started more than %0d samples off", off_start,
-             count, snr_db, TIMING_TOLERANCE);
+    $display("sync: %0d of %0d packets at %.0f dB started with a timing loss over %.0e",
+             off_start, count, snr_db, LOSS_BOUND);
     if (coarse_rms > 1.5 * coarse_sigma(snr_db) || final_rms > 1.5 * final_model) begin
       $error("statistics %.0f dB: RMS error %.2e coarse, %.2e final, over 1.5 times the model",
              snr_db, coarse_rms, final_rms);
@@ -1141,9 +1256,9 @@ module tb_sync;
     packet.build();
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream.silence(LEAD);
-    stream.place(truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
     stream.silence(500);
-    stream.place(packet, 20.0, 1.0e6, mild_delays, mild_gains);
+    place_packet(stream, packet, 20.0, 1.0e6, mild_delays, mild_gains);
     stream.silence(GAP);
     stream.digitize();
     base   = sent;
@@ -1162,9 +1277,9 @@ module tb_sync;
     packet.build();
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream.silence(LEAD);
-    stream.place(truncated, 6.0, -2.0e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, truncated, 6.0, -2.0e6, flat_delays, flat_gains, 1'b0);
     stream.silence(300);
-    stream.place(packet, 30.0, 2.5e6, rich_delays, rich_gains);
+    place_packet(stream, packet, 30.0, 2.5e6, rich_delays, rich_gains);
     stream.silence(GAP);
     stream.digitize();
     base   = sent;
@@ -1183,8 +1298,8 @@ module tb_sync;
     packet.build();
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream.silence(LEAD);
-    stream.place(truncated, 8.0, 0.5e6, flat_delays, flat_gains, 1'b0);
-    stream.place(packet, 28.0, 0.5e6, flat_delays, flat_gains);
+    place_packet(stream, truncated, 8.0, 0.5e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, packet, 28.0, 0.5e6, flat_delays, flat_gains);
     stream.silence(GAP);
     stream.digitize();
     base   = sent;
@@ -1209,9 +1324,9 @@ module tb_sync;
       packet.build();
       for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
       stream.silence(LEAD);
-      stream.place(truncated, 14.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+      place_packet(stream, truncated, 14.0, 1.5e6, flat_delays, flat_gains, 1'b0);
       stream.silence(200);
-      stream.place(packet, 30.0, 1.5e6, delays, gains);
+      place_packet(stream, packet, 30.0, 1.5e6, delays, gains);
       stream.silence(GAP);
       stream.digitize();
       base   = sent;
@@ -1230,7 +1345,7 @@ module tb_sync;
     stream.silence(LEAD);
     stream.burst(400, 25.0);
     stream.silence(100);
-    stream.place(packet, 15.0, -3.0e6, mild_delays, mild_gains);
+    place_packet(stream, packet, 15.0, -3.0e6, mild_delays, mild_gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -1291,7 +1406,7 @@ module tb_sync;
     sync_set.energy_gate = 1'b1;
     gated_toggles        = 0;
     stream.silence(6000);
-    stream.place(packet, 12.0, -1.5e6, mild_delays, mild_gains);
+    place_packet(stream, packet, 12.0, -1.5e6, mild_delays, mild_gains);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -1330,9 +1445,9 @@ module tb_sync;
     packet.build();
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream.silence(20000);
-    stream.place(truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, truncated, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
     stream.silence(8000);
-    stream.place(packet, 15.0, -2.0e6, mild_delays, mild_gains);
+    place_packet(stream, packet, 15.0, -2.0e6, mild_delays, mild_gains);
     stream.silence(12000);
     stream.digitize();
     base          = sent;
@@ -1352,7 +1467,7 @@ module tb_sync;
     for (int k = 0; k < 2; k++) begin
       stream = new(NOISE_RMS);
       stream.silence(6000);
-      stream.place(packet, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+      place_packet(stream, packet, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
       stream.silence(6000);
       stream.digitize();
       drops     = 0;
@@ -1449,7 +1564,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream = new(NOISE_RMS);
     stream.silence(4000);
-    stream.place(packet, 20.0, 0.7e6, mild_delays, mild_gains);
+    place_packet(stream, packet, 20.0, 0.7e6, mild_delays, mild_gains);
     stream.silence(4000);
     stream.digitize();
     base = sent;
@@ -1467,7 +1582,7 @@ module tb_sync;
       sync_set.search_window = 12'(window);
       stream                 = new(NOISE_RMS);
       stream.silence(3000);
-      stream.place(truncated, 20.0, -1.2e6, flat_delays, flat_gains, 1'b0);
+      place_packet(stream, truncated, 20.0, -1.2e6, flat_delays, flat_gains, 1'b0);
       stream.silence(3000);
       stream.digitize();
       base   = sent;
@@ -1485,7 +1600,7 @@ module tb_sync;
     // Energy gate cleared while asleep, and set again in the warm-up
     stream = new(NOISE_RMS);
     stream.silence(12000);
-    stream.place(packet, 15.0, 2.1e6, flat_delays, flat_gains);
+    place_packet(stream, packet, 15.0, 2.1e6, flat_delays, flat_gains);
     stream.silence(4000);
     stream.digitize();
     base             = sent;
@@ -1506,7 +1621,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     stream = new(NOISE_RMS);
     stream.silence(3000);
-    stream.place(packet, 20.0, -0.6e6, flat_delays, flat_gains);
+    place_packet(stream, packet, 20.0, -0.6e6, flat_delays, flat_gains);
     for (int i = stream.placed[0].fp_body + 260; i < stream.signal_re.size(); i++) begin
       stream.signal_re[i] = 0.0;
       stream.signal_im[i] = 0.0;
@@ -1542,7 +1657,7 @@ module tb_sync;
     set_symbol(64, 16);
     rx_enable = 1'b0;
     stream.silence(LEAD);
-    stream.place(packet, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, packet, 20.0, 1.0e6, flat_delays, flat_gains, 1'b0);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -1567,7 +1682,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     for (int k = 0; k < 4; k++) begin
       // Same full-pilot table for every packet, as software loads it once
-      stream.place(packet, 18.0, -4.0e6 + 2.5e6 * k, rich_delays, rich_gains);
+      place_packet(stream, packet, 18.0, -4.0e6 + 2.5e6 * k, rich_delays, rich_gains);
       stream.silence(GAP);
     end
     stream.digitize();
@@ -1598,7 +1713,7 @@ module tb_sync;
     for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
     set_symbol(512, 128);
     stream.silence(LEAD);
-    stream.place(packet, 20.0, 0.8e6, flat_delays, flat_gains);
+    place_packet(stream, packet, 20.0, 0.8e6, flat_delays, flat_gains);
     stream.silence(GAP);
     first     = stream.placed[0].fp_body + 250;
     amplitude = NOISE_RMS * $pow(10.0, 30.0 / 20.0);
@@ -1633,7 +1748,7 @@ module tb_sync;
     burst.build();
     burst.re = burst.re[0:2799];
     burst.im = burst.im[0:2799];
-    stream.place(burst, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
+    place_packet(stream, burst, 20.0, 1.5e6, flat_delays, flat_gains, 1'b0);
     stream.silence(GAP);
     stream.digitize();
     static_set.log2n      = 4'd6;
