@@ -1955,7 +1955,8 @@ module tb_sync;
                                   u_open.u_peak.select_valid_q, u_open.u_peak.slot_q,
                                   u_open.u_peak.start_valid_q, u_open.u_peak.state_q,
                                   u_open.u_peak.tail_offset_q, u_open.u_peak.tail_q,
-                                  u_open.u_peak.window_start_q}));
+                                  u_open.u_peak.window_start_q, u_open.u_peak.lean_q,
+                                  u_open.u_peak.quiet_q, u_open.u_peak.slack_q}));
 
   // The CORDIC registers have no reset, so they are compared with ===. The
   // stage registers load only on their bit of valid_q.

@@ -444,6 +444,7 @@ module ks_sync
     .low_snr     (low_snr_q),
     .backoff     (static_set.backoff),
     .chan_len    (chan_len),
+    .prefix      (CHAN_LEN_W'(prefix_len)),
     .reach       (reach),
     .busy        (peak_busy),
     .found       (peak_found),

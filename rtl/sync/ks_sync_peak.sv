@@ -26,6 +26,7 @@ module ks_sync_peak
   input  logic                               low_snr,
   input  logic        [ BACKOFF_W-1:0]       backoff,
   input  logic        [CHAN_LEN_W-1:0]       chan_len,
+  input  logic        [CHAN_LEN_W-1:0]       prefix,
   input  logic        [           3:0]       reach,
   output logic                               busy,
   output logic                               found,
@@ -65,6 +66,10 @@ module ks_sync_peak
   localparam int PADDED = (1 << OFFSET_W) + CANDIDATES;
   localparam int TOP_PAD = PADDED - CANDIDATES - SEEN;
   localparam int EXTRA_W = $clog2(EXTRA_BEATS + 1);
+  localparam int QUIET_W = $clog2(SEEN + 1);
+  localparam int LEAN_W = CHAN_LEN_W + 3;
+  localparam int TAIL_MARGIN = 4;
+  localparam int SPARE_LEAN = 4;
 
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [HALF_W-1:0] half_t;
@@ -75,6 +80,7 @@ module ks_sync_peak
   typedef logic signed [PHASE_W-1:0] word_t;
   typedef logic [CUMULATIVE_W-1:0] cumulative_t;
   typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic signed [LEAN_W-1:0] lean_t;
 
   typedef struct packed {
     power_t     power;
@@ -189,6 +195,8 @@ module ks_sync_peak
   slot_t                     taken_slot;
   cumulative_t [  LANES-1:0] beat_cumulative;
   cumulative_t               beat_total;
+  logic        [QUIET_W-1:0] quiet_q;
+  logic        [QUIET_W-1:0] beat_quiet;
 
   assign single = enable && (|in_above);
   assign spread = enable && in_spread;
@@ -212,6 +220,14 @@ module ks_sync_peak
     beat_total = sum;
   end
 
+  // Lags seen since the last lag with excess
+  always_comb begin
+    beat_quiet = quiet_q > QUIET_W'(SEEN - LANES) ? QUIET_W'(SEEN) : quiet_q + QUIET_W'(LANES);
+    for (int l = 0; l < LANES; l++) begin
+      if ((in_excess[l] >> ENERGY_SHIFT) != '0) beat_quiet = QUIET_W'(LANES - 1 - l);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q    <= '0;
@@ -219,6 +235,7 @@ module ks_sync_peak
       far_path_q   <= '0;
       running_q    <= '0;
       cumulative_q <= '0;
+      quiet_q      <= QUIET_W'(SEEN);
       extra_q      <= '0;
       slot_q       <= '0;
       peak_power_q <= '0;
@@ -237,6 +254,7 @@ module ks_sync_peak
       if (history_shift) begin
         running_q    <= beat_total;
         cumulative_q <= {beat_cumulative, cumulative_q[SEEN-1:LANES]};
+        quiet_q      <= beat_quiet;
       end
       if (state_q == TRACK) extra_q <= '0;
       else if (extending && in_valid) extra_q <= extra_q + 1'b1;
@@ -328,6 +346,9 @@ module ks_sync_peak
   logic        [    OFFSET_W-1:0] length;
   logic                           energy_start;
   logic        [  CANDIDATES-1:0] past_horizon;
+  lean_t                          slack_q;
+  lean_t                          lean_q;
+  lean_t                          lean;
 
   assign padded = {{TOP_PAD{running_q}}, cumulative_q, {CANDIDATES{cumulative_q[0]}}};
 
@@ -342,6 +363,37 @@ module ks_sync_peak
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Early lean
+  // ---------------------------------------------------------------------------
+  // The estimator places its projection window within 16 taps, so a start
+  // before the first path costs nothing while every path stays within the
+  // prefix. The start may lean before the peak by the prefix less the
+  // back-off, less the span from the peak to the last lag with excess and a
+  // margin for taps too weak to show. A channel of L taps from a first path at
+  // or before the peak must also stay within the prefix. Paths past the
+  // energy history are not seen, so when excess still runs in its last beat
+  // the channel is taken to fill L, and otherwise the lean may pass that
+  // limit by SPARE_LEAN lags at most.
+  always_comb begin
+    lean_t after;
+    lean_t tail_lean;
+    after = lean_t'(SEEN - 1) - lean_t'(quiet_q) - lean_t'(peak_index_q);
+    if (after < 0) after = '0;
+    tail_lean = lean_t'(prefix) - lean_t'(backoff) - lean_t'(TAIL_MARGIN) - after;
+    if (quiet_q < QUIET_W'(LANES) && slack_q < tail_lean) tail_lean = slack_q;
+
+    if (slack_q < 0) lean = slack_q < tail_lean ? slack_q : tail_lean;
+    else if (slack_q < lean_t'(SPARE_LEAN))
+      lean = tail_lean < lean_t'(SPARE_LEAN) ? tail_lean : lean_t'(SPARE_LEAN);
+    else lean = tail_lean < slack_q ? tail_lean : slack_q;
+
+    if (lean > lean_t'(LOOK_BACK)) lean = lean_t'(LOOK_BACK);
+    if (lean > lean_t'(reach)) lean = lean_t'(reach);
+    if (lean > lean_t'(peak_index_q)) lean = lean_t'(peak_index_q);
+    if (lean < 0) lean = '0;
+  end
+
   assign energy_start = state_q == SETTLE && !extending && !select_valid_q && !energy_valid_q
                       && !pair_valid_q && !best_valid_q && !start_valid_q;
 
@@ -349,6 +401,8 @@ module ks_sync_peak
     if (!rst_n) begin
       front_offset_q    <= '0;
       tail_offset_q     <= '0;
+      slack_q           <= '0;
+      lean_q            <= '0;
       candidate_valid_q <= '0;
       flagged_q         <= '0;
       horizon_offset_q  <= '0;
@@ -379,6 +433,8 @@ module ks_sync_peak
         front_offset_q <= OFFSET_W'(peak_index_q) + OFFSET_W'(1) - back;
         tail_offset_q <= OFFSET_W'(peak_index_q) + OFFSET_W'(1) + length;
         horizon_offset_q <= OFFSET_W'(peak_index_q) + OFFSET_W'(HORIZON + 1 + CANDIDATES);
+        slack_q <= lean_t'(prefix) - lean_t'(backoff) + lean_t'(1)
+                 - (chan_len == '0 ? lean_t'(1) : lean_t'(chan_len));
         for (int i = 0; i < CANDIDATES; i++) begin
           candidate_valid_q[i] <= int'(peak_index_q) + i >= LOOK_BACK
                                && i + int'(window_reach) >= LOOK_BACK;
@@ -393,6 +449,7 @@ module ks_sync_peak
         front_q       <= padded[front_offset_q+:CANDIDATES];
         tail_q        <= padded[tail_offset_q+:CANDIDATES+1];
         horizon_sum_q <= padded[horizon_offset_q];
+        lean_q        <= lean;
       end
 
       // Window energies
@@ -447,6 +504,7 @@ module ks_sync_peak
           end
         end
         if (first < pick) pick = first;
+        if (peak_index_q - index_t'(lean_q) < pick) pick = peak_index_q - index_t'(lean_q);
         window_start_q <= base_lag_q + TIME_W'(pick);
         start_valid_q  <= 1'b1;
       end
@@ -614,7 +672,11 @@ module ks_sync_peak
               && det.start - base_lag_q + TIME_W'(LOOK_BACK) >= TIME_W'(peak_index_q));
 
   a_start_in_reach : assert property (@(posedge clk) disable iff (!rst_n)
-    found |-> det.start - base_lag_q + TIME_W'(window_reach) >= TIME_W'(peak_index_q));
+    found |-> det.start - base_lag_q + TIME_W'(window_reach) >= TIME_W'(peak_index_q)
+              || det.start - base_lag_q + TIME_W'(reach) >= TIME_W'(peak_index_q));
+
+  a_lean_in_reach : assert property (@(posedge clk) disable iff (!rst_n)
+    select_valid_q |-> lean_q >= 0 && lean_q <= lean_t'(reach) && lean_q <= lean_t'(peak_index_q));
 
   a_angle_once : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == REFINE |=> state_q == SETTLE || $past(clear));
