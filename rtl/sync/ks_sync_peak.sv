@@ -70,6 +70,7 @@ module ks_sync_peak
   localparam int LEAN_W = CHAN_LEN_W + 3;
   localparam int TAIL_MARGIN = 4;
   localparam int SPARE_LEAN = 4;
+  localparam int FRAMER_BACKOFF = 48;
 
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [HALF_W-1:0] half_t;
@@ -374,7 +375,8 @@ module ks_sync_peak
   // or before the peak must also stay within the prefix. Paths past the
   // energy history are not seen, so when excess still runs in its last beat
   // the channel is taken to fill L, and otherwise the lean may pass that
-  // limit by SPARE_LEAN lags at most.
+  // limit by SPARE_LEAN lags at most. A first path lies at most L - 1 lags
+  // before the peak, so the lean never exceeds that.
   always_comb begin
     lean_t after;
     lean_t tail_lean;
@@ -388,9 +390,17 @@ module ks_sync_peak
       lean = tail_lean < lean_t'(SPARE_LEAN) ? tail_lean : lean_t'(SPARE_LEAN);
     else lean = tail_lean < slack_q ? tail_lean : slack_q;
 
+    if (lean > lean_t'(chan_len) - lean_t'(1)) lean = lean_t'(chan_len) - lean_t'(1);
     if (lean > lean_t'(LOOK_BACK)) lean = lean_t'(LOOK_BACK);
     if (lean > lean_t'(reach)) lean = lean_t'(reach);
     if (lean > lean_t'(peak_index_q)) lean = lean_t'(peak_index_q);
+
+    // The framer's delay line has a beat in hand only up to a back-off of
+    // 48, and larger back-offs rely on a start near the peak, so there the
+    // start stays at or after lag b - 48 of the window.
+    if (lean > lean_t'(peak_index_q) + lean_t'(FRAMER_BACKOFF) - lean_t'(backoff)) begin
+      lean = lean_t'(peak_index_q) + lean_t'(FRAMER_BACKOFF) - lean_t'(backoff);
+    end
     if (lean < 0) lean = '0;
   end
 
