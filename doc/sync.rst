@@ -320,10 +320,10 @@ the strongest path has passed, so for a spread crossing without a single-lag
 crossing in the same beat the peak is sought from three beats before the
 crossing beat on.
 
-``det.start`` is the earlier of two candidates, the first path and the
-energy start. Both are taken from the last ``min(L, 15)`` lags up to the
-peak, with ``L`` = 0 counted as 1, because a start more than ``L`` lags
-before the peak would leave the peak outside the projection window.
+``det.start`` is the earliest of three candidates: the first path, the
+energy start and the early lean. The first two are taken from the last
+``min(L, 15)`` lags up to the peak, with ``L`` = 0 counted as 1, so that
+their windows of ``L`` lags hold the peak.
 
 The first path is the earliest of those lags that counts as below and whose
 check window keeps the channel, or the peak when none does.
@@ -373,6 +373,36 @@ after the peak, so that every candidate is measured over a window of the
 same length. The window and check energies are differences of two running
 sums of ``E / 64``, and the best candidate is found in three pipelined
 steps.
+
+The early lean places the start ``lean`` lags before the peak. The
+estimator places its projection window within 16 taps of the FFT window
+(*Kinsale-OFDM receiver: interface*, Section 8.2), so a start before the
+first path costs nothing while every path lies at most ``C - b`` samples
+after the start. A start after a weak first path puts that path before the
+FFT window. With ``t`` the lags from the peak to the last lag with excess
+(zero when none lies after the peak), the lean is::
+
+    S    = C - b - (L - 1)
+    T    = C - b - 4 - t,        or min(T, S) when excess runs in the last beat
+    lean = min(T, max(S, 4))     when S >= 0
+    lean = min(T, S)             when S < 0
+
+limited to 0 to ``min(15, C - 1, L - 1)`` lags and to the oldest lag of the
+window. A first path lies at most ``L - 1`` lags before the peak, so a lean
+beyond that gains nothing. ``S`` keeps a channel of ``L`` taps whose first
+path lies at or before the peak within the prefix. ``T`` keeps the last visible path within the
+prefix, with a margin of 4 lags for taps under ``8 P_q``. The energy history
+ends 28 to 43 lags after the peak, and a path beyond it is not seen, so
+``T`` may pass ``S`` by no more than 4 lags. Excess in the last beat of the
+history shows a channel that runs on past it, which is then taken to fill
+``L``. The lags since the last lag with excess are counted as the history
+shifts, and the lean is registered with the window ends, so it adds no
+cycle.
+
+With ``b`` over 48 the start also stays at or after lag ``b - 48`` of the
+window. The framer's delay line keeps a beat in hand only up to that
+back-off, and beyond it relies on a start near the peak
+(*Kinsale-OFDM receiver: derotator and framer*, Section 3).
 
 The first path is kept because the energy start alone set the start 7
 samples early on channels with an echo 60 and 100 samples late, with the
@@ -427,14 +457,15 @@ the peak passes ``8 P_q`` in about 17 % of the packets at ``N`` = 512
 (Section 5), so a lower threshold cannot tell such a path from a sidelobe,
 and the start then stays on the later path.
 
-When ``L`` exceeds the channel length, a start earlier by up to the
-difference costs nothing, and a start on the earliest candidate would keep
-such a path. The unit does not use this slack, because it cannot tell the
-channel's length. Its energy history ends 40 to 43 lags after a peak in the
-crossing beat while ``L`` reaches 128, and the taps under ``8 P_q`` at the
-end of a channel add no excess. Seeing the whole window of a start 15 lags
-before the peak at ``L`` = 64 takes five or six more beats of history, which
-would move ``det_valid`` past the deadline of Section 9.
+The early lean keeps a first path that these rules miss when it lies no
+more than ``lean`` lags before the peak. When ``L`` is well under ``C - b``
+the lean reaches 15 lags. When ``L`` equals ``C - b`` it is 4 lags, so a first
+path 10 dB under a later path 5 or more samples after it is still started
+late unless its flags or its excess find it. The unit cannot lean further
+without knowing that no path lies between the end of its energy history and
+``L - 1`` lags after the peak. Seeing that far at ``L`` = 64 takes five or
+six more beats of history, which would move ``det_valid`` past the deadline
+of Section 9.
 
 6.2 Dispersive channels
 -----------------------
@@ -448,8 +479,10 @@ lies near 8 to 15 ``P_q``. A first path 2 to 5 dB under it stays under
 sidelobe that reaches ``8 P_q`` lies within 6 dB of such a peak and passes as
 a path, and when its window still holds 15/16 of the check energy the start
 comes early. The random top-level tests draw the channel over all ``L`` taps,
-so in general only a start from 0 to ``b`` samples late keeps the energy
-outside the projection window under ``10^-3``.
+so against a projection window fixed at taps 0 to ``L + b - 1`` only a start
+from 0 to ``b`` samples late kept the energy outside it under ``10^-3``. The
+measurements in the rest of this section, up to the early lean, were made
+against that fixed window.
 
 The random top-level tests were run with further seeds by the simulator line
 of ``dv/top/unit.mk``: ``+test=random`` with seeds 101, 105 and 113
@@ -457,7 +490,7 @@ of ``dv/top/unit.mk``: ``+test=random`` with seeds 101, 105 and 113
 512). The packets whose timing lies outside the window are listed below.
 Every one of the 17 left with outcome ok.
 
-.. list-table:: Timing outside the window with the rule of Section 6
+.. list-table:: Timing outside the fixed window before the early lean
    :header-rows: 1
    :widths: 30 12 58
 
@@ -616,6 +649,80 @@ peak. The early start fails because the random top-level channels fill all
 ``L`` taps, and their last taps stay under ``8 P_q`` and out of sight of the
 excess, so no start before the first path keeps them. A look-back past 15
 lags and a correlation over more of the body were not tried.
+
+The early lean of Section 6 was chosen with a model of the rule run over
+the correlation logged from the RTL, which gives the start of the RTL itself
+in all but 37 of 40,141 packets, for the committed seed and seeds 1 to 20 of
+each unit test.
+Every start is judged by the timing loss of *Kinsale-OFDM receiver:
+interface*, Section 8.2, as in Section 11. The results are given in the
+following table, for a margin of 4 lags. A margin of 0 or 8 lags changes no
+column by more than 3 packets. ``T`` alone, the visible tail with no limit from
+``L``, finds nearly every weak first path but pushes the last taps of short
+channels past the prefix (at ``N`` = 64 and 128 with ``C`` = 8 and 16, where
+taps 5 and 9 of the four-path channel stay under ``8 P_q``) and puts echoes
+past the energy history outside it (an echo 6 dB under at 60 samples and
+two equal paths 50 apart, both at ``N`` = 256 with ``C`` = 64). The first of
+those echoes allows no lean past ``S`` beyond 4 lags.
+
+.. list-table:: Early lean settings, packets failing the timing check over 21 seeds
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12
+
+   * - Setting
+     - ``sync``
+     - ``sync_random_state``
+     - ``sync_first_path``
+     - ``sync_dispersive``
+     - ``sync_spread``
+   * - No lean
+     - 20
+     - 20
+     - 23
+     - 259
+     - 37
+   * - ``T`` alone
+     - 102
+     - 101
+     - 0
+     - 9
+     - 53
+   * - ``S`` and ``T`` with no passing lags
+     - 9
+     - 9
+     - 16
+     - 233
+     - 32
+   * - Passing by 2 lags
+     - 9
+     - 9
+     - 16
+     - 209
+     - 29
+   * - Passing by 4 lags (built)
+     - 9
+     - 9
+     - 16
+     - 156
+     - 22
+   * - Passing by 6 lags
+     - 27
+     - 27
+     - 16
+     - 103
+     - 36
+   * - Passing by 8 lags
+     - 38
+     - 38
+     - 1
+     - 56
+     - 58
+   * - Passing by 15 lags
+     - 79
+     - 78
+     - 1
+     - 16
+     - 54
 
 7. Fine CFO
 ===========
@@ -853,11 +960,12 @@ cross-correlation takes 8, the rest of the peak window 3, the refinement 2,
 the fine CORDIC 12 and the output register one. The seven beats of energy
 history and the three steps of the start are taken while the CORDIC runs.
 With gaps in the input the energy history waits for its beats, which costs
-no samples against the deadline.
+no samples against the deadline. The early lean never takes the start before
+the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 137,632
-cells, of which 13,028 are registers, and an area of 1.81 mm2. It meets
-96 MHz with 0.29 ns of slack by the layout estimate.
+Synthesis alone at the slow corner (``make synth-sync``) gives 138,361
+cells, of which 13,048 are registers, and an area of 1.81 mm2. It meets
+96 MHz with 0.43 ns of slack by the layout estimate.
 
 10. Settings
 ============
@@ -894,8 +1002,13 @@ The tests use the settings below, with a noise floor of 16 LSB RMS.
 synchronizer. A packet model builds the training, one or two full-pilot
 symbols, the header and data symbols per the interface specification, and a
 channel model applies multipath, CFO and noise. Every packet must be found
-once, within two samples of its first path, and with ``det_valid`` before
-the deadline. The coarse CFO must lie within five standard deviations of
+once, with ``det_valid`` before the deadline and with a timing loss of at
+most ``10^-3`` (*Kinsale-OFDM receiver: interface*, Section 8.2, with
+``G`` = 16 and ``L' = L + b``), computed from the true channel taps with the
+``L`` and ``b`` of the case. A channel that no start receives within that
+bound, such as an echo past the prefix or more taps than ``L``, must be
+started within two samples of its first path or lose at most ``10^-3`` more
+than its best start. The coarse CFO must lie within five standard deviations of
 ``var_c`` and the final CFO within five of the blend (Section 7.1), both
 plus 3 kHz for the angle quantization. The final word must also lie within
 ``(2^-16 + 2^-8) / 64`` cycles per sample of the coarse word, the largest
@@ -905,25 +1018,17 @@ allow.
 ``make test-sync_random_state`` runs the same testbench with every register
 of ``ks_sync`` starting from a random value before reset.
 
-``make test-sync_dispersive`` runs the same testbench on channels checked
-against the projection window of ``L`` = ``C`` taps with ``b`` = 0, so a
-start counts when it lies up to ``L`` less the channel span early and not
-late. It holds 24 packets at ``N`` = 512 and 36 dB with a first path 3, 6
+``make test-sync_dispersive`` runs the same testbench with ``L`` = ``C`` and
+``b`` = 0. It holds 24 packets at ``N`` = 512 and 36 dB with a first path 3, 6
 and 10 dB under a later one 3 to 12 samples after it and seven Rayleigh taps
 falling 3 dB each behind the later path, 12 exponential profiles of 19
 Rayleigh taps (decay 13) at ``N`` = 128, 256 and 512 and 35 dB, and 1,500
 flat packets at ``N`` = 64 with ``C`` = 8 and 35 dB, each with its own
-full-pilot table. The flat packets all pass. Of the first paths, 12 are
-started 3 to 12 samples late on the later path, among them 5 of the 8 at
-10 dB under, and 7 profiles are started 1 to 7 samples late (Section 6.1).
+full-pilot table.
 
 ``make test-sync_first_path`` runs the same testbench on weak first paths
-only, at ``N`` = 512 with ``L`` near ``C - b``. There a start counts when
-both paths fall in the projection window, from ``b`` samples before the
-start to ``L - 1`` samples after it, so it may lie up to ``b`` samples late
-or up to ``L - 1 - d`` samples early, with ``d`` the delay of the later
-path. The testbench sets ``L`` of the other cases to the span of their
-channel.
+only, at ``N`` = 512 with ``L`` near ``C - b``. The testbench sets ``L`` of
+the other cases to the span of their channel.
 
 Each of these runs also holds a second synchronizer with ``test_mode`` set,
 fed with the same beats, and fails in any cycle in which ``det_valid``,
@@ -1026,36 +1131,78 @@ instances that no valid stage is left when the gate closes.
        with Rayleigh taps over 12 taps at ``N`` = 64, 32 to 38 dB. Three taps
        with zeros on two subcarriers at ``N`` = 64, 30 dB. An exponential
        profile of decay 20 with Rayleigh taps over 86 taps at ``N`` = 512,
-       ``C`` = 128, ``b`` = 0, 39.5 dB. A start counts when every tap falls
-       in the projection window
+       ``C`` = 128, ``b`` = 0, 39.5 dB
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 183 samples, and outside the CFO
 statistics the coarse error is below 9 kHz from 12 dB up, 25 kHz at 10 dB
-and 81 kHz at 5 dB. In the CFO statistics one packet of the 40 at 5 dB
-started 8 samples early and none at 3 dB. With seed 8 two at 5 dB started 7
-and 24 samples early, and in the Verilator build of the coverage run two at
-3 dB started 10 and 15 samples early. Every case of
-``make test-sync`` passes with seeds 7 and 8 as well. Over seeds 1 to 10,
-11 packets miss the timing check. With seeds 3, 5, 9 and 10 two equal paths
-20 to 75 samples apart set the start on a sidelobe or on the later path, and
-with seeds 1, 5 and 9 the exponential profile at ``N`` = 256 starts 3 late,
-13 early and 8 early. Seed 1 starts the fourteenth sweep packet 10 samples
-early, seeds 4 and 6 start an echo case at ``N`` = 512 3 samples late and
-14 early, and seed 5 starts the packet behind a truncated training 24
-samples early on a spread crossing ahead of its peak.
+and 81 kHz at 5 dB. In the CFO statistics, where the start is counted but
+not checked, 3 of the 40 packets at 3 dB and none at 5 dB start with a loss
+over ``10^-3``.
 
 With the committed seed every case of ``make test-sync_spread`` is
-confirmed, but the three packets on the 86-tap Rayleigh profile at ``N`` =
-512 start 2, 6 and 11 samples after their first tap, outside the projection
-window, and the second has a coarse CFO error of 11 kHz against a bound of
-4.6 kHz. Over 13 seeds 27 of the 39 packets on that profile start outside
-the window.
+confirmed, but the second and third packets on the 86-tap Rayleigh profile
+at ``N`` = 512 start 6 and 7 samples after their first tap, and the second
+has a coarse CFO error of 11 kHz against a bound of 4.6 kHz.
 
-The weak first paths were run with the committed seed and with seeds 5, 7,
-8, 9 and 10. The results are given in the following table.
+The unit tests were run with the committed seed and seeds 1 to 20. The
+timing failures are given in the following table, for the rule before the
+early lean judged by the projection window fixed at taps 0 to ``L + b - 1``
+that the estimator used before it placed its window, for the same rule
+judged by the timing loss, and for the rule of Section 6.
 
-.. list-table:: Weak first paths at N = 512 (``make test-sync_first_path``)
+.. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - Fixed window, no lean
+     - Timing loss, no lean
+     - Timing loss, early lean
+   * - ``make test-sync``
+     - 22 (15)
+     - 20 (13)
+     - 9 (9)
+   * - ``make test-sync_random_state``
+     - 22 (15)
+     - 20 (13)
+     - 9 (9)
+   * - ``make test-sync_first_path``
+     - 23 (17)
+     - 23 (17)
+     - 16 (16)
+   * - ``make test-sync_dispersive``
+     - 375 (21)
+     - 259 (21)
+     - 156 (21)
+   * - ``make test-sync_spread``
+     - 56 (21)
+     - 37 (18)
+     - 22 (16)
+   * - ``make test-sample_side``
+     - 0
+     - 0
+     - 0
+
+In ``make test-sync`` the committed seed passes, and each of the 9 packets
+left also fails before the lean. Three packets on two equal paths 75 apart
+and one on two equal paths 50 apart start on the later path, one on two
+equal paths 20 apart starts 15 samples early, the echo 6 dB under at 60
+samples starts 15 early on a flagged sidelobe with seed 18, the 5 dB sweep
+packet at ``N`` = 512 starts 29 early with seed 17, and the packets behind
+a truncated training start 14 and 18 early on a spread crossing ahead of
+their peak. One more error is the CFO of an echo case.
+
+In ``make test-sync_dispersive`` the 156 failures are 20, 58 and 34 first
+paths 3, 6 and 10 dB under (24, 87 and 84 before the lean) and 21, 14 and 9
+profiles at ``N`` = 128, 256 and 512 (34, 18 and 12). The flat packets all
+pass. In ``make test-sync_spread`` 16 of the 22 are packets on the 86-tap
+Rayleigh profile.
+
+The weak first paths of ``make test-sync_first_path`` give the results in
+the following table.
+
+.. list-table:: Weak first paths at N = 512 over 21 seeds
    :header-rows: 1
    :widths: 40 20 40
 
@@ -1063,26 +1210,26 @@ The weak first paths were run with the committed seed and with seeds 5, 7,
      - Passing seeds
      - Failures
    * - 3 dB under, ``C`` = 64 and 128
-     - 6 of 6
+     - 21 of 21
      - None
    * - 6 dB under one 7 later, ``C`` = 64
-     - 4 of 6
-     - Start on the later path
+     - 21 of 21
+     - None (18 of 21 before the lean)
    * - 6 dB under one 12 later, ``C`` = 128
-     - 4 of 6
-     - Start on the later path, 4 samples past the back-off
+     - 21 of 21
+     - None (17 of 21 before the lean)
    * - 10 dB under one 13 later, ``C`` = 64
-     - 1 of 6
-     - Start on the later path
+     - 5 of 21
+     - Start 9 samples past the back-off, beyond the lean of 4 lags
    * - 10 dB under one 5 later, ``C`` = 128
-     - 6 of 6
+     - 21 of 21
      - None, the later path lies within the back-off
 
 The timing rule has limits that follow from the sidelobes of a 64-sample
 correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
 or more under from ``N`` = 128 on, can fall under the limits of Section 6.1
 when the sidelobe of the later path lowers it, and the start then stays on
-the later path. When the peak is weak, as in a long
+the later path unless the early lean covers it. When the peak is weak, as in a long
 channel with no dominant path, a sidelobe that is a path can still pass the 6 dB test and
 set the start a few samples early. In such a channel a first path that has
 faded under the sidelobes is not found either, and the start then comes a few
