@@ -862,9 +862,10 @@ done. ``syn/README.rst`` gives the figures.
 
 The plan moves the choice of the projection window from the synchronizer to
 the estimator and reports a window loss in the status record. Its review
-gave the six findings below. The window placement is not built, so none of
-them has its test yet, and the fixes are kept as the rules that the RTL must
-follow when it is (known issue ``window-placement``).
+gave the six findings below. The placement is built (*Kinsale-OFDM
+receiver: interface*, Section 8.2). The window loss, its flag and its
+counter are not, so the findings that rest on them have no test (known
+issue ``window-loss``).
 
 .. list-table:: Window-placement findings
    :header-rows: 1
@@ -884,8 +885,9 @@ follow when it is (known issue ``window-placement``).
      - The loss numerator is the out-of-window energy over all ``N`` taps
        (the Gram entry ``M_00``) less its expected noise, and the guard
        covers the synchronizer's stated start error.
-     - Not built. Planned: an estimator bench case and a top-level packet
-       with the first path 40 samples ahead of a stronger one.
+     - The guard is built, the loss is not. ``make
+       test-top-window-far-path`` starts every packet 40 samples late on
+       the later path and fails (known issue).
    * - R23
      - ``N`` = 64, ``C`` = 16, ``b`` = 4, ``L`` = 12, a path 10 dB under at
        tap -6. The window holds all the energy, but the FFT window holds
@@ -893,8 +895,9 @@ follow when it is (known issue ``window-placement``).
      - Serious
      - The loss adds the energy of window taps before 0 or after ``C``,
        weighted by twice their distance over ``N``.
-     - Not built. Planned: a top-level packet at ``N`` = 64, ``C`` = 16
-       with a path before the FFT window, whose record must carry the flag.
+     - The loss is not built. ``make test-top-window-before-fft`` checks
+       the timing loss of such packets and fails on those started on the
+       main path (known issue).
    * - R24
      - ``N`` = 512, ``Q`` = 4, a window start of -16. A phase ramp on the
        stored bins turns the Gram matrix's second sum but not its first,
@@ -902,16 +905,17 @@ follow when it is (known issue ``window-placement``).
      - Serious
      - Only the combining twiddles shift, and the DFT to ``H_k`` uses the
        true tap index.
-     - Not built. Planned: the estimator bench with offsets over the guard
-       at ``Q`` of 0, 2 and 4.
+     - ``make test-joint_est`` (placement cases at ``Q`` of 0, 2 and 4)
+       and ``make test-top-window-offsets``.
    * - R25
      - Combining over the span and choosing the window adds about 28
        cycles that the estimator budget has no line for.
      - Moderate
      - The budget gives the measured estimator figure and the sweep's
        worst as the margins that hold the span.
-     - Not built. Planned: ``make test-joint_est`` budgets, both latency
-       sweeps and the back-to-back tests.
+     - ``make test-joint_est`` budgets (303 of 352 cycles), both latency
+       sweeps (596 of 640 and 689 of 784 cycles) and the back-to-back
+       tests.
    * - R26
      - At low SNR the corrected loss numerator goes negative and the
        denominator can reach zero.
@@ -919,10 +923,11 @@ follow when it is (known issue ``window-placement``).
      - The numerator is clamped at zero, a failed estimate carries a
        saturated loss with the flag clear, and the loss is defined in
        integer terms.
-     - Not built. Planned: the estimator bench at low SNR and at the floor.
+     - The loss is not built. The placement at low SNR is run by ``make
+       test-joint_est_low_snr`` and ``make test-top-window-low-snr``.
    * - R27
      - The counter list left out the new counters.
      - Minor
      - The register map lists estimate failures, fallbacks and window
        losses.
-     - Not built. Planned: the register map test.
+     - Not built, because the counters are not.
