@@ -383,21 +383,18 @@ FFT window. With ``t`` the lags from the peak to the last lag with excess
 (zero when none lies after the peak), the lean is::
 
     S    = C - b - (L - 1)
-    T    = C - b - 4 - t,        or min(T, S) when excess runs in the last beat
-    lean = min(T, max(S, 4))     when S >= 0
-    lean = min(T, S)             when S < 0
+    T    = C - b - 4 - t
+    lean = min(S, T)
 
 limited to 0 to ``min(15, C - 1, L - 1)`` lags and to the oldest lag of the
 window. A first path lies at most ``L - 1`` lags before the peak, so a lean
 beyond that gains nothing. ``S`` keeps a channel of ``L`` taps whose first
-path lies at or before the peak within the prefix. ``T`` keeps the last visible path within the
-prefix, with a margin of 4 lags for taps under ``8 P_q``. The energy history
-ends 28 to 43 lags after the peak, and a path beyond it is not seen, so
-``T`` may pass ``S`` by no more than 4 lags. Excess in the last beat of the
-history shows a channel that runs on past it, which is then taken to fill
-``L``. The lags since the last lag with excess are counted as the history
-shifts, and the lean is registered with the window ends, so it adds no
-cycle.
+path lies at or before the peak within the prefix, because a tap under
+``8 P_q`` adds no excess and can lie anywhere up to ``L - 1`` lags after the
+first path. ``T`` keeps the last visible path within the prefix, with a
+margin of 4 lags, for a channel that runs longer than ``L``. The lags since
+the last lag with excess are counted as the history shifts, and the lean is
+registered with the window ends, so it adds no cycle.
 
 With ``b`` over 48 the start also stays at or after lag ``b - 48`` of the
 window. The framer's delay line keeps a beat in hand only up to that
@@ -459,13 +456,12 @@ and the start then stays on the later path.
 
 The early lean keeps a first path that these rules miss when it lies no
 more than ``lean`` lags before the peak. When ``L`` is well under ``C - b``
-the lean reaches 15 lags. When ``L`` equals ``C - b`` it is 4 lags, so a first
-path 10 dB under a later path 5 or more samples after it is still started
-late unless its flags or its excess find it. The unit cannot lean further
-without knowing that no path lies between the end of its energy history and
-``L - 1`` lags after the peak. Seeing that far at ``L`` = 64 takes five or
-six more beats of history, which would move ``det_valid`` past the deadline
-of Section 9.
+the lean reaches 15 lags. When ``L`` equals ``C - b`` it is one lag, so a
+first path 10 dB under a later path 2 or more samples after it is still
+started late unless its flags or its excess find it. The unit cannot lean
+further without knowing that no path lies between the end of its energy
+history and ``L - 1`` lags after the peak, and a path 10 dB under at the end
+of the channel is as invisible to it as one at the start.
 
 6.2 Dispersive channels
 -----------------------
@@ -662,8 +658,14 @@ column by more than 3 packets. ``T`` alone, the visible tail with no limit from
 channels past the prefix (at ``N`` = 64 and 128 with ``C`` = 8 and 16, where
 taps 5 and 9 of the four-path channel stay under ``8 P_q``) and puts echoes
 past the energy history outside it (an echo 6 dB under at 60 samples and
-two equal paths 50 apart, both at ``N`` = 256 with ``C`` = 64). The first of
-those echoes allows no lean past ``S`` beyond 4 lags.
+two equal paths 50 apart, both at ``N`` = 256 with ``C`` = 64). A lean that
+passes ``S`` by 4 lags when the visible tail allows it was measured best in
+the unit tests, but at the top level it started packets with an echo 10 dB
+under at tap ``L - 1`` 2 to 4 samples early (``make test-top-backoff``,
+``test-top-back-to-back-64``, ``test-top-buffered-short``,
+``test-top-gating-transparent``, ``test-top-random-q``), whose echo then lay
+past the prefix with a timing loss of 2.4e-3 to 8.5e-3, because such an echo
+stays under ``8 P_q``. The lean therefore never passes ``S``.
 
 .. list-table:: Early lean settings, packets failing the timing check over 21 seeds
    :header-rows: 1
@@ -687,7 +689,7 @@ those echoes allows no lean past ``S`` beyond 4 lags.
      - 0
      - 9
      - 53
-   * - ``S`` and ``T`` with no passing lags
+   * - ``S`` and ``T`` with no passing lags (built)
      - 9
      - 9
      - 16
@@ -699,7 +701,7 @@ those echoes allows no lean past ``S`` beyond 4 lags.
      - 16
      - 209
      - 29
-   * - Passing by 4 lags (built)
+   * - Passing by 4 lags
      - 9
      - 9
      - 16

@@ -69,7 +69,6 @@ module ks_sync_peak
   localparam int QUIET_W = $clog2(SEEN + 1);
   localparam int LEAN_W = CHAN_LEN_W + 3;
   localparam int TAIL_MARGIN = 4;
-  localparam int SPARE_LEAN = 4;
   localparam int FRAMER_BACKOFF = 48;
 
   typedef logic [POWER_W-1:0] power_t;
@@ -372,23 +371,18 @@ module ks_sync_peak
   // prefix. The start may lean before the peak by the prefix less the
   // back-off, less the span from the peak to the last lag with excess and a
   // margin for taps too weak to show. A channel of L taps from a first path at
-  // or before the peak must also stay within the prefix. Paths past the
-  // energy history are not seen, so when excess still runs in its last beat
-  // the channel is taken to fill L, and otherwise the lean may pass that
-  // limit by SPARE_LEAN lags at most. A first path lies at most L - 1 lags
-  // before the peak, so the lean never exceeds that.
+  // or before the peak must also stay within the prefix, because a tap under
+  // the excess floor can lie anywhere up to L - 1 lags after the first path.
+  // A first path lies at most L - 1 lags before the peak, so the lean never
+  // exceeds that.
   always_comb begin
     lean_t after;
     lean_t tail_lean;
     after = lean_t'(SEEN - 1) - lean_t'(quiet_q) - lean_t'(peak_index_q);
     if (after < 0) after = '0;
     tail_lean = lean_t'(prefix) - lean_t'(backoff) - lean_t'(TAIL_MARGIN) - after;
-    if (quiet_q < QUIET_W'(LANES) && slack_q < tail_lean) tail_lean = slack_q;
 
-    if (slack_q < 0) lean = slack_q < tail_lean ? slack_q : tail_lean;
-    else if (slack_q < lean_t'(SPARE_LEAN))
-      lean = tail_lean < lean_t'(SPARE_LEAN) ? tail_lean : lean_t'(SPARE_LEAN);
-    else lean = tail_lean < slack_q ? tail_lean : slack_q;
+    lean = slack_q < tail_lean ? slack_q : tail_lean;
 
     if (lean > lean_t'(chan_len) - lean_t'(1)) lean = lean_t'(chan_len) - lean_t'(1);
     if (lean > lean_t'(LOOK_BACK)) lean = lean_t'(LOOK_BACK);
