@@ -274,8 +274,11 @@ its LLR stream have arrived. The checks are listed below.
    * - LLR range
      - Within ``[sat(round(lo)) - 1, sat(round(hi)) + 1]``, where ``lo`` to
        ``hi`` is the range of the unrounded reference LLR when each axis of
-       the equalized value moves by up to ``0.02 / sqrt(w_k)`` and the CSI
-       weight by 5 %. In the buffered build the last symbol delivered
+       the equalized value moves by up to ``e / sqrt(w_k)`` and the CSI
+       weight by 5 %, with ``e = 0.02 + 3 sqrt(1 / (12 P))`` and ``P`` the
+       mean sample power of the last full-pilot window in LSB^2. The second
+       term is three deviations of the derotator's rounding to whole LSBs,
+       which the reference does not copy. In the buffered build the last symbol delivered
        before an abort is not compared, because it may have been equalized
        with or without the next symbol's CPE.
    * - Slicer

@@ -12,6 +12,9 @@ localparam real CFO_DEVIATIONS   = 5.0;
 localparam int  CFO_LAG          = 16;
 localparam int  CFO_PRODUCTS     = 512;
 localparam real EQ_TOLERANCE     = 0.02;
+// The derotator rounds every sample to whole LSBs, which the reference does
+// not copy, so the range also allows three deviations of that rounding
+localparam real ROUNDING_SIGMAS  = 3.0;
 localparam real CSI_TOLERANCE    = 0.05;
 localparam real QUALITY_DB       = 3.0;
 localparam real QUALITY_FLOOR    = 1.0e-4;
@@ -597,7 +600,7 @@ class ks_tb_scoreboard;
         real exact = reference.llr_exact(i, c);
         real low;
         real high;
-        reference.llr_range(i, c, EQ_TOLERANCE, CSI_TOLERANCE, low, high);
+        reference.llr_range(i, c, eq_tolerance(reference), CSI_TOLERANCE, low, high);
         if (dut < ks_tb_reception::saturate(low) - 1 || dut > ks_tb_reception::saturate(high) + 1
             || (low > 0.0 && dut < 0) || (high < 0.0 && dut > 0)) begin
           faults++;
@@ -614,6 +617,12 @@ class ks_tb_scoreboard;
   // Any start whose timing loss of interface.rst Section 8.2 is within
   // bound. Such a start also keeps the strong paths within the prefix, so
   // the error needs no bound of its own.
+  // Equalized-value tolerance of the LLR range
+  static function real eq_tolerance(ks_tb_reception reference);
+    if (reference.symbol_energy <= 0.0) return EQ_TOLERANCE;
+    return EQ_TOLERANCE + ROUNDING_SIGMAS * $sqrt(1.0 / (12.0 * reference.symbol_energy));
+  endfunction
+
   static function bit timing_ok(ks_tb_packet packet, int error);
     return packet.timing_loss(error) <= TIMING_LOSS;
   endfunction
@@ -846,7 +855,7 @@ class ks_tb_scoreboard;
         int high_bound;
         int sent = packet.coded[i-1][c];
 
-        reference.llr_range(i, c, EQ_TOLERANCE, CSI_TOLERANCE, low, high);
+        reference.llr_range(i, c, eq_tolerance(reference), CSI_TOLERANCE, low, high);
         low_bound  = ks_tb_reception::saturate(low) - 1;
         high_bound = ks_tb_reception::saturate(high) + 1;
         llrs_checked++;
