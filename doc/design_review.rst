@@ -931,3 +931,76 @@ issue ``window-loss``).
      - The register map lists estimate failures, fallbacks and window
        losses.
      - Not built, because the counters are not.
+
+12. Window placement without the loss, and the early lean
+=========================================================
+
+The window placement of Section 11 was built without the window loss, and
+the synchronizer's start was made to lean before the correlation peak by as
+much as the prefix allows. The confirmation of spread channels was also to
+sum its lags over a span that grows with the prefix. Before the RTL, the
+plan was reviewed again by a reviewer who had no part in it. Its five
+findings are given below.
+
+.. list-table:: Placement and lean findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R28
+     - ``N`` = 512, ``Q`` = 4, ``L'`` = 64, 32 pilots. Taking every
+       projection over the span of -16 to ``L' + 15`` taps would add about
+       120 cycles to the estimator and move the first data symbol to about
+       700 of 640 cycles in the no-buffer build.
+     - Serious
+     - The span is formed from the workspace products, turned by a multiple
+       of pi/4 into an edge store, so the projections keep their length
+       (*Kinsale-OFDM receiver: joint estimator*, Section 5.10). Measured:
+       303 of 352 cycles, and 596 of 640 and 689 of 784 in the sweeps.
+     - ``make test-joint_est`` budgets, ``test-top-latency-sweep-nobuf``,
+       ``test-top-latency-sweep-buf``, ``test-top-back-to-back-512``.
+   * - R29
+     - ``N`` = 512, ``C`` = 64, ``b`` = 16, ``L`` = 48, an echo 6 dB under
+       at tap 47 beyond the energy history. A lean by the visible tail
+       puts the echo at tap 78, past the prefix, with a timing loss of
+       1.1e-2.
+     - Serious
+     - The lean never passes ``C - b - (L - 1)``, the slack that the
+       declared channel length leaves. A lean 4 lags past it was measured
+       and broke five top-level tests on echoes 10 dB under at tap ``L - 1``.
+     - ``make test-top-backoff``, ``test-top-back-to-back-64``,
+       ``test-top-buffered-short``, ``test-top-gating-transparent``,
+       ``test-top-random-q``.
+   * - R30
+     - ``N`` = 512, ``C`` = 128, ``b`` = 64, ``L`` = 32. A lean of 15 lags
+       moves ``det_valid`` past the framer's deadline for back-offs over 48.
+     - Moderate
+     - With ``b`` over 48 the start stays at or after lag ``b - 48`` of the
+       peak window (*Kinsale-OFDM receiver: synchronizer*, Section 6).
+     - ``make test-sample_side`` (back-offs up to 64), ``make
+       test-top-backoff``.
+   * - R31
+     - Eight equal taps span 8 lags, which the 16-lag sum already holds, so
+       a longer span adds only sidelobes, and with a fixed threshold a sum
+       over 64 lags confirms noise.
+     - Moderate
+     - Not built. A wide sum of the excess over ``2 P_q`` over up to 64
+       lags at 1.25 times ``XCORR_THRESH`` was measured: it left 4 of 260
+       spread packets unconfirmed against 6, but the packets that only it
+       confirmed started 23 to 30 samples late, outside the guard, so it
+       was not taken (known issue ``sync_spread``).
+     - ``make test-sync_spread``, ``test-top-multipath-confirm``.
+   * - R32
+     - The window start is seen nowhere at the ports, and the timing loss
+       takes the best window, so a wrong tie rule (the earliest start
+       instead of the latest) would pass every top-level check.
+     - Minor
+     - The estimator bench compares the channel with the model's window
+       start at offsets from -16 to +16, ``L'`` = 128 and near ties at 0.7,
+       1.0 and 1.4 times the threshold level, and reports a channel that
+       fits another start.
+     - ``make test-joint_est_window``, ``test-joint_est_placement``.

@@ -26,10 +26,10 @@ Kinsale-OFDM (`ks_ofdm_rx`) is a packet OFDM receiver baseband in SystemVerilog 
 ## Features
 
 - Front-end loops: a first-order DC-offset loop per rail, a blind IQ gain and phase estimate from second-order statistics of header, data and idle blocks, and a digital AGC driving the 6-bit gain word with one coarse and one fine step, a clip step and a settle timer. Each loop has a freeze, an override and a readback.
-- Packet detection by lag-16 autocorrelation, confirmation by cross-correlation with the full-pilot reference on one lag or on the sum over spread lags, only where the window holds a signal at the training's level, coarse CFO over 512 settled training samples, false-alarm rejection, a fresh acquisition for a training that starts during a search, energy-gated idle listening.
+- Packet detection by lag-16 autocorrelation, confirmation by cross-correlation with the full-pilot reference on one lag or on the sum over spread lags, only where the window holds a signal at the training's level, coarse CFO over 512 settled training samples, false-alarm rejection, a fresh acquisition for a training that starts during a search, energy-gated idle listening. The symbol start leans before the correlation peak by as much as the channel length leaves within the prefix, so a weak first path is not started after.
 - Derotation by a 32-bit NCO and four pipelined CORDICs, prefix removal with a timing back-off chosen by the window energy, symbol framing that replays a new packet's first window from the delay line.
 - Four-lane pipelined radix-2^2 FFT, N of 64 to 512 per setting, per-symbol block exponent, SRAM delay lines.
-- Joint channel and phase-noise estimation on the last full-pilot symbol (Q of 0, 2 or 4, channel length L up to the prefix), a 16-lane memory-based projection engine with its workspaces in two-port SRAM macros, and a fraction-free two-lane solve.
+- Joint channel and phase-noise estimation on the last full-pilot symbol (Q of 0, 2 or 4, channel length L up to the prefix), a 16-lane memory-based projection engine with its workspaces in two-port SRAM macros, and a fraction-free two-lane solve. The estimator places its own projection window within 16 taps either side of the FFT window, on the taps of the unshifted full-pilot products, so a start error of the synchronizer does not drop a path from the channel estimate.
 - Estimate checks on every packet: a pivot of the solve under 1/16 of the largest diagonal entry, or a component at its bound, makes the estimate fall back to the unit centre component and sets `est_fallback` in the record; a full-pilot symbol or a channel over the occupied subcarriers under its energy floor aborts the packet before any LLR leaves, with an estimate-failed record. Both have an interrupt bit and a counter.
 - Per-symbol CPE, unwrapping, linear trajectory of either build, Dirichlet-product spectral components, (Q+1)-tap circular de-convolution, one-tap equalizer with CSI, pilot EVM against the sent pilot values and SNR.
 - Max-log LLRs for Gray BPSK to 256-QAM with CSI scaling and saturation, half-band deinterleaver, 32-LLR beats with symbol sideband.
@@ -57,22 +57,22 @@ The figures below were measured by the make targets named in each row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 576 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
-| Latency, buffered build, same sweep | 784 cycles | worst 680 over 21 settings (the run fails on a listed EVM check, not on latency) | `make test-top-latency-sweep-buf` |
+| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 596 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
+| Latency, buffered build, same sweep | 784 cycles | worst 689 over 21 settings | `make test-top-latency-sweep-buf` |
 | Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.21 and 14.80 dB), all 200 packets received, measured again on this change's RTL | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
 | Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received, measured again on this change's RTL | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
 | Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received, and the N=64, C=8 seed that lost a packet to an early start now receives all 11 | `make test-top-back-to-back-512`, `make test-top-back-to-back-64`, `make test-top-back-to-back-64-seed116` |
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
 | Model against expression (22), buffered build | within 1 dB | -3.34 dB (known issue: an exact calculation puts the model within 0.22 dB and shows (22) optimistic, `doc/algorithm.rst`) | `make test-model-buffered-asymptotic` |
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
-| Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 283 / 524 / 152 cycles | `make test-joint_est` |
-| Estimator area, synthesized alone | at most 400,000 cells | 632,122 cells (known issue) | `make synth-joint_est` |
+| Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 303 / 548 / 189 cycles, with the window placement | `make test-joint_est` |
+| Estimator area, synthesized alone | at most 400,000 cells | 753,294 cells (known issue) | `make synth-joint_est` |
 | Line and branch coverage | 90 % | 96.4 % lines, 92.0 % branches, every cover point hit; 104 of 126 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, measured again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit but the estimator, which misses it by 0.30 ns after its area passes (known issue); the units changed here meet it with 0.29 ns (`sync`), 0.16 ns (`pn_eq`, no-buffer build), 0.15 ns (`demapper`), 0.32 ns (`header_dec`) and 0.13 ns (`sequencer`); both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
-| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 11 layouts run pass (`fft`, `demapper`, `cpe_interp-nobuf`, `front_end`, `derot_framer`, `header_dec`, `sequencer`) and 4 fail (`pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on hold); `pn_eq-buf` and `sync` were not laid out again; `front_end` and `regs` ran on earlier RTL, and the units changed here (`sync`, `pn_eq`, `demapper`, `header_dec`, `sequencer`) were not laid out again on their current RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
-| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out before this change were proven on their RTL of then; `regs` and `cpe_interp` are now proven once per build as synthesized; the estimator, front end, synchronizer, equalizer, demapper, header decoder and sequencer and the new layouts have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.19 ns (`joint_est`, with the window placement) and 0.17 ns (`sync`); both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
+| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 6 of the 11 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, `derot_framer`, and `header_dec` and `sequencer` on their current RTL) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on hold); `pn_eq` and `sync` were not laid out on their current RTL, and `front_end` and `regs` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
+| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `regs` and `cpe_interp` once per build as synthesized; the estimator, front end, synchronizer and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on earlier RTL, the smoke test also with the energy gate set, and were not run again on the current RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist of earlier RTL at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
@@ -82,10 +82,10 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 |---|---|---|---|---|
 | `regs` | 25,363 | 5,582 | 0.45 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
-| `sync` | 137,632 | 13,028 | 1.81 | 0 |
+| `sync` | 138,154 | 13,048 | 1.81 | 0 |
 | `derot_framer` | 38,051 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
-| `joint_est` | 632,122 | 48,017 | 10.38 | 64 |
+| `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
 | `cpe_interp` | 69,158 | 5,706 | 0.88 | 0 |
 | `pn_eq` | 203,215 | 12,702 | 5.61 | 19 |
 | `demapper` | 85,183 | 4,735 | 1.76 | 8 |
