@@ -484,11 +484,11 @@ The timing is the earliest of the first path, the energy start and the peak
 less a lean, because the estimator places its projection window (Section
 8.2) and a start before the first path costs nothing while every path stays
 within the prefix. The lean is at most ``C - b - 4`` less the lags from the
-peak to the last lag whose ``|X|^2`` passes ``8 P``, and at most the larger
-of ``C - b - (L - 1)`` and 4 (``C - b - (L - 1)`` alone when that is
-negative or when such lags run to the end of the correlation history). It
-never exceeds 15, ``C - 1`` or ``L - 1`` lags, and for ``b`` over 48 it is
-cut so that the start keeps the framer's deadline.
+peak to the last lag whose ``|X|^2`` passes ``8 P``, and at most
+``C - b - (L - 1)``, so that a channel of ``L`` taps from a first path at or
+before the peak stays within the prefix. It is never negative and never
+exceeds 15, ``C - 1`` or ``L - 1`` lags, and for ``b`` over 48 it is cut so
+that the start keeps the framer's deadline.
 
 The FFT window of each symbol starts ``b`` samples before the end of its
 prefix. The NCO phase is zero at the first sample of the first full-pilot
