@@ -965,9 +965,9 @@ With gaps in the input the energy history waits for its beats, which costs
 no samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 138,361
+Synthesis alone at the slow corner (``make synth-sync``) gives 138,154
 cells, of which 13,048 are registers, and an area of 1.81 mm2. It meets
-96 MHz with 0.43 ns of slack by the layout estimate.
+96 MHz with 0.17 ns of slack by the layout estimate.
 
 10. Settings
 ============
