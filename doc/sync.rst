@@ -627,8 +627,8 @@ are given in the following table.
        and its last quarter and the lags after it hold no excess
      - 27 packets, 23 of them profiles at ``L`` = 32 in
        ``make test-sync_dispersive`` (3 of the 19 failures of the committed
-       seed), and packet 4 of ``test-top-random-wide``. No failing
-       top-level test passes
+       seed before the lean), and packet 4 of ``test-top-random-wide``. No
+       failing top-level test passes
      - ``test-top-random`` (8 packets with ``L`` of 2 to 7 started 1 or 2
        samples early), ``test-top-back-to-back-64`` (4 packets),
        ``test-top-random-wide`` and ``test-top-random-wide-seed106`` (one
@@ -649,7 +649,8 @@ lags and a correlation over more of the body were not tried.
 The early lean of Section 6 was chosen with a model of the rule run over
 the correlation logged from the RTL, which gives the start of the RTL itself
 in all but 37 of 40,141 packets, for the committed seed and seeds 1 to 20 of
-each unit test.
+each unit test. The row of the built setting was then measured on the RTL
+over the same seeds and agrees with the model in every column.
 Every start is judged by the timing loss of *Kinsale-OFDM receiver:
 interface*, Section 8.2, as in Section 11. The results are given in the
 following table, for a margin of 4 lags. A margin of 0 or 8 lags changes no
@@ -1136,7 +1137,7 @@ instances that no valid stage is left when the gate closes.
        ``C`` = 128, ``b`` = 0, 39.5 dB
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 183 samples, and outside the CFO
+SNR. With the committed seed the latency is 186 samples, and outside the CFO
 statistics the coarse error is below 9 kHz from 12 dB up, 25 kHz at 10 dB
 and 81 kHz at 5 dB. In the CFO statistics, where the start is counted but
 not checked, 3 of the 40 packets at 3 dB and none at 5 dB start with a loss
@@ -1144,44 +1145,52 @@ over ``10^-3``.
 
 With the committed seed every case of ``make test-sync_spread`` is
 confirmed, but the second and third packets on the 86-tap Rayleigh profile
-at ``N`` = 512 start 6 and 7 samples after their first tap, and the second
+at ``N`` = 512 start 6 and 10 samples after their first tap, and the second
 has a coarse CFO error of 11 kHz against a bound of 4.6 kHz.
 
 The unit tests were run with the committed seed and seeds 1 to 20. The
 timing failures are given in the following table, for the rule before the
 early lean judged by the projection window fixed at taps 0 to ``L + b - 1``
 that the estimator used before it placed its window, for the same rule
-judged by the timing loss, and for the rule of Section 6.
+judged by the timing loss, and for the rule of Section 6 as built. The last
+column gives the packets of the built rule that fail with the committed seed.
 
 .. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 28 18 18 18 18
 
    * - Test
      - Fixed window, no lean
      - Timing loss, no lean
      - Timing loss, early lean
+     - Committed seed, early lean
    * - ``make test-sync``
      - 22 (15)
      - 20 (13)
-     - 9 (9)
+     - 9 (8)
+     - 0
    * - ``make test-sync_random_state``
      - 22 (15)
      - 20 (13)
-     - 9 (9)
+     - 9 (8)
+     - 0
    * - ``make test-sync_first_path``
      - 23 (17)
      - 23 (17)
      - 16 (16)
+     - 1
    * - ``make test-sync_dispersive``
      - 375 (21)
      - 259 (21)
-     - 156 (21)
+     - 233 (21)
+     - 14
    * - ``make test-sync_spread``
      - 56 (21)
      - 37 (18)
-     - 22 (16)
+     - 32 (14)
+     - 2
    * - ``make test-sample_side``
+     - 0
      - 0
      - 0
      - 0
@@ -1193,13 +1202,18 @@ equal paths 20 apart starts 15 samples early, the echo 6 dB under at 60
 samples starts 15 early on a flagged sidelobe with seed 18, the 5 dB sweep
 packet at ``N`` = 512 starts 29 early with seed 17, and the packets behind
 a truncated training start 14 and 18 early on a spread crossing ahead of
-their peak. One more error is the CFO of an echo case.
+their peak. One more error, with seed 11, is the coarse CFO of the echo
+6 dB under at 96 samples. ``make test-sync_random_state`` fails on the same
+packets with the same seeds.
 
-In ``make test-sync_dispersive`` the 156 failures are 20, 58 and 34 first
-paths 3, 6 and 10 dB under (24, 87 and 84 before the lean) and 21, 14 and 9
+In ``make test-sync_dispersive`` the 233 failures are 24, 81 and 69 first
+paths 3, 6 and 10 dB under (24, 87 and 84 before the lean) and 31, 17 and 11
 profiles at ``N`` = 128, 256 and 512 (34, 18 and 12). The flat packets all
-pass. In ``make test-sync_spread`` 16 of the 22 are packets on the 86-tap
-Rayleigh profile.
+pass. In ``make test-sync_spread`` 19 of the 32 are packets on the 86-tap
+Rayleigh profile, and the other 13 lie on six to eight equal taps, 10 of
+them at ``N`` = 256. Over the same seeds 11 spread packets are never
+confirmed, one detection matches no packet and 7 packets on the 86-tap
+profile miss the CFO bound.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
 the following table.
@@ -1222,7 +1236,8 @@ the following table.
      - None (17 of 21 before the lean)
    * - 10 dB under one 13 later, ``C`` = 64
      - 5 of 21
-     - Start 9 samples past the back-off, beyond the lean of 4 lags
+     - Start 10 samples late (8 with two seeds), where ``S`` limits the
+       lean to 3 lags
    * - 10 dB under one 5 later, ``C`` = 128
      - 21 of 21
      - None, the later path lies within the back-off
