@@ -200,9 +200,10 @@ matches a point fails the report.
 ==========
 
 The figures per unit are given below. They were measured by ``make
-coverage`` on the committed design with 85 simulations, of which 77
-passed, five fail as in the simulator and three fail in Verilator only. All
-eight are listed known issues (Section 7).
+coverage`` on the committed design with 133 simulations, of which 111
+passed. Each of the others fails only on the messages keyed in its row of
+the known-issues list (Section 7), as a listed failure of the simulator or
+as a failure of Verilator's own draw.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
@@ -224,10 +225,10 @@ eight are listed known issues (Section 7).
      - 129 of 132
      - 97.7
    * - ``demapper``
-     - 479 of 480
+     - 495 of 496
      - 99.8
-     - 186 of 187
-     - 99.5
+     - 199 of 201
+     - 99.0
    * - ``derot_framer``
      - 217 of 223
      - 97.3
@@ -239,39 +240,39 @@ eight are listed known issues (Section 7).
      - 209 of 216
      - 96.8
    * - ``front_end``
-     - 518 of 570
+     - 520 of 572
      - 90.9
-     - 228 of 282
+     - 229 of 283
      - 80.9
    * - ``header_dec``
-     - 125 of 128
-     - 97.7
-     - 59 of 64
-     - 92.2
+     - 148 of 151
+     - 98.0
+     - 69 of 74
+     - 93.2
    * - ``joint_est``
-     - 1546 of 1648
-     - 93.8
-     - 578 of 676
-     - 85.5
+     - 1919 of 2038
+     - 94.2
+     - 770 of 888
+     - 86.7
    * - ``pn_eq``
-     - 541 of 557
-     - 97.1
-     - 210 of 224
-     - 93.8
+     - 580 of 595
+     - 97.5
+     - 232 of 245
+     - 94.7
    * - ``regs``
      - 202 of 202
      - 100.0
      - 85 of 85
      - 100.0
    * - ``sequencer``
-     - 398 of 399
-     - 99.7
-     - 197 of 199
+     - 418 of 419
+     - 99.8
+     - 204 of 206
      - 99.0
    * - ``sync``
-     - 804 of 814
+     - 881 of 892
      - 98.8
-     - 281 of 292
+     - 332 of 345
      - 96.2
    * - ``top``
      - 3 of 3
@@ -279,12 +280,12 @@ eight are listed known issues (Section 7).
      - 2 of 2
      - 100.0
    * - Total
-     - 5609 of 5817
-     - 96.4
-     - 2333 of 2534
-     - 92.1
+     - 6159 of 6384
+     - 96.5
+     - 2629 of 2852
+     - 92.2
 
-Both totals meet the 90 % requirement. Of the 201 arms not hit, 158 are
+Both totals meet the 90 % requirement. Of the 223 arms not hit, 168 are
 function arms that hold only a ``return`` (Section 3).
 
 6. Holes
