@@ -100,4 +100,4 @@ The test suite (`make test`) runs 135 tests: 119 pass and 16 fail only on the me
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets still leave with an ok record and wrong LLRs. On dispersive channels the symbol timing can start the window a few samples late or early, because a first path 3 to 10 dB under a later one reads within the sidelobe range of the 64-sample sign correlation and the synchronizer sees too few lags after the peak to use the slack of `L` over the channel (`doc/sync.rst` Section 6.2, 20 packets of 25 random seeds); the estimator's window placement of the architecture, which would catch these packets, is not built. The other open points are packets on channels spread over many taps that are still never confirmed (6 of 260 in the unit measurement), a training less than 40 samples behind a long false plateau that can take a mixed coarse CFO, the estimator's area (632,122 cells against 400,000) and its timing (96 MHz missed by 0.30 ns when synthesized alone), its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed), the layouts and proofs of the units changed here, the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer no longer drops a path from the channel estimate, and the synchronizer leans its start before the correlation peak by the slack that the channel length leaves within the prefix. Where `L` equals `C - b` there is no such slack, and a first path 3 to 10 dB under a later one, which reads within the sidelobe range of the 64-sample sign correlation, is still started after by 1 to 13 samples, so that the late path replaces that part of its symbol (timing losses of 1e-3 to 3e-2 in the tests, record SNR down to 13 dB against 31 dB, no wrong hard decision seen; `doc/sync.rst` Sections 6.1 and 6.2); a first path more than 16 taps before the start is outside every window, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels spread over many taps that are still never confirmed (6 of 260 in the unit measurement), a training less than 40 samples behind a long false plateau that can take a mixed coarse CFO, the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the layouts and proofs of the units changed here, the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, and an RF settle time of at most 44 samples within the 1,024-sample training.
