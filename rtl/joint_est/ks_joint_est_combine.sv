@@ -342,12 +342,6 @@ module ks_joint_est_combine
   logic signed [SUM_W-1:0] total_re     [L];
   logic signed [SUM_W-1:0] total_im     [L];
 
-  function automatic logic signed [V_W-1:0] clip_v(input logic signed [SUM_W-1:0] value);
-    if (value > SUM_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
-    if (value < -SUM_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
-    return V_W'(value);
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q      <= 1'b0;
@@ -371,8 +365,8 @@ module ks_joint_est_combine
         if (acc_tag[ADD_STAGE].first) begin
           sum_q[l] <= scaled_q[l];
         end else begin
-          sum_q[l].re <= clip_v(total_re[l]);
-          sum_q[l].im <= clip_v(total_im[l]);
+          sum_q[l].re <= clip_v(V_SUM_W'(total_re[l]));
+          sum_q[l].im <= clip_v(V_SUM_W'(total_im[l]));
         end
       end
     end

@@ -28,7 +28,6 @@ module ks_joint_est_edges
   localparam int L = ENGINE_LANES;
   localparam int SLOTS = UNKNOWNS + 1;
   localparam int ROT_W = V_W + 1;
-  localparam int SUM_W = V_W + 2;
   localparam int CONST_W = 18;
 
   // round(2^16 / sqrt(2))
@@ -56,7 +55,7 @@ module ks_joint_est_edges
   assign class_step = 3'(in_tag.cls) - 3'(in_tag.slot) + 3'd2;
   assign is_left = in_tag.step == last_step;
   assign is_right = in_tag.step == '0;
-  assign noise_two = log2n > 4'd6;
+  assign noise_two = two_noise_groups(log2n);
   assign is_noise   = in_tag.slot == SLOT_W'(TAP_SLOT)
                       && (in_tag.step == '0 || (noise_two && in_tag.step == STEP_W'(1)));
 
@@ -145,12 +144,6 @@ module ks_joint_est_edges
     return value > SLOT_W'(SLOTS - 1) ? SLOT_W'(SLOTS - 1) : value;
   endfunction
 
-  function automatic logic signed [V_W-1:0] clip_v(input logic signed [SUM_W-1:0] value);
-    if (value > SUM_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
-    if (value < -SUM_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
-    return V_W'(value);
-  endfunction
-
   v_lanes_t edge_old;
   v_lanes_t edge_new;
   v_lanes_t noise_new;
@@ -180,11 +173,11 @@ module ks_joint_est_edges
       edge_old[l] = quarter_left_q ? left_sum[in_slots(quarter_slot_q)][l] :
         right_sum[in_slots(quarter_slot_q)][l];
       if (quarter_first_q) begin
-        edge_new[l].re = clip_v(SUM_W'(re));
-        edge_new[l].im = clip_v(SUM_W'(im));
+        edge_new[l].re = clip_v(V_SUM_W'(re));
+        edge_new[l].im = clip_v(V_SUM_W'(im));
       end else begin
-        edge_new[l].re = clip_v(SUM_W'(re) + SUM_W'(edge_old[l].re));
-        edge_new[l].im = clip_v(SUM_W'(im) + SUM_W'(edge_old[l].im));
+        edge_new[l].re = clip_v(V_SUM_W'(re) + V_SUM_W'(edge_old[l].re));
+        edge_new[l].im = clip_v(V_SUM_W'(im) + V_SUM_W'(edge_old[l].im));
       end
     end
   end
@@ -192,16 +185,16 @@ module ks_joint_est_edges
   // The noise groups need only a sign, so they are summed a stage earlier
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      logic signed [SUM_W-1:0] re;
-      logic signed [SUM_W-1:0] im;
-      re = noise_negate_q ? -SUM_W'(turn_data_q[l].re) : SUM_W'(turn_data_q[l].re);
-      im = noise_negate_q ? -SUM_W'(turn_data_q[l].im) : SUM_W'(turn_data_q[l].im);
+      logic signed [V_SUM_W-1:0] re;
+      logic signed [V_SUM_W-1:0] im;
+      re = noise_negate_q ? -V_SUM_W'(turn_data_q[l].re) : V_SUM_W'(turn_data_q[l].re);
+      im = noise_negate_q ? -V_SUM_W'(turn_data_q[l].im) : V_SUM_W'(turn_data_q[l].im);
       if (turn_first_q) begin
         noise_new[l].re = clip_v(re);
         noise_new[l].im = clip_v(im);
       end else begin
-        noise_new[l].re = clip_v(re + SUM_W'(noise_sum[noise_high_q][l].re));
-        noise_new[l].im = clip_v(im + SUM_W'(noise_sum[noise_high_q][l].im));
+        noise_new[l].re = clip_v(re + V_SUM_W'(noise_sum[noise_high_q][l].re));
+        noise_new[l].im = clip_v(im + V_SUM_W'(noise_sum[noise_high_q][l].im));
       end
     end
   end

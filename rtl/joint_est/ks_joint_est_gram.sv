@@ -193,7 +193,7 @@ module ks_joint_est_gram
   logic       noise_two;
 
   assign span_groups = 5'((9'(taps) + 9'(ENGINE_LANES - 1)) >> LANE_BITS) + 5'd2;
-  assign noise_two   = log2n > 4'd6;
+  assign noise_two   = two_noise_groups(log2n);
   assign span_reads  = span_groups + (noise_two ? 5'd2 : 5'd1);
 
   // ---------------------------------------------------------------------------

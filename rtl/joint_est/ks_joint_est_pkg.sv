@@ -145,6 +145,21 @@ package ks_joint_est_pkg;
     return index[3:0] ^ index[7:4] ^ {3'b0, index[8]};
   endfunction
 
+  // Sums of projection values, saturated back to V_W bits
+  localparam int unsigned V_SUM_W = V_W + 2;
+
+  function automatic logic signed [V_W-1:0] clip_v(input logic signed [V_SUM_W-1:0] value);
+    if (value > V_SUM_W'((1 << (V_W - 1)) - 1)) return V_W'((1 << (V_W - 1)) - 1);
+    if (value < -V_SUM_W'(1 << (V_W - 1))) return V_W'(-(1 << (V_W - 1)));
+    return V_W'(value);
+  endfunction
+
+  // The noise sum of the window choice takes two groups of 16 taps from
+  // N = 128 on and one at N = 64
+  function automatic logic two_noise_groups(input logic [3:0] log2n);
+    return log2n > 4'd6;
+  endfunction
+
   function automatic logic [BANK_W-1:0] bank_of(input logic [8:0] index);
     return index[2:0] ^ index[5:3] ^ index[8:6];
   endfunction

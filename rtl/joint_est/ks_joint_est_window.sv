@@ -217,7 +217,7 @@ module ks_joint_est_window
   logic [  5:0] chosen;
   logic [  3:0] noise_log;
 
-  assign noise_log = log2n > 4'd6 ? 4'd5 : 4'd4;
+  assign noise_log = two_noise_groups(log2n) ? 4'd5 : 4'd4;
 
   always_ff @(posedge clk) begin
     if (stage[2]) begin
