@@ -212,8 +212,6 @@ as a failure of Verilator's own draw.
    * - Unit
      - Lines hit
      - %
-     - Branches hit
-     - %
    * - ``common``
      - 159 of 162
      - 98.1
@@ -250,10 +248,10 @@ as a failure of Verilator's own draw.
      - 69 of 74
      - 93.2
    * - ``joint_est``
-     - 1919 of 2038
-     - 94.2
-     - 770 of 888
-     - 86.7
+     - 1915 of 2030
+     - 94.3
+     - 766 of 880
+     - 87.0
    * - ``pn_eq``
      - 580 of 595
      - 97.5
@@ -280,12 +278,12 @@ as a failure of Verilator's own draw.
      - 2 of 2
      - 100.0
    * - Total
-     - 6159 of 6384
+     - 6155 of 6376
      - 96.5
-     - 2629 of 2852
-     - 92.2
+     - 2625 of 2844
+     - 92.3
 
-Both totals meet the 90 % requirement. Of the 223 arms not hit, 168 are
+Both totals meet the 90 % requirement. Of the 219 arms not hit, 164 are
 function arms that hold only a ``return`` (Section 3).
 
 6. Holes

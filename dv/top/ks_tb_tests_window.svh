@@ -3,9 +3,6 @@
 // Estimator window placement tests
 // =============================================================================
 
-// Candidate window starts either side of tap 0
-localparam int  PLACEMENT_GUARD     = 16;
-
 // A path 10 dB under one 40 samples after it at N = 512
 localparam real FAR_PATH_UNDER_DB   = 10.0;
 localparam int  FAR_PATH_DELAY      = 40;
@@ -106,54 +103,6 @@ class ks_tb_window_tests extends ks_tb_tests;
     return null;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Timing loss of a start
-  // ---------------------------------------------------------------------------
-  // A path of delay d lies at tap d - e + b of the FFT window. The loss is
-  // the energy that the best window start from -G to +G misses, plus each
-  // path outside the prefix weighted by twice its distance over N, all over
-  // the channel energy.
-  static function real path_weight(int tap, int prefix, int n);
-    if (tap < 0) return 2.0 * (-tap) / n;
-    if (tap > prefix) return 2.0 * (tap - prefix) / n;
-    return 0.0;
-  endfunction
-
-  function real timing_loss(ks_tb_packet packet, int error, output real missed,
-                            output real weighted, output int first_start,
-                            output int last_start);
-    int span = packet.pkt.chan_len + packet.cfg.backoff;
-    real total = 0.0;
-    real best = -1.0;
-
-    weighted = 0.0;
-    foreach (packet.taps[d]) begin
-      int tap = d - error + packet.cfg.backoff;
-      total    += cabs2(packet.taps[d]);
-      weighted += cabs2(packet.taps[d]) * path_weight(tap, packet.cfg.prefix, packet.cfg.n);
-    end
-
-    // Best window starts
-    for (int start = -PLACEMENT_GUARD; start <= PLACEMENT_GUARD; start++) begin
-      real outside = 0.0;
-      foreach (packet.taps[d]) begin
-        int tap = d - error + packet.cfg.backoff;
-        if (tap < start || tap > start + span - 1) outside += cabs2(packet.taps[d]);
-      end
-      if (best < 0.0 || outside < best - 1.0e-12 * total) begin
-        best        = outside;
-        first_start = start;
-        last_start  = start;
-      end else if (outside <= best + 1.0e-12 * total) begin
-        last_start = start;
-      end
-    end
-
-    missed   = best / total;
-    weighted = weighted / total;
-    return missed + weighted;
-  endfunction
-
   // Start error, placement and timing loss of every packet with a record
   function void check_placement(ks_tb_packet sent[$], string label, string notes[$]);
     foreach (sent[p]) begin
@@ -174,7 +123,7 @@ class ks_tb_window_tests extends ks_tb_tests;
       end
       record = entry.item.record;
       error  = int'(record.timing) + env.source.reset_base - packet.air_fp_body;
-      loss   = timing_loss(packet, error, missed, weighted, first_start, last_start);
+      loss   = packet.timing_detail(error, missed, weighted, first_start, last_start);
       if (placed == 0 || -error < offset_low) offset_low = -error;
       if (placed == 0 || -error > offset_high) offset_high = -error;
       if (placed == 0 || last_start < start_low) start_low = last_start;

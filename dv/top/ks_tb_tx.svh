@@ -198,12 +198,23 @@ class ks_tb_packet;
   // share of the channel energy that the best candidate window misses, plus
   // every path outside the prefix weighted by twice its distance over N
   function real timing_loss(int error);
+    real missed;
+    real weighted;
+    int first_start;
+    int last_start;
+    return timing_detail(error, missed, weighted, first_start, last_start);
+  endfunction
+
+  // Timing loss with its two parts, each over the channel energy, and the
+  // first and last window starts that miss the least
+  function real timing_detail(int error, output real missed, output real weighted,
+                              output int first_start, output int last_start);
     int n = cfg.n;
     int span = pkt.chan_len + cfg.backoff;
     real total = 0.0;
-    real weighted = 0.0;
-    real missed = 1.0e30;
+    real best = 1.0e30;
 
+    weighted = 0.0;
     foreach (taps[d]) begin
       int t = d - error + cfg.backoff;
       real power = cabs2(taps[d]);
@@ -213,15 +224,30 @@ class ks_tb_packet;
     end
 
     // Best window, with the taps taken modulo N
+    first_start = -WINDOW_GUARD;
+    last_start  = -WINDOW_GUARD;
     for (int start = -WINDOW_GUARD; start <= WINDOW_GUARD; start++) begin
       real outside = 0.0;
       foreach (taps[d]) begin
         int offset = ((d - error + cfg.backoff - start) % n + n) % n;
         if (offset >= span) outside += cabs2(taps[d]);
       end
-      if (outside < missed) missed = outside;
+      if (outside < best - 1.0e-12 * total) begin
+        best        = outside;
+        first_start = start;
+        last_start  = start;
+      end else if (outside <= best + 1.0e-12 * total) begin
+        last_start = start;
+      end
     end
-    return total > 0.0 ? (missed + weighted) / total : 1.0e30;
+
+    if (total <= 0.0) begin
+      missed = 1.0e30;
+      return 1.0e30;
+    end
+    missed   = best / total;
+    weighted = weighted / total;
+    return missed + weighted;
   endfunction
 
   // Tap powers in dB against the strongest tap, for failure messages
