@@ -39,7 +39,8 @@ package ks_pkg;
   localparam int unsigned NSYM_W        = 8;
   localparam int unsigned GAIN_W        = 6;
   localparam int unsigned TAG_W         = 8;
-  localparam int unsigned SYNC_REF_LEN  = 64;
+  localparam int unsigned SYNC_REF_LEN  = 192;
+  localparam int unsigned SYNC_DET_LEN  = 64;
   localparam int unsigned HDR_FIELD_W   = 10;
   localparam int unsigned HDR_CODED     = 48;
   localparam int unsigned APB_ADDR_W    = 14;
@@ -76,7 +77,7 @@ package ks_pkg;
     pilot_symbols: PILOT_SYMBOLS,
     contexts:      CONTEXTS,
     qmax:          QMAX,
-    delay_line:    256,
+    delay_line:    384,
     status_depth:  4,
     ram_flop_bits: 4096
   };
@@ -92,7 +93,7 @@ package ks_pkg;
     pilot_symbols: PILOT_SYMBOLS,
     contexts:      CONTEXTS,
     qmax:          QMAX,
-    delay_line:    256,
+    delay_line:    384,
     status_depth:  4,
     ram_flop_bits: 4096
   };
