@@ -288,7 +288,7 @@
 
 /* SYNC_REF: 16 entries per word */
 #define KS_OFDM_RX_SYNC_REF_OFFSET                       0x1600u
-#define KS_OFDM_RX_SYNC_REF_ENTRIES                      64u
+#define KS_OFDM_RX_SYNC_REF_ENTRIES                      192u
 #define KS_OFDM_RX_SYNC_REF_PER_WORD                     16u
 #define KS_OFDM_RX_SYNC_REF_STRIDE                       2u
 #define KS_OFDM_RX_SYNC_REF_CODE_SHIFT                   0u

@@ -136,7 +136,7 @@ package ks_regs_map_pkg;
     '{"OCC_TABLE", 'h1000, 128, 32'h7F7F7F7F},
     '{"FP_TABLE", 'h1200, 32, 32'hFFFFFFFF},
     '{"PILOT_TABLE", 'h1400, 32, 32'h000301FF},
-    '{"SYNC_REF", 'h1600, 4, 32'hFFFFFFFF}
+    '{"SYNC_REF", 'h1600, 12, 32'hFFFFFFFF}
   };
   // verilog_format: on
 

@@ -81,7 +81,8 @@ module ks_regs
   localparam int OCC_WORD_W      = $clog2(NMAX / OCC_PER_WORD);
   localparam int FP_WORD_W       = $clog2(NMAX / CODES_PER_WORD);
   localparam int PILOT_WORD_W    = $clog2(PILOT_MAX);
-  localparam int SYNC_WORD_W     = $clog2(SYNC_REF_LEN / CODES_PER_WORD);
+  localparam int SYNC_WORDS      = SYNC_REF_LEN / CODES_PER_WORD;
+  localparam int SYNC_WORD_W     = $clog2(SYNC_WORDS);
   localparam int REGISTER_PAGE_W = 7;
 
   localparam logic [15:0] BUILD_ID = 16'h4B53;
@@ -174,6 +175,7 @@ module ks_regs
   logic                           hit_fp;
   logic                           hit_pilot;
   logic                           hit_sync_ref;
+  logic         [SYNC_WORD_W-1:0] sync_word;
   logic                           hit_counter;
   logic         [            3:0] counter_index;
   logic                           hit_register;
@@ -196,7 +198,10 @@ module ks_regs
   assign hit_occ       = in_block(paddr, ADDR_OCC_TABLE, OCC_WORD_W + 2);
   assign hit_fp        = in_block(paddr, ADDR_FP_TABLE, FP_WORD_W + 2);
   assign hit_pilot     = in_block(paddr, ADDR_PILOT_TABLE, PILOT_WORD_W + 2);
-  assign hit_sync_ref  = in_block(paddr, ADDR_SYNC_REF, SYNC_WORD_W + 2);
+  // The reference fills only part of its aligned block, and the words past it are unmapped
+  assign sync_word     = paddr[SYNC_WORD_W+1:2];
+  assign hit_sync_ref  = in_block(paddr, ADDR_SYNC_REF, SYNC_WORD_W + 2)
+                         && int'(sync_word) < SYNC_WORDS;
   assign counter_index = paddr[5:2];
   assign hit_counter   = in_block(paddr, ADDR_COUNTERS, 6) && int'(counter_index) < EVENT_COUNT;
 
@@ -245,7 +250,9 @@ module ks_regs
         read_value[SC_W-1:0] = pilot_q[paddr[PILOT_WORD_W+1:2]].position;
         read_value[17:16]    = pilot_q[paddr[PILOT_WORD_W+1:2]].value;
       end else if (hit_sync_ref) begin
-        read_value = sync_ref_q[CODES_PER_WORD*int'(paddr[SYNC_WORD_W+1:2])+:CODES_PER_WORD];
+        for (int w = 0; w < SYNC_WORDS; w++) begin
+          if (int'(sync_word) == w) read_value = sync_ref_q[CODES_PER_WORD*w+:CODES_PER_WORD];
+        end
       end else if (hit_counter) begin
         for (int i = 0; i < EVENT_COUNT; i++) begin
           if (int'(counter_index) == i) read_value = 32'(counter_q[i]);
@@ -501,7 +508,9 @@ module ks_regs
         pilot_q[paddr[PILOT_WORD_W+1:2]].value    <= pwdata[17:16];
       end
       if (hit_sync_ref) begin
-        sync_ref_q[CODES_PER_WORD*int'(paddr[SYNC_WORD_W+1:2])+:CODES_PER_WORD] <= pwdata;
+        for (int w = 0; w < SYNC_WORDS; w++) begin
+          if (int'(sync_word) == w) sync_ref_q[CODES_PER_WORD*w+:CODES_PER_WORD] <= pwdata;
+        end
       end
     end
   end
