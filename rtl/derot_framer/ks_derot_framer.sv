@@ -36,13 +36,15 @@ module ks_derot_framer
   localparam int REPLAY_MAX = DEPTH - BASE_DEPTH;
   localparam int WORD_W = LANES * $bits(sample_t);
 
-  // The detection comes by the beat that passes det.start + 192 and the
+  // The detection comes by the beat that passes det.start + 320 and the
   // start two cycles later. The first window start W0 = det.start - b must
-  // then still be in the line, which takes 50 + ceil(b / 4) beats at the
-  // worst lane alignment. One more beat is kept in hand.
-  localparam int SYNC_DEADLINE = 192;
+  // then still be in the line, which takes 82 + ceil(b / 4) beats at the
+  // worst lane alignment. One more beat is kept in hand up to a back-off
+  // of 48, beyond which the synchronizer keeps the start near its peak.
+  localparam int SYNC_DEADLINE = 320;
   localparam int START_CYCLES = 2;
   localparam int LEAD_BEATS = (SYNC_DEADLINE + LANES * START_CYCLES) / LANES + 1;
+  localparam int HELD_BACKOFF = 48;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -229,12 +231,12 @@ module ks_derot_framer
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  if (BASE_DEPTH != (1 << $clog2(BASE_DEPTH)) || BASE_DEPTH < 16) begin : g_depth_check
-    $error("ks_derot_framer: the delay must be a power of two of 16 beats or more");
+  if (LEAD_BEATS + (HELD_BACKOFF + LANES - 1) / LANES >= BASE_DEPTH) begin : g_lead_check
+    $error("ks_derot_framer: the start delay at the largest held back-off does not fit the line");
   end
 
-  if (LEAD_BEATS >= BASE_DEPTH) begin : g_lead_check
-    $error("ks_derot_framer: the delay line is shorter than the detection deadline");
+  if (BASE_DEPTH + CFG.nmax / LANES + 2 > DEPTH) begin : g_replay_check
+    $error("ks_derot_framer: the delay line has no room to replay a longest window");
   end
 
   // verilator lint_off SYNCASYNCNET
