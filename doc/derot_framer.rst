@@ -10,7 +10,7 @@ Kinsale-OFDM receiver: derotator and framer
 1. Design
 =========
 
-``ks_derot_framer`` delays the front-end stream by 204 to 252 samples,
+``ks_derot_framer`` delays the front-end stream by 332 to 380 samples,
 depending on the back-off, so that the detection of a packet arrives before
 its first full-pilot symbol leaves the delay line. It then cuts the stream
 into FFT windows, removes the prefixes,
@@ -94,11 +94,11 @@ The ports are those of the instance in ``ks_ofdm_rx``.
 3. Start timing
 ===============
 
-The delay line holds 256 beats, the 64 beats of the start delay and room for
-one replay of the longest window (Section 4.1). Each beat is read back
-``K + R`` beats after its own write, with::
+The delay line holds 256 beats, 96 for the start delay and 160 of room for
+replays, enough for one replay of the longest window (Section 4.1). Each
+beat is read back ``K + R`` beats after its own write, with::
 
-    K = min(63, 51 + ceil(b / 4))
+    K = min(95, 83 + ceil(b / 4))
 
 where ``b`` is the static back-off and ``R`` the replay delay, which is zero
 unless a start has come during a window. ``K`` is at least one, so the read
@@ -109,12 +109,15 @@ realignment stage when the start is taken. ``frame_start`` must therefore
 pulse no later than the cycle in which the front end presents the beat with
 time stamp ``W0 + 4K``.
 
-The synchronizer pulses ``det_valid`` no later than the beat that passes
-``det.start + 192``, and the sequencer sends ``frame_start`` two cycles
-later. At the worst lane alignment of ``W0`` that takes ``50 + ceil(b / 4)``
+The framer is sized for a ``det_valid`` no later than the beat that passes
+``det.start + 320``, and the sequencer sends ``frame_start`` two cycles
+later. At the worst lane alignment of ``W0`` that takes ``82 + ceil(b / 4)``
 beats, so ``K`` keeps one beat in hand up to ``b = 48`` and meets the
-deadline up to ``b = 53``. Larger back-offs rely on the synchronizer's
-measured deadline of ``det.start + 175``, which leaves up to 69 samples. A
+deadline up to ``b = 53``. The synchronizer's own bound is
+``det.start + 315``, against which ``K`` keeps two beats in hand up to
+``b = 50`` and one up to ``b = 54``, and meets the deadline up to
+``b = 58``. For back-offs over 48 the synchronizer also keeps the start at
+or after lag ``b - 48`` of its 32-lag window (``sync.rst`` Section 6). A
 start that comes too late frames nothing, ``framing`` falls again, and an
 assertion fires.
 
@@ -246,8 +249,8 @@ returns to zero only when the framer is idle (no timeline, no window being
 sent and no start pending), at which point the stream skips forward to the
 normal delay.
 
-``R`` is at most 192 beats, the room that the line has beyond its start
-delay. A start whose replay would take ``R`` past 192 is not replayed. Its
+``R`` is at most 160 beats, the room that the line has beyond its start
+delay. A start whose replay would take ``R`` past 160 is not replayed. Its
 first window is not sent, though its descriptor is used up, and the packet
 opens with its second full-pilot symbol (``start_two_fp`` set) or its
 header, at the times that it would have without the conflict. At ``N`` =
@@ -279,8 +282,8 @@ test (``make test-derot_framer``).
 
 From the front-end beat that holds the last sample of a window to the
 ``eop`` of that window takes at most ``K + 22`` cycles, mostly the ``K``
-beats of the delay line and the 18 cycles of the rotator. That is 73 cycles
-at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``. After a replay every
+beats of the delay line and the 18 cycles of the rotator. That is 105 cycles
+at ``b = 0``, 107 at ``b = 8`` and 117 from ``b = 48``. After a replay every
 window of the packet takes ``R`` cycles more.
 
 Synthesis alone at the slow corner (``make synth-derot_framer``) gives

@@ -156,7 +156,7 @@ reset, so it advances by four per beat. ``energy_wake`` is a level,
 ``start`` is the time stamp of the first body sample of the first full-pilot
 symbol, ``cfo`` the CFO word, ``metric`` the peak metric. The pulse comes no
 later than the cycle in which the front end's time stamp passes
-``det.start + 192``, which leaves the framer its delay-line margin.
+``det.start + 320``, which leaves the framer its delay-line margin.
 ``false_alarm`` pulses once per rejected trigger. After a detection the
 synchronizer resumes searching at once; it does not re-detect the same
 packet.

@@ -326,10 +326,10 @@ and the minimum gap below, and limits ``SETTLE`` to 11.
 The estimator bounds the minimum gap from below. At the slowest setting
 (``N`` = 512, ``C`` = 128, ``Q`` = 4, ``L + b`` = 128) it writes its last
 channel entry 691 cycles after the last FFT bin of the full-pilot symbol
-(``make test-joint_est``), which is about 947 cycles (3,790 samples) after
+(``make test-joint_est``), which is about 979 cycles (3,916 samples) after
 the symbol's last sample. The next confirmation comes no sooner than the
 header and one data symbol (1,280 samples), the gap, the short training
-(1,024), the next prefix (128) and the detection delay (about 190) later, so
+(1,024), the next prefix (128) and the detection delay (about 318) later, so
 the gap must exceed about 1,170 samples. The gap stays at 3,072 samples, the
 figure at which back-to-back packets are tested, which leaves about 475
 cycles of margin for the estimator. At that gap the previous packet has
@@ -341,9 +341,11 @@ also drained its store slots and released its context.
 Every subcarrier ``k``, DC and band edges included, carries the QPSK value of
 the full-pilot table. A QPSK code has bit 0 set for a negative real part and
 bit 1 set for a negative imaginary part, and the value is
-``(+-1 +-j)/sqrt(2)``. The synchronization reference (64 codes) is the sign
-pattern of the first 64 body samples of this symbol, in the same code, and is
-loaded by software with the tables.
+``(+-1 +-j)/sqrt(2)``. The synchronization reference holds 192 codes, code
+``n`` being the sign pattern of body sample ``n`` of this symbol in the same
+code, and is loaded by software with the tables. Detection uses the first 64
+codes and the symbol timing the first ``min(N, 192)``, so at ``N`` = 64 and
+128 the codes from ``N`` on are ignored and need not be loaded.
 
 4.5 Header symbol
 -----------------
@@ -579,8 +581,8 @@ of acquisition.
        confirm an offset that the loop takes down by 12 dB or more during a
        search, and can confirm a weaker one as a packet, which then ends
        with a header error or a failed estimate. A constant input
-       correlates with the reference as the sum ``S`` of its 64 codes, on
-       every lag alike, so with ``XCORR_THRESH`` read as an integer of at
+       correlates with the reference as the sum ``S`` of its first 64 codes,
+       on every lag alike, so with ``XCORR_THRESH`` read as an integer of at
        least 2,048 an offset is never confirmed, in the noise-free limit,
        when ``|S|^2`` is at most 255 or at most ``7 * XCORR_THRESH / 512``.
 
@@ -739,9 +741,10 @@ Each error case and its action is listed below.
        exception). If the header then shows a longer packet, abort with
        truncated.
    * - New confirmation while the header is pending, whose first window
-       the framer cannot replay (``derot_framer.rst`` Section 4.1, possible
-       from the second such confirmation before framing goes idle at ``N``
-       = 512 and from the third at ``N`` = 256)
+       the framer cannot replay because the replays since framing was last
+       idle would pass 160 beats (``derot_framer.rst`` Section 4.1, possible
+       from the second such confirmation at ``N`` = 512 and from the third
+       at ``N`` = 256)
      - The first full-pilot window is not framed. With one full-pilot
        symbol the packet is aborted before any LLR leaves, with no abort
        beat, record with dropped, ``flags`` and ``nsym`` zero. With two it
