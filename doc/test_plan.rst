@@ -508,9 +508,10 @@ simulator exits cleanly with the pass line. The tests are listed below.
        the replay that its windows carry, is printed (87, 112, 118 and 112
        cycles). ``+silence=A,B`` runs one pair. Because a start follows
        ``det_valid`` by two cycles and ``det_valid`` comes by ``det.start +
-       192``, the replays of a row of such starts add up to about 129 beats
-       at most, so the start that the framer cannot replay
-       (``derot_framer.rst`` Section 4.1) is not reached from the ports.
+       320``, the replays of a row of such starts add up to about 129 beats
+       at most, within the 160 that the framer holds, so the start that the
+       framer cannot replay (``derot_framer.rst`` Section 4.1) is not
+       reached from the ports.
    * - ``test-top-deep-fade``
      - no-buffer
      - At ``N`` = 64 (``C`` = 16, ``b`` = 2, 6 pilots) and ``N`` = 512
