@@ -287,9 +287,9 @@ at ``b = 0``, 107 at ``b = 8`` and 117 from ``b = 48``. After a replay every
 window of the packet takes ``R`` cycles more.
 
 Synthesis alone at the slow corner (``make synth-derot_framer``) gives
-38,051 cells, of which 5,502 are registers, and an area of 0.98 mm2 with the
+37,961 cells, of which 5,502 are registers, and an area of 0.98 mm2 with the
 delay line macros. Both ports of the four macros are clocked by the one
-clock-gate cell (``sg13g2_slgcp_1``). It meets 96 MHz with 0.09 ns of slack
+clock-gate cell (``sg13g2_slgcp_1``). It meets 96 MHz with 0.07 ns of slack
 by the layout estimate.
 
 7. Verification

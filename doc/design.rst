@@ -112,8 +112,8 @@ on a setup phase before every access phase, as APB requires. The response
 registers (``pready``, the read data, the error and the write flags) load in
 every cycle of a transfer and stay on ``clk``.
 
-Synthesized alone (``make synth-regs``), the block has 5,582 registers, of
-which 5,545 sit behind the three gates. In the synthesized no-buffer build
+Synthesized alone (``make synth-regs-nobuf``), the block has 5,838
+registers, of which 5,801 sit behind the three gates. In the synthesized no-buffer build
 with an ideal clock (``make gating-nobuf``), the enables of the three gates
 meet their setup check with at least 9.42 ns and their hold check with at
 least 0.09 ns over the slow and fast corners.
