@@ -27,6 +27,10 @@ module tb_sync;
   localparam int DROP_SEARCH = 1;
   localparam int DROP_PEAK = 2;
   localparam int DROP_ASLEEP = 3;
+  // Drops after a crossing
+  localparam int CANCEL_CYCLES = 1000;
+  localparam int CANCEL_SILENCE = 5000;
+  localparam int DRAIN_CYCLES = 31;
 
   logic                            clk;
   logic                            rst_n;
@@ -62,6 +66,15 @@ module tb_sync;
   int                              drops;
   int                              gate_writes_left;
   int                              gate_wait;
+  longint                          cancel_stamp;
+  int                              cancel_left;
+  int                              cancel_cycles;
+  int                              cancel_last_active;
+  int                              cancel_last_search;
+  int                              cancels;
+  longint                          search_rise_stamp;
+  logic                            searching_before;
+  longint                          alarm_stamps[$];
 
   ks_front_end #(
     .CFG(CFG_NOBUF)
@@ -395,7 +408,8 @@ module tb_sync;
       want  = base + stream.placed[p].fp_body;
       found = 0;
       foreach (detections[k]) begin
-        if (detections[k].start > want - MATCH_WINDOW && detections[k].start < want + MATCH_WINDOW) begin
+        if (detections[k].start > want - MATCH_WINDOW
+            && detections[k].start < want + MATCH_WINDOW) begin
           used[k] = 1'b1;
           if (!stream.placed[p].real_packet) begin
             $error("%s: burst %0d detected at %0d", name, p, detections[k].start);
@@ -1016,6 +1030,10 @@ module tb_sync;
     drops                  = 0;
     gate_writes_left       = 0;
     gate_wait              = 0;
+    cancel_stamp           = -1;
+    cancel_left            = 0;
+    cancels                = 0;
+    search_rise_stamp      = -1;
     in_valid               = 1'b0;
     in_data                = '0;
     rx_enable              = 1'b0;
@@ -1050,6 +1068,12 @@ module tb_sync;
     // The dispersive cases run on their own
     if ($test$plusargs("dispersive")) begin
       dispersive_cases();
+      report();
+    end
+
+    // Crossings cut short by a dropped enable or a closing search window
+    if ($test$plusargs("cancel")) begin
+      cancel_cases();
       report();
     end
 
@@ -1672,6 +1696,206 @@ module tb_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Crossings cut short
+  // ---------------------------------------------------------------------------
+  // Both packets of a case share one full-pilot table, as software loads it
+  // once. The first packet may be marked as no packet, so that check() fails
+  // on any detection of it.
+  function automatic stream_model crossing_stream(packet_model packet, bit first_real);
+    stream_model stream;
+    stream = new(NOISE_RMS);
+    stream.silence(LEAD);
+    place_packet(stream, packet, 30.0, uniform_range(-2.0e5, 2.0e5), flat_delays, flat_gains,
+                 first_real);
+    stream.silence(CANCEL_SILENCE);
+    place_packet(stream, packet, 30.0, uniform_range(-2.0e5, 2.0e5), flat_delays, flat_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    return stream;
+  endfunction
+
+  // Reception dropped for CANCEL_CYCLES from each beat between the one that
+  // completes the correlation of the first packet's body and the beat before
+  // its det_valid in a run without the drop. The first packet must give no
+  // output, and the second must be found once with a right start.
+  task automatic cancel_after_crossing(int n, int prefix);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    longint      latency;
+    int          alarms;
+    string       name;
+
+    packet = new(n, prefix, 1'b0, 1);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+
+    // Reference run, both packets found
+    stream = crossing_stream(packet, 1'b1);
+    base   = sent;
+    play(stream);
+    flush();
+    latency = -1;
+    if (detections.size() > 0) latency = detections[0].fe_stamp - (base + stream.placed[0].fp_body);
+    check($sformatf("drop reference, N %0d", n), stream, base, -1, false_alarms);
+    if (latency < DETECT_LEN) begin
+      $error("drop reference, N %0d: no detection of the first packet to place the drops", n);
+      errors++;
+      return;
+    end
+
+    for (int beat = 0; DETECT_LEN - 1 + 4 * beat < latency - 4; beat++) begin
+      name                = $sformatf("drop %0d beats into the body correlation, N %0d", beat, n);
+      stream              = crossing_stream(packet, 1'b0);
+      base                = sent;
+      alarms              = false_alarms;
+      cancels             = 0;
+      cancel_stamp        = base + stream.placed[0].fp_body + DETECT_LEN - 1 + 4 * beat;
+      cancel_last_active  = -1;
+      cancel_last_search  = -1;
+      play(stream);
+      flush();
+      cancel_stamp = -1;
+      if (cancels != 1) begin
+        $error("%s: reception was not dropped", name);
+        errors++;
+      end
+      // The search term holds one cycle more for the clear of the peak
+      // window, and the drain runs on from there
+      if (cancel_last_active > DRAIN_CYCLES + 1) begin
+        $error("%s: corr_active high %0d cycles into the drop", name, cancel_last_active);
+        errors++;
+      end
+      if (cancel_last_search > 0) begin
+        $error("%s: search high %0d cycles into the drop", name, cancel_last_search);
+        errors++;
+      end
+      if (false_alarms != alarms) begin
+        $error("%s: %0d false alarms", name, false_alarms - alarms);
+        errors++;
+      end
+      check(name, stream, base, -1, alarms);
+    end
+  endtask
+
+  // Search windows in steps of 2 samples from 16 under to 96 over the
+  // distance from the rise of search to the last sample of the first
+  // packet's body correlation, so that some close just before and some just
+  // after the crossing. The first packet must end in exactly one detection
+  // or one false alarm, and the sweep must give both. The second packet,
+  // played with the window back at its default, must be found once with a
+  // right start.
+  task automatic window_at_crossing(int n, int prefix);
+    stream_model stream;
+    stream_model clean;
+    packet_model packet;
+    longint      base;
+    longint      want;
+    longint      center;
+    int          found;
+    int          alarms;
+    int          alarms_before;
+    int          detected;
+    int          alarmed;
+    string       name;
+
+    packet = new(n, prefix, 1'b0, 1);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+
+    // Trigger of a full search
+    stream            = crossing_stream(packet, 1'b1);
+    base              = sent;
+    search_rise_stamp = -1;
+    play(stream);
+    flush();
+    center = base + stream.placed[0].fp_body + DETECT_LEN - 1 - search_rise_stamp;
+    check($sformatf("window reference, N %0d", n), stream, base, -1, false_alarms);
+    if (search_rise_stamp < 0) begin
+      $error("window reference, N %0d: no search", n);
+      errors++;
+      return;
+    end
+    $display("window at the crossing, N %0d: body correlation %0d samples after the search rose", n,
+             center);
+
+    detected = 0;
+    alarmed  = 0;
+    for (int offset = -16; offset <= 96; offset += 2) begin
+      name                   = $sformatf("window %0d, N %0d", center + offset, n);
+      sync_set.search_window = 12'(center + offset);
+
+      // First packet alone
+      stream = new(NOISE_RMS);
+      stream.silence(LEAD);
+      place_packet(stream, packet, 30.0, uniform_range(-2.0e5, 2.0e5), flat_delays, flat_gains,
+                   1'b0);
+      stream.silence(CANCEL_SILENCE);
+      stream.digitize();
+      base = sent;
+      want = base + stream.placed[0].fp_body;
+      alarm_stamps.delete();
+      alarms_before = false_alarms;
+      play(stream);
+      flush();
+      found = 0;
+      for (int k = detections.size() - 1; k >= 0; k--) begin
+        real loss;
+        if (detections[k].start > want - MATCH_WINDOW
+            && detections[k].start < want + MATCH_WINDOW) begin
+          if (!start_right(stream, 0, detections[k].start - want, loss)) begin
+            $error("%s: timing %0d, want %0d, loss %.2e", name, detections[k].start, want, loss);
+            errors++;
+          end
+          found++;
+          detections.delete(k);
+        end
+      end
+      alarms = 0;
+      foreach (alarm_stamps[a]) if (alarm_stamps[a] <= want + DEADLINE + DETECT_LEN) alarms++;
+      if (found + alarms != 1) begin
+        $error("%s: %0d detections and %0d false alarms of one search", name, found, alarms);
+        errors++;
+      end
+      $display("%s: %0d detections and %0d false alarms of the first packet", name, found, alarms);
+      detected += found;
+      alarmed += alarms;
+      check($sformatf("%s, after the first packet", name), stream, base, -1, alarms_before);
+
+      // Second packet with the default window
+      sync_set.search_window = 12'd2048;
+      clean                  = new(NOISE_RMS);
+      clean.silence(LEAD);
+      place_packet(clean, packet, 30.0, uniform_range(-2.0e5, 2.0e5), flat_delays, flat_gains);
+      clean.silence(GAP);
+      clean.digitize();
+      base          = sent;
+      alarms_before = false_alarms;
+      play(clean);
+      flush();
+      check($sformatf("%s, second packet", name), clean, base, -1, alarms_before);
+    end
+    $display("window at the crossing, N %0d: %0d detections and %0d false alarms", n, detected,
+             alarmed);
+    if (detected == 0 || alarmed == 0) begin
+      $error("window at the crossing, N %0d: the sweep did not pass the crossing", n);
+      errors++;
+    end
+  endtask
+
+  task automatic cancel_cases();
+    cancel_after_crossing(64, 16);
+    cancel_after_crossing(128, 16);
+    cancel_after_crossing(512, 64);
+    window_at_crossing(64, 16);
+    window_at_crossing(256, 32);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Back-to-back packets at the minimum gap
   // ---------------------------------------------------------------------------
   task automatic back_to_back();
@@ -1863,6 +2087,35 @@ module tb_sync;
         gate_wait = 500;
       end
     end
+  end
+
+  // Drops after a crossing, from the first beat at or past cancel_stamp
+  always @(negedge clk) begin
+    if (cancel_left > 0) begin
+      cancel_left--;
+      if (cancel_left == 0) rx_enable = 1'b1;
+    end else if (cancel_stamp >= 0 && fe_valid
+                 && longint'(fe_beat.time_stamp) >= cancel_stamp) begin
+      rx_enable     = 1'b0;
+      cancel_left   = CANCEL_CYCLES;
+      cancel_stamp  = -1;
+      cancel_cycles = 0;
+      cancels++;
+    end
+  end
+
+  // Cycles of a drop, counted from zero at the first edge with rx_enable low
+  always @(posedge clk) begin
+    if (rst_n && cancel_left > 0 && !rx_enable) begin
+      if (corr_active) cancel_last_active = cancel_cycles;
+      if (searching) cancel_last_search = cancel_cycles;
+      cancel_cycles++;
+    end
+    if (rst_n && false_alarm) alarm_stamps.push_back(longint'(fe_beat.time_stamp));
+    if (rst_n && searching && !searching_before && search_rise_stamp < 0) begin
+      search_rise_stamp = longint'(fe_beat.time_stamp);
+    end
+    searching_before <= searching;
   end
 
   // Every register of the open synchronizer's correlator modules must hold
