@@ -10,6 +10,11 @@ module tb_regs;
   localparam int RANDOM_ACCESSES = 3000;
   localparam int TRANSPARENCY_CYCLES = 40000;
 
+  // SYNC_REF holds 16 codes a word, and its decode spans 16 words
+  localparam int unsigned SYNC_REF_BASE = 'h1600;
+  localparam int SYNC_REF_WORDS = SYNC_REF_LEN / 16;
+  localparam int SYNC_REF_DECODE = 16;
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
@@ -795,6 +800,39 @@ module tb_regs;
     check_outputs();
   endtask
 
+  // Words of the SYNC_REF decode past its table answer as unmapped, and
+  // neither a read nor a write of them reaches the table. The data are
+  // fixed patterns, so the random parts that follow keep their draws.
+  task automatic check_sync_ref_tail();
+    logic [31:0] words[SYNC_REF_WORDS];
+    sync_ref_t   earlier;
+
+    for (int w = 0; w < SYNC_REF_WORDS; w++) begin
+      words[w] = 32'h9E37_79B9 * (w + 1);
+      write_ok(SYNC_REF_BASE + 4 * w, words[w]);
+    end
+    for (int w = 0; w < SYNC_REF_WORDS; w++) read_expect(SYNC_REF_BASE + 4 * w, words[w]);
+
+    for (int w = SYNC_REF_WORDS; w < SYNC_REF_DECODE; w++) begin
+      earlier = sync_ref;
+      apb(1'b0, SYNC_REF_BASE + 4 * w, '0);
+      check(read_error && read_data == '0, $sformatf(
+            "read of SYNC_REF word %0d gave %08h, error %0d", w, read_data, read_error));
+      apb(1'b1, SYNC_REF_BASE + 4 * w, '1);
+      check(read_error, $sformatf("write of ones to SYNC_REF word %0d accepted", w));
+      apb(1'b1, SYNC_REF_BASE + 4 * w, ~words[w%SYNC_REF_WORDS]);
+      check(read_error, $sformatf("write to SYNC_REF word %0d accepted", w));
+      check(sync_ref === earlier, $sformatf("access to SYNC_REF word %0d changed sync_ref", w));
+    end
+
+    for (int w = 0; w < SYNC_REF_WORDS; w++) read_expect(SYNC_REF_BASE + 4 * w, words[w]);
+    for (int n = 0; n < SYNC_REF_LEN; n++) begin
+      check(sync_ref[n] == 2'(words[n/16] >> (2 * (n % 16))), $sformatf(
+            "sync_ref[%0d] after the accesses past the table", n));
+    end
+    for (int w = 0; w < SYNC_REF_WORDS && w < TABLE_MAP[3].words; w++) model_table[3][w] = words[w];
+  endtask
+
   // Random addresses over the map and its holes, against the reference
   task automatic random_traffic(int accesses);
     int unsigned        addr;
@@ -1222,6 +1260,7 @@ module tb_regs;
     check_interrupts();
     check_counters();
     check_tables();
+    check_sync_ref_tail();
     check_gates();
     check_fe_readback();
     random_traffic(RANDOM_ACCESSES);
