@@ -834,6 +834,56 @@ simulator exits cleanly with the pass line. The tests are listed below.
        an echo 10 dB under the direct path, 45 dB. Every ``SYNC_REF`` word
        reads back as written, and every packet is ok with its record and
        LLRs as the reference and a timing loss of at most ``10^-3``.
+   * - ``test-top-false-trigger-behind``
+     - no-buffer
+     - At ``N`` = 64 and 128 with ``C`` = 16, ``b`` = 2, ``L`` = 14,
+       ``Q`` = 0, 30 dB and flat channels, six decoys, each a training and
+       the first 40, 44, 48, 52, 56 or 60 samples of its full-pilot body,
+       each followed at once by a packet of random modulation and 1 to 4
+       data symbols. A training burst alone is never confirmed, so the decoy
+       carries part of a full-pilot body. A header-error record for each
+       decoy. For each packet a record with a timing loss of at most
+       ``10^-3``, ok with its LLRs as the reference, or dropped, because the
+       packet follows the decoy by far less than the minimum gap and can find
+       the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
+
+Two unit tests check the same rules at the ports of the synchronizer and
+of the register block. They are listed below.
+
+.. list-table:: Unit tests of the synchronizer and the register block
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Build
+     - Content
+   * - ``test-sync_cancel``
+     - no-buffer
+     - ``tb_sync`` with ``+cancel``. Two packets with one full-pilot table,
+       5,000 samples apart, flat channel, 30 dB, at ``N`` = 64 and 128
+       (``C`` = 16) and 512 (``C`` = 64). ``rx_enable`` is cleared for
+       1,000 cycles from each beat between the one that completes the
+       64-sample correlation of the first packet's full-pilot body and the
+       beat before its ``det_valid`` in a run without the drop. No
+       ``det_valid`` and no ``false_alarm`` for the first packet, ``search``
+       low from the second edge of the drop, ``corr_active`` low from 33
+       cycles after its first edge until ``rx_enable`` rises, and the second
+       packet found once with a start within the loss bound of
+       ``sync.rst`` Section 11. Then, at ``N`` = 64 (``C`` = 16) and 256
+       (``C`` = 32), ``search_window`` in steps of 2 samples across the end
+       of the first packet's body correlation. Exactly one detection or one
+       false alarm for the first packet, both outcomes over the sweep, and a
+       second packet with the default window found once with a right start
+       and no other detection.
+   * - ``test-regs``
+     - both
+     - ``tb_regs``. Reset values, access types, unmapped and locked
+       addresses, the packet-setting shadow, interrupts, counters, tables,
+       clock gates, random traffic against a model, resets during transfers
+       and the gated block against an open one. The 12 ``SYNC_REF`` words
+       0x1600 to 0x162C read back as written. Reads and writes of 0x1630,
+       0x1634, 0x1638 and 0x163C complete with ``pslverr`` and read zero,
+       and leave every ``SYNC_REF`` word and ``sync_ref`` unchanged.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``
