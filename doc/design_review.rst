@@ -1004,3 +1004,71 @@ findings are given below.
        1.0 and 1.4 times the threshold level, and reports a channel that
        fits another start.
      - ``make test-joint_est_window``, ``test-joint_est_placement``.
+
+13. Timing correlation over 192 samples
+=======================================
+
+The symbol timing was moved from the 64-sample detection correlation to a
+timing correlation over ``min(N, 192)`` samples of the full-pilot body, which
+runs 32 beats behind detection, and the synchronization reference grew to
+192 entries. Before the RTL, the plan was reviewed by a reviewer who had no
+part in it. Its six findings are given below.
+
+.. list-table:: Timing correlation findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R33
+     - ``N`` = 512, ``C`` = 64, ``b`` = 8. ``rx_enable`` falls 10 beats
+       after a crossing, while the crossing waits for the timing stream, and
+       rises 1,000 cycles later. A crossing held in the delayed stream is
+       never cancelled, keeps the correlator clock running through the
+       disable and gives the next packet a start inside its own training.
+       The same holds for a crossing in the cycle of a false alarm.
+     - Serious
+     - The pending crossing is one counter, cleared with the peak unit
+       whenever the search is not running, and an assertion holds that no
+       crossing is pending outside a search.
+     - ``make test-sync_cancel``.
+   * - R34
+     - Reads of 0x1630 to 0x163C select entries 192 to 255 of a 192-entry
+       table and return unknown data with no error.
+     - Moderate
+     - Only words 0 to 11 of the block are the reference. Words 12 to 15
+       complete with an error and read zero, as every unmapped address.
+     - ``make test-regs``.
+   * - R35
+     - A delay line of 96 beats fails the framer's check for a power of two
+       and does not elaborate.
+     - Minor
+     - The check is replaced by the two that the framer needs: the start
+       delay at a back-off of 48 fits the line, and the line has room to
+       replay a longest window.
+     - ``make lint``, ``make elab``, ``make test-derot_framer``.
+   * - R36
+     - The plan took 32 cycles off the estimator's margin in the minimum
+       gap, but detection moves by the same 32 cycles, so the margin stays
+       near 475 cycles.
+     - Minor
+     - *Kinsale-OFDM receiver: interface*, Section 4.3 gives both figures.
+     - ``make test-top-back-to-back-512``, ``test-top-back-to-back-64``.
+   * - R37
+     - ``N`` = 64, ``C`` = 16. A confirmation now holds the search for 128
+       more samples, so a training that starts 40 to 60 samples behind a
+       confirmed decoy triggers later and can miss the 768-sample plateau
+       rule.
+     - Minor
+     - RESULT_R37
+     - ``make test-top-false-trigger-behind``.
+   * - R38
+     - A second 64-sample tree for the halves of the fine CFO duplicates the
+       first eight group sums of the timing tree.
+     - Minor
+     - The halves and the 64-sample metric of a timing lag are taken from
+       the timing tree.
+     - ``make synth-sync``.
