@@ -75,7 +75,9 @@ amplitude, which is the mean power of the full-pilot symbol. In each
 convolutional-code generator the most significant bit taps the newest input
 bit. A header with a bad CRC has bit 4 of its CRC inverted before coding.
 Tables have a DC null, ``g`` nulls on each side of ``N/2`` and ``P`` pilots
-spread evenly in frequency from a random offset, with random QPSK codes.
+spread evenly in frequency from a random offset, with random QPSK codes. The
+``SYNC_REF`` entries below ``N`` are the sign codes of the full-pilot body,
+and those from ``N`` on, which the design ignores, are random codes.
 
 2.2 Channel
 -----------
@@ -823,6 +825,15 @@ simulator exits cleanly with the pass line. The tests are listed below.
      - 1,500 packets at ``N`` = 64, ``C`` = 8, flat, 35 dB, with a full-pilot
        table drawn for every packet. No timing loss over ``10^-3`` and no
        header error.
+   * - ``test-top-sync-ref-tail``
+     - no-buffer
+     - ``SYNC_REF`` entries from ``N`` on set to code 0 and then to code 3,
+       with the tables of one draw kept, three packets each at ``N`` = 64,
+       ``C`` = 16, ``b`` = 2 and at ``N`` = 128, ``C`` = 32, ``b`` = 4, then
+       one packet at ``N`` = 256, ``C`` = 32. Random modulation and ``Q``,
+       an echo 10 dB under the direct path, 45 dB. Every ``SYNC_REF`` word
+       reads back as written, and every packet is ok with its record and
+       LLRs as the reference and a timing loss of at most ``10^-3``.
 
 The accuracy run over 200 packets is not part of ``make test``. It is made
 by ``make top-accuracy``, and ``ACCURACY_PACKETS`` and ``ACCURACY_BUILD``

@@ -7,9 +7,12 @@ module tb_derot_framer;
   import tb_ofdm_pkg::*;
 
   // The detection deadline and the sequencer's start delay that the delay
-  // line is sized for
-  localparam int SYNC_DEADLINE = 192;
+  // line is sized for. The synchronizer's timing stream runs SYNC_REF_LEN - 64
+  // samples behind its detection, which moves the deadline and the longest
+  // start delay K by as much.
+  localparam int SYNC_DEADLINE = 192 + (SYNC_REF_LEN - 64);
   localparam int START_CYCLES = 2;
+  localparam int START_DELAY_MAX = 63 + (SYNC_REF_LEN - 64) / 4;
   localparam int MARGIN = 12;
   localparam real TOLERANCE = 2.0;
   localparam real NOISE_RMS = 40.0;
@@ -393,11 +396,11 @@ module tb_derot_framer;
 
   // Read-back delay of the line in samples: the deadline, one beat for the
   // beat that passes it, the start delay and the back-off rounded up to a
-  // beat, at most 63 beats
+  // beat, at most START_DELAY_MAX beats
   function automatic int line_delay();
     int samples;
     samples = SYNC_DEADLINE + 4 * (START_CYCLES + 1) + 4 * ((int'(static_set.backoff) + 3) / 4);
-    return samples > 252 ? 252 : samples;
+    return samples > 4 * START_DELAY_MAX ? 4 * START_DELAY_MAX : samples;
   endfunction
 
   // Input stamp at which a request is taken with the delayed stream at the
@@ -465,9 +468,9 @@ module tb_derot_framer;
     int     gate_left;
 
     // Starts at the latest the synchronizer and sequencer allow, in the beat
-    // that passes det.start + 192 and two cycles later, with the first
-    // window on the last lane, at back-offs that round up and up to 48,
-    // where the delay reaches 63 beats
+    // that passes det.start + SYNC_DEADLINE and two cycles later, with the
+    // first window on the last lane, at back-offs that round up and up to 48,
+    // where the delay reaches START_DELAY_MAX beats
     foreach (deadline_backoffs[i]) begin
       set_symbol(128, 16, deadline_backoffs[i]);
       load_packet(stamp + 600, 128, 16, 1'b0, 2.2e6, body);

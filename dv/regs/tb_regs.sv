@@ -641,7 +641,7 @@ module tb_regs;
       'h0FC,
       'h1280,
       'h1480,
-      'h1610,
+      'h1600 + SYNC_REF_LEN / 4,
       'h2000,
       'h3FFC,
       'h001,
@@ -1209,6 +1209,11 @@ module tb_regs;
     model_reset();
     repeat (4) @(negedge clk);
     rst_n_raw = 1'b1;
+
+    // A map generated before a change of the package would leave words of
+    // the reference out of every table check
+    check(TABLE_MAP[3].name == "SYNC_REF" && TABLE_MAP[3].words == SYNC_REF_LEN / 16, $sformatf(
+          "SYNC_REF has %0d words in the map", TABLE_MAP[3].words));
 
     check_reset_values();
     check_access_types();

@@ -9,7 +9,7 @@ package tb_ofdm_pkg;
   localparam int TRAINING_PERIOD = 16;
   localparam int TRAINING_REPEATS = 64;
   localparam int TRAINING_LEN = TRAINING_PERIOD * TRAINING_REPEATS;
-  localparam int REF_LEN = 64;
+  localparam int REF_LEN = ks_pkg::SYNC_REF_LEN;
 
   // ---------------------------------------------------------------------------
   // Random numbers
@@ -113,10 +113,12 @@ package tb_ofdm_pkg;
         re.push_back(body_re[i]);
         im.push_back(body_im[i]);
       end
+      // Reference entries from N on are random, as the design ignores them
       if (keep_reference) begin
         fp_body = re.size();
         for (int i = 0; i < REF_LEN; i++) begin
-          sync_ref[i] = {body_im[i] < 0.0, body_re[i] < 0.0};
+          if (i < n) sync_ref[i] = {body_im[i] < 0.0, body_re[i] < 0.0};
+          else sync_ref[i] = 2'($urandom_range(3));
         end
       end
       for (int i = 0; i < n; i++) begin

@@ -6,7 +6,10 @@ module tb_sync;
   import ks_pkg::*;
   import tb_ofdm_pkg::*;
 
-  localparam int DEADLINE = 192;
+  // The timing stream runs SYNC_REF_LEN - 64 samples behind detection, which
+  // delays det_valid by as much
+  localparam int DEADLINE = 192 + (SYNC_REF_LEN - 64);
+  localparam int DETECT_LEN = 64;
   localparam int MATCH_WINDOW = 128;
   // Timing loss of a start against the true taps, with the placement guard
   // of the estimator's projection window
@@ -235,14 +238,15 @@ module tb_sync;
   // and an advance just under an eighth of a turn over 32 samples
   localparam real MOVE_HZ = BLEND * (1.0 / 65536.0 + 1.0 / 256.0) * SAMPLE_RATE + 1.0;
 
-  // Advance error that the sign reference gives a clean full-pilot body
+  // Advance error that the sign reference gives a clean full-pilot body, over
+  // the halves of the 64-sample detection correlation
   function automatic real table_error(packet_model packet);
     real sum_re  [2];
     real sum_im  [2];
     real advance;
     sum_re = '{0.0, 0.0};
     sum_im = '{0.0, 0.0};
-    for (int i = 0; i < REF_LEN; i++) begin
+    for (int i = 0; i < DETECT_LEN; i++) begin
       real body_re;
       real body_im;
       real sign_re;

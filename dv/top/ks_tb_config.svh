@@ -177,11 +177,12 @@ class ks_tb_static_cfg;
         end
       end
     end
-    derive();
+    derive(rng);
   endfunction
 
-  // Data positions, interleaver order and sync reference
-  function void derive();
+  // Data positions, interleaver order and sync reference. Reference entries
+  // from N on are drawn at random, because the design must ignore them.
+  function void derive(ks_rng rng);
     int data[$];
     int lower[$];
     int upper[$];
@@ -205,7 +206,14 @@ class ks_tb_static_cfg;
     spectrum = new[n];
     foreach (spectrum[k]) spectrum[k] = qpsk_value(fp_code[k]);
     body = ks_fft::inverse(spectrum);
-    for (int i = 0; i < SYNC_REF_LEN; i++) sync_ref[i] = qpsk_code(body[i]);
+    for (int i = 0; i < SYNC_REF_LEN; i++) begin
+      sync_ref[i] = i < n ? qpsk_code(body[i]) : rng.integer_in(0, 3);
+    end
+  endfunction
+
+  // One code in every reference entry from N on
+  function void fill_sync_ref_tail(int code);
+    for (int i = n; i < SYNC_REF_LEN; i++) sync_ref[i] = code;
   endfunction
 
   function int lower_data_count();

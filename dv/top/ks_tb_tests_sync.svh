@@ -44,6 +44,7 @@ class ks_tb_sync_tests extends ks_tb_tests;
       "timing_first_path":   timing_first_path();
       "timing_dispersive":   timing_dispersive();
       "timing_short_prefix": timing_short_prefix();
+      "sync_ref_tail":       sync_ref_tail();
       default:               known = 1'b0;
     endcase
   endtask
@@ -471,6 +472,70 @@ class ks_tb_sync_tests extends ks_tb_tests;
     end
     env.expect_counter(COUNT_PACKETS, packets, packets, "CNT_PACKETS");
     env.expect_counter(COUNT_HEADER_ERRORS, 0, 0, "CNT_HEADER_ERRORS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference entries from N on
+  // ---------------------------------------------------------------------------
+  // With the tables of one draw kept, three packets at each of N = 64 and 128
+  // with the SYNC_REF entries from N on all 0, then three with them all 3, and
+  // one packet at N = 256. Random modulation and Q, an echo 10 dB under, 45 dB.
+  task automatic sync_ref_tail();
+    int sizes[3] = '{64, 128, 256};
+    int prefixes[3] = '{16, 32, 32};
+    int backoffs[3] = '{2, 4, 4};
+    int pilots[3] = '{4, 8, 16};
+    int total = 0;
+
+    foreach (sizes[s]) begin
+      int n = sizes[s];
+      int window = prefixes[s] - backoffs[s];
+      ks_tb_static_cfg cfg = env.new_cfg(n, prefixes[s], backoffs[s], pilots[s], n / 32);
+
+      for (int round = 0; round < (n < 256 ? 2 : 1); round++) begin
+        int code = 3 * round;
+        int count = n < 256 ? 3 : 1;
+        ks_tb_pkt_cfg list[$];
+        expect_e outcomes[$];
+        ks_tb_packet sent[$];
+        string notes[$];
+
+        cfg.fill_sync_ref_tail(code);
+        env.configure(cfg);
+        check_sync_ref(cfg);
+
+        for (int p = 0; p < count; p++) begin
+          int length = n > 64 ? env.rng.integer_in(EARLY_LAGS + 1, window) :
+              env.rng.integer_in(1, window);
+          list.push_back(echo_packet(any_modulation(), 2 * env.rng.integer_in(0, 2), length,
+                                     env.rng.integer_in(2, 4), SCENARIO_NONE));
+          outcomes.push_back(EXPECT_OK);
+          notes.push_back(n < 256 ? $sformatf("entries from %0d set to %0d", n, code) :
+                                    "no entries from N");
+        end
+        env.send(list, outcomes, 512, 4096, sent);
+        env.drain();
+        check_starts(sent, $sformatf("N=%0d C=%0d", n, prefixes[s]), notes);
+        total += count;
+      end
+    end
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+    env.expect_counter(COUNT_FALSE_ALARMS, 0, 0, "CNT_FALSE_ALARMS");
+  endtask
+
+  // Every SYNC_REF word reads back as programmed
+  task automatic check_sync_ref(ks_tb_static_cfg cfg);
+    bit [31:0] value;
+    bit [31:0] word;
+    for (int base = 0; base < SYNC_REF_LEN; base += 16) begin
+      word = '0;
+      for (int e = 0; e < 16; e++) word[2*e +: 2] = cfg.sync_ref[base + e];
+      env.apb.read(TABLE_SYNC_REF + base / 4, value);
+      if (value != word) begin
+        env.scoreboard.fail($sformatf("SYNC_REF word %0d reads 0x%08h, programmed 0x%08h",
+                                      base / 16, value, word));
+      end
+    end
   endtask
 
 endclass
