@@ -177,18 +177,22 @@ class ks_tb_static_cfg;
         end
       end
     end
-    derive(rng);
+    derive();
   endfunction
 
   // Data positions, interleaver order and sync reference. Reference entries
-  // from N on are drawn at random, because the design must ignore them.
-  function void derive(ks_rng rng);
+  // from N on are drawn at random, because the design must ignore them. They
+  // come from a generator seeded by the full-pilot table, so that the test's
+  // own stream is the same at every reference length.
+  function void derive();
     int data[$];
     int lower[$];
     int upper[$];
     int half_bits = log2n - 1;
     cplx_t spectrum[];
     cplx_t body[];
+    longint unsigned tail_seed = 64'h9e3779b97f4a7c15;
+    ks_rng tail;
 
     for (int k = 0; k < n; k++) if (sc_kind[k] == SC_DATA) data.push_back(k);
     data_pos = new[data.size()];
@@ -206,8 +210,10 @@ class ks_tb_static_cfg;
     spectrum = new[n];
     foreach (spectrum[k]) spectrum[k] = qpsk_value(fp_code[k]);
     body = ks_fft::inverse(spectrum);
+    foreach (fp_code[k]) tail_seed = tail_seed * 64'd6364136223846793005 + fp_code[k] + 1;
+    tail = new(tail_seed);
     for (int i = 0; i < SYNC_REF_LEN; i++) begin
-      sync_ref[i] = i < n ? qpsk_code(body[i]) : rng.integer_in(0, 3);
+      sync_ref[i] = i < n ? qpsk_code(body[i]) : tail.integer_in(0, 3);
     end
   endfunction
 

@@ -142,7 +142,7 @@ class ks_tb_fault_tests extends ks_tb_loop_tests;
       result.pilot_pos[p]  = k;
       result.pilot_code[p] = env.rng.integer_in(0, 3);
     end
-    result.derive(env.rng);
+    result.derive();
     return result;
   endfunction
 

@@ -275,7 +275,7 @@ class ks_tb_header_tests extends ks_tb_tests;
         index++;
       end
     end
-    result.derive(env.rng);
+    result.derive();
     return result;
   endfunction
 
