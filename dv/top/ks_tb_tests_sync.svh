@@ -20,6 +20,10 @@ localparam int CLOSE_DISTANCE_MAX  = 300;
 localparam int CLOSE_FAR[4]        = '{600, 1200, 1900, 2600};
 localparam int PATTERN_LENGTH      = 16;
 
+// Distances from the decoy's first full-pilot body sample to the packet's
+// first training sample
+localparam int BEHIND_OFFSETS[6] = '{40, 44, 48, 52, 56, 60};
+
 // Packets of the short-prefix test, which +packets overrides. The
 // simulator's memory grows by about 1 MB a packet, and runs out near 3 GB.
 localparam int SHORT_PREFIX_PACKETS = 1500;
@@ -45,6 +49,7 @@ class ks_tb_sync_tests extends ks_tb_tests;
       "timing_dispersive":   timing_dispersive();
       "timing_short_prefix": timing_short_prefix();
       "sync_ref_tail":       sync_ref_tail();
+      "false_trigger_behind": false_trigger_behind();
       default:               known = 1'b0;
     endcase
   endtask
@@ -270,6 +275,95 @@ class ks_tb_sync_tests extends ks_tb_tests;
     env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
     env.expect_counter(COUNT_FALSE_ALARMS, 0, bursts, "CNT_FALSE_ALARMS");
     env.expect_counter(COUNT_DROPS, 0, 0, "CNT_DROPS");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Training right behind a confirmation
+  // ---------------------------------------------------------------------------
+  // A training burst alone is never confirmed, so the decoy is a training and
+  // the first 40 to 60 samples of its full-pilot body. The packet's training
+  // follows at once, at N = 64 and 128 with C = 16, Q = 0 and 30 dB on flat
+  // channels. The decoy must end as a header error, and the packet must be
+  // confirmed with a start within the loss bound and be ok with its LLRs as
+  // the reference. A dropped packet is accepted too, because it follows the
+  // decoy by far less than the minimum gap and can find the estimator busy.
+  task automatic false_trigger_behind();
+    int sizes[2] = '{64, 128};
+    int total = 0;
+    int dropped = 0;
+
+    foreach (sizes[s]) begin
+      int n = sizes[s];
+      int offset;
+      ks_tb_channel channel = new(env.rng, env.noise_rms);
+      ks_tb_packet sent[$];
+      ks_tb_packet packets[$];
+      expect_e outcomes[$];
+      string notes[$];
+
+      env.configure(env.new_cfg(n, 16, 2, n == 64 ? 6 : 8, n / 32));
+      channel.append_silence(1024);
+      foreach (BEHIND_OFFSETS[o]) begin
+        ks_tb_pkt_cfg pkt = env.new_pkt();
+        ks_tb_packet decoy;
+        ks_tb_packet packet;
+
+        pkt.modulation = any_modulation();
+        pkt.q          = 0;
+        pkt.chan_len   = 14;
+        pkt.nsym       = env.rng.integer_in(1, 4);
+        pkt.flags      = env.rng.integer_in(0, 3);
+        pkt.snr_db     = 30.0;
+        pkt.cfo_hz     = env.rng.range(-100.0e3, 100.0e3);
+        pkt.scenario   = SCENARIO_BURST_BEFORE;
+        decoy  = env.tx.build(pkt);
+        packet = env.tx.build(pkt);
+        decoy.samples = new[decoy.fp_body + BEHIND_OFFSETS[o]](decoy.samples);
+
+        channel.append_packet(decoy);
+        channel.append_packet(packet);
+        channel.append_silence(MIN_GAP);
+        sent.push_back(decoy);
+        outcomes.push_back(EXPECT_HEADER_ERROR);
+        sent.push_back(packet);
+        outcomes.push_back(EXPECT_OK);
+        packets.push_back(packet);
+        notes.push_back($sformatf("%0d samples behind the decoy's start", BEHIND_OFFSETS[o]));
+      end
+      channel.append_silence(4096);
+      channel.finish();
+      env.packets = env.tx.count;
+
+      // As env.play, with dropped accepted before any record can arrive
+      env.programmer.write_packet(sent[0].pkt);
+      offset = env.source.load(channel);
+      foreach (sent[p]) begin
+        sent[p].air_start   += offset;
+        sent[p].air_fp_body += offset;
+        env.scoreboard.add(sent[p], outcomes[p]);
+        if (outcomes[p] == EXPECT_OK) begin
+          env.scoreboard.expected[$].also_accepted.push_back(OUT_DROPPED);
+        end
+      end
+      for (int p = 1; p < sent.size(); p++) begin
+        env.wait_position(sent[p-1].air_start + sent[p-1].samples.size());
+        env.programmer.write_packet(sent[p].pkt);
+      end
+      while (!env.source.stream_done()) @(posedge env.vif.clk);
+      env.drain();
+      check_starts(packets, $sformatf("N=%0d C=16", n), notes);
+      foreach (packets[p]) begin
+        ks_tb_expected entry = entry_of(packets[p]);
+        if (entry != null && entry.have_record && entry.item.record.outcome == OUT_DROPPED) begin
+          dropped++;
+        end
+      end
+      total += sent.size();
+    end
+    $display("training behind a confirmation: %0d of %0d packets dropped", dropped,
+             total / 2);
+    env.expect_counter(COUNT_PACKETS, total, total, "CNT_PACKETS");
+    env.expect_counter(COUNT_DROPS, dropped, dropped, "CNT_DROPS");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -110,15 +110,16 @@ TOP_RUNS += \
   top-abort-early-buf:top_buf:abort_early:136
 
 # False triggers close before a packet, confirmation on multipath within the
-# prefix, the start error of the symbol timing and the reference entries
-# that the design ignores
+# prefix, the start error of the symbol timing, the reference entries that
+# the design ignores and a training right behind a confirmation
 TOP_RUNS += \
   top-false-trigger-close:top_nobuf:false_trigger_close:140 \
   top-multipath-confirm:top_nobuf:multipath_confirm:141 \
   top-timing-first-path:top_nobuf:timing_first_path:142 \
   top-timing-dispersive:top_nobuf:timing_dispersive:143 \
   top-timing-short-prefix:top_nobuf:timing_short_prefix:144 \
-  top-sync-ref-tail:top_nobuf:sync_ref_tail:145
+  top-sync-ref-tail:top_nobuf:sync_ref_tail:145 \
+  top-false-trigger-behind:top_nobuf:false_trigger_behind:146
 
 # Window placement of the estimator: a first path beyond the candidate
 # starts, a path ahead of the FFT window, offsets up to the guard and low SNR
