@@ -225,26 +225,32 @@ windows up to the fall.
 When a new start arrives during a window of the previous packet, that window
 is still sent in full with its own descriptor. If the new packet's first
 window starts before the old window is finished, the framer lengthens the
-delay line by the old window's remaining beats plus two (``R`` of
-Section 3) in the cycle in which the first window start reaches the
-realignment stage. The read address then steps back, the stream runs again
-from an earlier beat with its own time stamps, and the first window of the
-new packet opens when it passes the second time, after the old window has
-ended. The new packet therefore always opens with its first full-pilot
-symbol, whatever the SNR, and all its windows leave ``R`` beats later than
-they would otherwise.
+delay line by the old window's remaining beats plus two, and by at least
+five beats (``R`` of Section 3), in the cycle in which the first window
+start reaches the realignment stage. The read address then steps back, the
+stream runs again from an earlier beat with its own time stamps, and the
+first window of the new packet opens when it passes the second time, after
+the old window has ended. The new packet therefore always opens with its
+first full-pilot symbol, whatever the SNR, and all its windows leave ``R``
+beats later than they would otherwise.
 
 The samples of the old window after the new first window start are not
 meaningful. The sequencer only sends a start while framing when the header
 of the old packet is still pending, and then discards the old window.
 
-A replay takes ``N/4 - j + 2`` beats, where ``j = floor(W0 / 4) - floor(Ws /
-4)`` is the number of beats of the old window already sent, ``W0`` is the
-new first window start and ``Ws`` the first sample of the old window, both
-in the time stamps of the stream. ``R`` adds up over several such starts and
-returns to zero only when the framer is idle (no timeline, no window being
-sent and no start pending), at which point the stream skips forward to the
-normal delay.
+A replay takes ``max(N/4 - j + 2, 5)`` beats, where ``j = floor(W0 / 4) -
+floor(Ws / 4)`` is the number of beats of the old window already sent,
+``W0`` is the new first window start and ``Ws`` the first sample of the old
+window, both in the time stamps of the stream. The floor of five beats
+covers the read path. The stepped-back stream reaches the realignment stage
+four cycles after the replay is taken, and the first window takes the beat
+before its start from the second pass as well. A first window start in the
+last two beats of the old window (``j`` of ``N/4 - 2`` or ``N/4 - 1``) would
+otherwise be replayed by four or three beats, and the first window would
+open with lanes of a later beat or never open. ``R`` adds up over
+several such starts and returns to zero only when the framer is idle (no
+timeline, no window being sent and no start pending), at which point the
+stream skips forward to the normal delay.
 
 ``R`` is at most 192 beats, the room that the line has beyond its start
 delay. A start whose replay would take ``R`` past 192 is not replayed. Its
@@ -284,9 +290,9 @@ at ``b = 0``, 75 at ``b = 8`` and 85 from ``b = 48``. After a replay every
 window of the packet takes ``R`` cycles more.
 
 Synthesis alone at the slow corner (``make synth-derot_framer``) gives
-38,051 cells, of which 5,502 are registers, and an area of 0.98 mm2 with the
+37,983 cells, of which 5,502 are registers, and an area of 0.98 mm2 with the
 delay line macros. Both ports of the four macros are clocked by the one
-clock-gate cell (``sg13g2_slgcp_1``). It meets 96 MHz with 0.09 ns of slack
+clock-gate cell (``sg13g2_slgcp_1``). It meets 96 MHz with 0.17 ns of slack
 by the layout estimate.
 
 7. Verification
@@ -336,6 +342,10 @@ before each, taking ``corr_active`` from the synchronizer.
        and twice in a row at ``N`` 64, each opened with its first full
        pilot after a replay (four replays counted), and a new first window
        in a prefix
+   * - Start at a window's end
+     - ``N`` 64, new first windows 56 and 61 samples into the window being
+       sent, on lanes 0 and 1, each replayed by five beats and opened with
+       its first full pilot (nine replays counted in all cases)
    * - Second start at ``N`` 512
      - A start 16 samples into a window (a replay of 126 beats), then a
        second start 16 samples into the header window of the new packet,

@@ -238,7 +238,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - equivalent
    * - M09
      - ``derot_framer``
-     - ``ks_derot_framer_ctrl.sv:195``
+     - ``ks_derot_framer_ctrl.sv:201``
      - ``nsym_known_q  <= 1'b0;``
      - ``nsym_known_q  <= 1'b1;``
      - ``derot_framer``
@@ -385,7 +385,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M31
      - ``derot_framer``
-     - ``ks_derot_framer_ctrl.sv:86``
+     - ``ks_derot_framer_ctrl.sv:90``
      - ``nsym_taken_q  <= 1'b0;``
      - ``nsym_taken_q  <= 1'b1;``
      - ``derot_framer``

@@ -231,7 +231,7 @@ module tb_derot_framer;
   end
 
   // Replays of the delay line, one per start inside a window
-  localparam int REPLAYS = 7;
+  localparam int REPLAYS = 9;
 
   int     replays;
   longint last_replay;
@@ -459,6 +459,7 @@ module tb_derot_framer;
 
   task automatic run_cases();
     int     deadline_backoffs[] = '{0, 1, 8, 13, 45, 48};
+    int     late_offsets[] = '{56, 61};
     longint latest;
     longint body;
     longint body_b;
@@ -731,6 +732,27 @@ module tb_derot_framer;
     expect_packet(1, body_b, 6, cfo_word(0.9e6), 1'b0, 2);
     wait_idle();
     run(3000);
+
+    // New first windows in the last two beats of an old window at N = 64. The
+    // rest of the window and two beats are fewer than the beats that the read
+    // path takes to step back, so the replay is lengthened to five beats.
+    foreach (late_offsets[i]) begin
+      set_symbol(64, 16, 2);
+      load_packet(stamp + 600, 64, 16, 1'b0, 1.4e6, body);
+      while ((body - 2) % 4 != 0) body++;
+      cfo = cfo_word(1.4e6);
+      commands.push_back(start_command(body - 2 - 100, 0, body, cfo, 1'b0));
+      first  = window_start(body, 2, 3);
+      body_b = first + late_offsets[i] + 2;
+      load_packet(body_b - 2 - 16 - 64 - 1024 + 16, 64, 16, 1'b0, -2.6e6, body_b);
+      body_b = first + late_offsets[i] + 2;
+      commands.push_back(start_command(taken_at(first + 20), 1, body_b, cfo_word(-2.6e6), 1'b0));
+      commands.push_back(simple_command(taken_at(window_start(body_b, 2, 1) + 40), CMD_NSYM, 1));
+      expect_packet(0, body, 2, cfo, 1'b0, 3);
+      expected[$].content = 1'b0;
+      expect_packet(1, body_b, 2, cfo_word(-2.6e6), 1'b0, 2);
+      wait_idle();
+    end
   endtask
 
   initial begin

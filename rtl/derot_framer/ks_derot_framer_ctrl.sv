@@ -42,6 +42,10 @@ module ks_derot_framer_ctrl
   // ---------------------------------------------------------------------------
   localparam int BEAT_COUNT_W = LOG2_NMAX;
   localparam int OFFSET_W = $clog2(LANES);
+  // A replay is never shorter than five beats. The stepped-back stream reaches
+  // the aligned beats four cycles after the replay is taken, and the first
+  // window needs the beat before its start from the second pass as well.
+  localparam int REPLAY_LEAST = 5;
 
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
   typedef logic [TIME_W-1:0] stamp_t;
@@ -151,6 +155,7 @@ module ks_derot_framer_ctrl
   logic                     late_q;
   logic                     replaying_q;
   replay_t                  replay_q;
+  replay_t                  replay_rest;
   replay_t                  replay_more;
   logic                     replay_start;
   stamp_t                   next_aligned_start;
@@ -165,7 +170,8 @@ module ks_derot_framer_ctrl
   sym_desc_t                desc_q;
 
   // Rest of the window being sent, and whether the delay line holds it
-  assign replay_more = replay_t'(window_beats - beat_q) + replay_t'(2);
+  assign replay_rest = replay_t'(window_beats - beat_q) + replay_t'(2);
+  assign replay_more = replay_rest < replay_t'(REPLAY_LEAST) ? replay_t'(REPLAY_LEAST) : replay_rest;
   assign replay_start = first_window && emitting_q
                       && int'(replay_q) + int'(replay_more) <= REPLAY_MAX;
 
