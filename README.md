@@ -83,7 +83,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 | `regs` | 25,363 | 5,582 | 0.45 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
 | `sync` | 138,154 | 13,048 | 1.81 | 0 |
-| `derot_framer` | 38,051 | 5,502 | 0.98 | 4 |
+| `derot_framer` | 37,983 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
 | `cpe_interp` | 69,158 | 5,706 | 0.88 | 0 |
