@@ -261,13 +261,14 @@ module ks_sync
   // ---------------------------------------------------------------------------
   logic                          xcorr_valid;
   stamp_t                        xcorr_stamp;
-  logic        [LANES-1:0][20:0] xcorr_power;
-  logic        [LANES-1:0][20:0] xcorr_excess;
   logic        [LANES-1:0]       xcorr_above;
-  logic        [LANES-1:0]       xcorr_path;
-  logic        [LANES-1:0]       xcorr_far_path;
   logic                          xcorr_spread;
   logic                          xcorr_level;
+  stamp_t                        timing_stamp;
+  logic        [LANES-1:0][23:0] timing_power;
+  logic        [LANES-1:0][23:0] timing_excess;
+  logic        [LANES-1:0]       timing_path;
+  logic        [LANES-1:0]       timing_far_path;
   logic        [      2:0]       far_shift;
   logic signed [LANES-1:0][ 9:0] first_re;
   logic signed [LANES-1:0][ 9:0] first_im;
@@ -334,24 +335,26 @@ module ks_sync
     .in_stamp     (stamp_q),
     .step         (step_q),
     .scale        (scale_q),
-    .sync_ref     (sync_ref),
-    .xcorr_thresh (sync_set.xcorr_thresh),
-    .far_shift    (far_shift),
-    .spread_allow (long_plateau_q),
-    .spread_from  (spread_from),
-    .out_valid    (xcorr_valid),
-    .out_stamp    (xcorr_stamp),
-    .out_power    (xcorr_power),
-    .out_excess   (xcorr_excess),
-    .out_above    (xcorr_above),
-    .out_path     (xcorr_path),
-    .out_far_path (xcorr_far_path),
-    .out_spread   (xcorr_spread),
-    .out_level    (xcorr_level),
-    .out_first_re (first_re),
-    .out_first_im (first_im),
-    .out_second_re(second_re),
-    .out_second_im(second_im)
+    .sync_ref        (sync_ref),
+    .log2n           (static_set.log2n),
+    .xcorr_thresh    (sync_set.xcorr_thresh),
+    .far_shift       (far_shift),
+    .spread_allow    (long_plateau_q),
+    .spread_from     (spread_from),
+    .out_valid       (xcorr_valid),
+    .out_stamp       (xcorr_stamp),
+    .out_above       (xcorr_above),
+    .out_spread      (xcorr_spread),
+    .out_level       (xcorr_level),
+    .timing_stamp    (timing_stamp),
+    .timing_power    (timing_power),
+    .timing_excess   (timing_excess),
+    .timing_path     (timing_path),
+    .timing_far_path (timing_far_path),
+    .timing_first_re (first_re),
+    .timing_first_im (first_im),
+    .timing_second_re(second_re),
+    .timing_second_im(second_im)
   );
 
   // ---------------------------------------------------------------------------
@@ -359,6 +362,7 @@ module ks_sync
   // ---------------------------------------------------------------------------
   logic      [ XWARM_W-1:0] xcorr_warm_q;
   logic                     peak_enable;
+  logic                     peak_pending;
   logic                     peak_found;
   sync_det_t                peak_det;
 
@@ -428,13 +432,13 @@ module ks_sync
     .clear       (state_q != PEAK && state_q != SEARCH),
     .enable      (peak_enable),
     .in_valid    (xcorr_valid),
-    .in_stamp    (xcorr_stamp),
-    .in_power    (xcorr_power),
-    .in_excess   (xcorr_excess),
     .in_above    (xcorr_above),
-    .in_path     (xcorr_path),
-    .in_far_path (xcorr_far_path),
     .in_spread   (xcorr_spread),
+    .in_stamp    (timing_stamp),
+    .in_power    (timing_power),
+    .in_excess   (timing_excess),
+    .in_path     (timing_path),
+    .in_far_path (timing_far_path),
     .in_first_re (first_re),
     .in_first_im (first_im),
     .in_second_re(second_re),
@@ -447,6 +451,7 @@ module ks_sync
     .prefix      (CHAN_LEN_W'(prefix_len)),
     .reach       (reach),
     .busy        (peak_busy),
+    .pending     (peak_pending),
     .found       (peak_found),
     .det         (peak_det)
   );
@@ -609,6 +614,14 @@ module ks_sync
 
   a_gate_holds_input : assert property (@(posedge clk) disable iff (!rst_n)
     !active |=> $stable(sample_i_q) && $stable(sample_q_q));
+
+  // A crossing still on its way to the timing stream is dropped with the
+  // search, so that it never survives into the next one or a disable
+  a_no_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    !searching |=> !peak_pending);
+
+  a_peak_idle_disabled : assert property (@(posedge clk) disable iff (!rst_n)
+    !rx_enable |-> ##2 !peak_busy);
 
   a_restart_in_search : assert property (@(posedge clk) disable iff (!rst_n)
     restart && rx_enable |=> state_q == SEARCH && !false_alarm);

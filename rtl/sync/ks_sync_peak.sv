@@ -10,13 +10,13 @@ module ks_sync_peak
   input  logic                               clear,
   input  logic                               enable,
   input  logic                               in_valid,
-  input  logic        [    TIME_W-1:0]       in_stamp,
-  input  logic        [     LANES-1:0][20:0] in_power,
-  input  logic        [     LANES-1:0][20:0] in_excess,
   input  logic        [     LANES-1:0]       in_above,
+  input  logic                               in_spread,
+  input  logic        [    TIME_W-1:0]       in_stamp,
+  input  logic        [     LANES-1:0][23:0] in_power,
+  input  logic        [     LANES-1:0][23:0] in_excess,
   input  logic        [     LANES-1:0]       in_path,
   input  logic        [     LANES-1:0]       in_far_path,
-  input  logic                               in_spread,
   input  logic signed [     LANES-1:0][ 9:0] in_first_re,
   input  logic signed [     LANES-1:0][ 9:0] in_first_im,
   input  logic signed [     LANES-1:0][ 9:0] in_second_re,
@@ -29,6 +29,7 @@ module ks_sync_peak
   input  logic        [CHAN_LEN_W-1:0]       prefix,
   input  logic        [           3:0]       reach,
   output logic                               busy,
+  output logic                               pending,
   output logic                               found,
   output sync_det_t                          det
 );
@@ -36,8 +37,9 @@ module ks_sync_peak
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int POWER_W = 21;
+  localparam int POWER_W = 24;
   localparam int HALF_W = 10;
+  localparam int METRIC_W = 2 * HALF_W + 1;
   localparam int PRE_BEATS = 4;
   localparam int BEATS = PRE_BEATS + 4;
   localparam int LAGS = BEATS * LANES;
@@ -70,8 +72,11 @@ module ks_sync_peak
   localparam int LEAN_W = CHAN_LEN_W + 3;
   localparam int TAIL_MARGIN = 4;
   localparam int FRAMER_BACKOFF = 48;
+  localparam int DELAY_BEATS = (SYNC_REF_LEN - SYNC_DET_LEN) / LANES;
+  localparam int DELAY_W = $clog2(DELAY_BEATS + 1);
 
   typedef logic [POWER_W-1:0] power_t;
+  typedef logic [METRIC_W-1:0] metric_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -97,6 +102,37 @@ module ks_sync_peak
     REFINE,
     SETTLE
   } state_e;
+
+  // ---------------------------------------------------------------------------
+  // Delayed crossing
+  // ---------------------------------------------------------------------------
+  // A crossing is decided on the detection flags and taken on the timing
+  // stream, whose beat with the same lags comes 32 beats later. The search
+  // enters PEAK on the crossing, so at most one is in flight, and the clear
+  // drops it.
+  state_e               state_q;
+  logic   [DELAY_W-1:0] pending_q;
+  logic                 pending_single_q;
+  logic                 detect_single;
+  logic                 detected;
+
+  assign detect_single = enable && (|in_above);
+  assign detected = state_q == IDLE && pending_q == '0 && in_valid
+                  && (detect_single || (enable && in_spread));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q        <= '0;
+      pending_single_q <= 1'b0;
+    end else if (clear) begin
+      pending_q <= '0;
+    end else if (detected) begin
+      pending_q        <= DELAY_W'(DELAY_BEATS);
+      pending_single_q <= detect_single;
+    end else if (in_valid && pending_q != '0) begin
+      pending_q <= pending_q - 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Strongest lane of a beat
@@ -169,7 +205,6 @@ module ks_sync_peak
   // history goes on for seven beats past the window while the fine CORDIC
   // runs, so that the window energies see the channel's tail
   // without adding latency.
-  state_e                    state_q;
   power_t      [   LAGS-1:0] history_q;
   logic        [   LAGS-1:0] path_q;
   logic        [   LAGS-1:0] far_path_q;
@@ -184,8 +219,6 @@ module ks_sync_peak
   half_t                     second_re_q;
   half_t                     second_im_q;
   logic        [ TIME_W-1:0] base_lag_q;
-  logic                      single;
-  logic                      spread;
   logic                      crossing;
   logic                      look_back;
   logic                      take_peak;
@@ -198,10 +231,8 @@ module ks_sync_peak
   logic        [QUIET_W-1:0] quiet_q;
   logic        [QUIET_W-1:0] beat_quiet;
 
-  assign single = enable && (|in_above);
-  assign spread = enable && in_spread;
-  assign crossing = state_q == IDLE && in_valid && (single || spread);
-  assign look_back = crossing && !single && previous.power >= beat_power;
+  assign crossing = in_valid && pending_q == DELAY_W'(1);
+  assign look_back = crossing && !pending_single_q && previous.power >= beat_power;
   assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
   assign taken = look_back ? previous : current;
   assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
@@ -260,7 +291,7 @@ module ks_sync_peak
       else if (extending && in_valid) extra_q <= extra_q + 1'b1;
       if (crossing) begin
         slot_q     <= slot_t'(PRE_BEATS + 1);
-        base_lag_q <= in_stamp - (PRE_BEATS * LANES + SYNC_REF_LEN - 1);
+        base_lag_q <= in_stamp - (PRE_BEATS * LANES + SYNC_DET_LEN - 1);
       end else if (state_q == TRACK && in_valid) begin
         slot_q <= slot_q + 1'b1;
       end
@@ -569,6 +600,7 @@ module ks_sync_peak
   // difference, the inverse-variance weight near 4 dB, and above it is not
   // used. An advance beyond an eighth of a turn is taken as an outlier.
   logic      [15:0] metric_q;
+  metric_t          metric;
   logic             found_q;
   logic             angle_done_q;
   word_t            cfo_q;
@@ -576,6 +608,20 @@ module ks_sync_peak
   word_t            applied;
   word_t            difference;
   logic             trusted;
+
+  // The metric is |X|^2 / 32 of the 64-sample correlation of the peak lag,
+  // which fits 16 bits
+  always_comb begin
+    logic signed [  HALF_W:0] re;
+    logic signed [  HALF_W:0] im;
+    logic signed [METRIC_W:0] re_square;
+    logic signed [METRIC_W:0] im_square;
+    re        = (HALF_W + 1)'(first_re_q) + (HALF_W + 1)'(second_re_q);
+    im        = (HALF_W + 1)'(first_im_q) + (HALF_W + 1)'(second_im_q);
+    re_square = re * re;
+    im_square = im * im;
+    metric    = metric_t'(re_square + im_square);
+  end
 
   assign applied    = word_t'({step, 16'h0000});
   assign difference = applied - coarse_cfo + (word_t'(angle_z) <<< HALF_SHIFT);
@@ -612,8 +658,7 @@ module ks_sync_peak
               product(second_im_q, first_re_q) - product(second_re_q, first_im_q)
             );
             advance_valid_q <= 1'b1;
-            metric_q        <= (peak_power_q >> METRIC_SHIFT) > power_t'(16'hffff) ? 16'hffff
-                             : 16'(peak_power_q >> METRIC_SHIFT);
+            metric_q        <= 16'(metric >> METRIC_SHIFT);
             angle_done_q <= 1'b0;
             state_q <= SETTLE;
           end
@@ -641,7 +686,8 @@ module ks_sync_peak
     end
   end
 
-  assign busy  = state_q != IDLE;
+  assign busy    = state_q != IDLE || pending_q != '0;
+  assign pending = pending_q != '0;
   assign found = found_q;
   assign det   = det_q;
 
@@ -654,6 +700,12 @@ module ks_sync_peak
   a_found_pulse : assert property (@(posedge clk) disable iff (!rst_n)
     found |=> !found);
 
+  a_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    pending_q != '0 |-> state_q == IDLE && pending_q <= DELAY_W'(DELAY_BEATS));
+
+  a_pending_cleared : assert property (@(posedge clk) disable iff (!rst_n)
+    clear |=> pending_q == '0);
+
   // The slot and index widths hold exactly the window, so only the lower
   // bounds can fail.
   a_slot_range : assert property (@(posedge clk) disable iff (!rst_n)
@@ -663,7 +715,7 @@ module ks_sync_peak
     state_q == REFINE |-> peak_index_q >= index_t'(LANES));
 
   a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
-    crossing && single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
+    crossing && pending_single_q |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
     select_valid_q |-> int'(tail_offset_q) <= SEEN + 1 && front_offset_q < tail_offset_q);

@@ -1,6 +1,6 @@
 // =============================================================================
 // ks_sync_xcorr.sv
-// Cross-correlation against the sync reference
+// Detection and timing correlations against the sync reference
 // =============================================================================
 module ks_sync_xcorr
   import ks_pkg::*;
@@ -16,34 +16,39 @@ module ks_sync_xcorr
   input  logic        [      15:0]           step,
   input  logic        [       4:0]           scale,
   input  sync_ref_t                          sync_ref,
+  input  logic        [       3:0]           log2n,
   input  logic        [      15:0]           xcorr_thresh,
   input  logic        [       2:0]           far_shift,
   input  logic                               spread_allow,
   input  logic        [TIME_W-1:0]           spread_from,
   output logic                               out_valid,
   output logic        [TIME_W-1:0]           out_stamp,
-  output logic        [ LANES-1:0][    20:0] out_power,
-  output logic        [ LANES-1:0][    20:0] out_excess,
   output logic        [ LANES-1:0]           out_above,
-  output logic        [ LANES-1:0]           out_path,
-  output logic        [ LANES-1:0]           out_far_path,
   output logic                               out_spread,
   output logic                               out_level,
-  output logic signed [ LANES-1:0][     9:0] out_first_re,
-  output logic signed [ LANES-1:0][     9:0] out_first_im,
-  output logic signed [ LANES-1:0][     9:0] out_second_re,
-  output logic signed [ LANES-1:0][     9:0] out_second_im
+  output logic        [TIME_W-1:0]           timing_stamp,
+  output logic        [ LANES-1:0][    23:0] timing_power,
+  output logic        [ LANES-1:0][    23:0] timing_excess,
+  output logic        [ LANES-1:0]           timing_path,
+  output logic        [ LANES-1:0]           timing_far_path,
+  output logic signed [ LANES-1:0][     9:0] timing_first_re,
+  output logic signed [ LANES-1:0][     9:0] timing_first_im,
+  output logic signed [ LANES-1:0][     9:0] timing_second_re,
+  output logic signed [ LANES-1:0][     9:0] timing_second_im
 );
 
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
   localparam int REF_LEN = SYNC_REF_LEN;
-  localparam int HALF_LEN = REF_LEN / 2;
+  localparam int DETECT_LEN = SYNC_DET_LEN;
+  localparam int HALF_LEN = DETECT_LEN / 2;
+  localparam int HALVES = REF_LEN / HALF_LEN;
   localparam int GROUP_LEN = 8;
   localparam int GROUPS = HALF_LEN / GROUP_LEN;
   localparam int SPAN = REF_LEN + LANES;
-  localparam int WINDOW_BEATS = REF_LEN / LANES;
+  localparam int DETECT_BASE = REF_LEN - DETECT_LEN;
+  localparam int WINDOW_BEATS = DETECT_LEN / LANES;
   localparam int DEROTATION_W = 16;
   localparam int TRIG_W = 9;
   localparam int PRODUCT_W = IN_W + TRIG_W;
@@ -53,9 +58,12 @@ module ks_sync_xcorr
   localparam int HALF_W = SUM_W + 2;
   localparam int CORR_W = HALF_W + 1;
   localparam int POWER_W = 2 * CORR_W - 1;
+  localparam int TIMING_CORR_W = HALF_W + $clog2(HALVES);
+  localparam int TIMING_POWER_W = 24;
   localparam int SQUARE_W = 7;
   localparam int BEAT_POWER_W = SQUARE_W + 3;
   localparam int WINDOW_POWER_W = BEAT_POWER_W + $clog2(WINDOW_BEATS);
+  localparam int TIMING_WINDOW_W = WINDOW_POWER_W + $clog2(HALVES / 2);
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
@@ -65,7 +73,7 @@ module ks_sync_xcorr
   localparam int SPREAD_FACTOR = 7;
   localparam int SPREAD_BEATS = 4;
   localparam int SPREAD_SPAN = 128;
-  localparam int LEVEL_FLOOR = 2 * REF_LEN;
+  localparam int LEVEL_FLOOR = 2 * DETECT_LEN;
   localparam int SPREAD_W = POWER_W + $clog2(LANES * SPREAD_BEATS);
   localparam int SPREAD_LIMIT_W = SPREAD_W + SPREAD_SHIFT;
 
@@ -77,9 +85,12 @@ module ks_sync_xcorr
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [TIMING_CORR_W-1:0] timing_corr_t;
   typedef logic [POWER_W-1:0] power_t;
+  typedef logic [TIMING_POWER_W-1:0] timing_power_t;
   typedef logic [BEAT_POWER_W-1:0] beat_power_t;
   typedef logic [WINDOW_POWER_W-1:0] window_power_t;
+  typedef logic [TIMING_WINDOW_W-1:0] timing_window_t;
   typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [SPREAD_W-1:0] spread_t;
   typedef logic [SPREAD_LIMIT_W-1:0] spread_limit_t;
@@ -221,37 +232,62 @@ module ks_sync_xcorr
     endcase
   endfunction
 
-  // Sample s of a history is sample (stamp - 64 + s) of the newest beat, so
-  // the window of lane l starts at index l + 1.
+  function automatic beat_power_t beat_power_of(level_t [LANES-1:0] beat_i,
+                                                level_t [LANES-1:0] beat_q);
+    beat_power_t sum;
+    sum = '0;
+    for (int l = 0; l < LANES; l++) begin
+      sum += beat_power_t'(level_square(beat_i[l])) + beat_power_t'(level_square(beat_q[l]));
+    end
+    return sum;
+  endfunction
+
+  // Sample s of the history is sample (stamp - 192 + s) of the newest beat.
+  // The timing window of lane l starts at index l + 1 and the detection
+  // window at index 129 + l, so both hold the newest sample of the lane.
+  //
+  // The level power is summed in three windows of 16 beats, newest first.
+  // The detection takes the newest, and the timing the oldest, or more of
+  // them for a longer body. The beats leaving the two older windows are
+  // taken from the history itself, so the sums start from the power of the
+  // history after reset, whose levels all stand for +1.
+  localparam int RESET_BEAT_POWER = 2 * LANES;
+  localparam int RESET_WINDOW_POWER = WINDOW_BEATS * RESET_BEAT_POWER;
+
   level_t        [        SPAN-1:0] level_i_q;
   level_t        [        SPAN-1:0] level_q_q;
   level_t        [       LANES-1:0] new_level_i;
   level_t        [       LANES-1:0] new_level_q;
   beat_power_t                      beat_power;
+  beat_power_t                      middle_leaving;
+  beat_power_t                      oldest_leaving;
   beat_power_t   [WINDOW_BEATS-1:0] beat_power_q;
   window_power_t                    window_power_q;
+  window_power_t                    middle_power_q;
+  window_power_t                    oldest_power_q;
   logic          [      TIME_W-1:0] stamp_level_q;
   logic                             valid_level_q;
 
   always_comb begin
-    beat_power = '0;
     for (int l = 0; l < LANES; l++) begin
       new_level_i[l] = quantize(i_cos_q[l] + q_sin_q[l], scale);
       new_level_q[l] = quantize(q_cos_q[l] - i_sin_q[l], scale);
-      beat_power += beat_power_t'(level_square(
-        new_level_i[l]
-      )) + beat_power_t'(level_square(
-        new_level_q[l]
-      ));
     end
+    beat_power     = beat_power_of(new_level_i, new_level_q);
+    middle_leaving = beat_power_of(level_i_q[SPAN-2*DETECT_LEN+:LANES],
+                                   level_q_q[SPAN-2*DETECT_LEN+:LANES]);
+    oldest_leaving = beat_power_of(level_i_q[SPAN-3*DETECT_LEN+:LANES],
+                                   level_q_q[SPAN-3*DETECT_LEN+:LANES]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_i_q      <= '0;
       level_q_q      <= '0;
-      beat_power_q   <= '0;
-      window_power_q <= '0;
+      beat_power_q   <= {WINDOW_BEATS{beat_power_t'(RESET_BEAT_POWER)}};
+      window_power_q <= window_power_t'(RESET_WINDOW_POWER);
+      middle_power_q <= window_power_t'(RESET_WINDOW_POWER);
+      oldest_power_q <= window_power_t'(RESET_WINDOW_POWER);
       stamp_level_q  <= '0;
       valid_level_q  <= 1'b0;
     end else begin
@@ -262,6 +298,10 @@ module ks_sync_xcorr
         beat_power_q <= {beat_power_q[WINDOW_BEATS-2:0], beat_power};
         window_power_q <= window_power_q + window_power_t'(beat_power)
                         - window_power_t'(beat_power_q[WINDOW_BEATS-1]);
+        middle_power_q <= middle_power_q + window_power_t'(beat_power_q[WINDOW_BEATS-1])
+                        - window_power_t'(middle_leaving);
+        oldest_power_q <= oldest_power_q + window_power_t'(middle_leaving)
+                        - window_power_t'(oldest_leaving);
         stamp_level_q <= stamp_product_q;
       end
     end
@@ -270,10 +310,10 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Group sums
   // ---------------------------------------------------------------------------
-  // For a half, X/2 is (A + B) + j (C + D) with A = sum(q_i c_i), B =
-  // sum(q_q c_q), C = sum(q_q c_i) and D = -sum(q_i c_q), c the reference
-  // signs. Each sum of 32 values 2m' + 1 is twice the sum of the sign-adjusted
-  // levels m' plus 32.
+  // For a half of 32 samples, X/2 is (A + B) + j (C + D) with A = sum(q_i
+  // c_i), B = sum(q_q c_q), C = sum(q_q c_i) and D = -sum(q_i c_q), c the
+  // reference signs. Each sum of 32 values 2m' + 1 is twice the sum of the
+  // sign-adjusted levels m' plus 32.
   logic [REF_LEN-1:0] ref_negative_i;
   logic [REF_LEN-1:0] ref_negative_q;
 
@@ -296,50 +336,90 @@ module ks_sync_xcorr
     return sum;
   endfunction
 
-  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_a_q;
-  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_b_q;
-  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_c_q;
-  group_t        [ LANES-1:0][1:0][GROUPS-1:0] group_d_q;
-  window_power_t                               window_group_q;
-  logic          [TIME_W-1:0]                  stamp_group_q;
-  logic                                        valid_group_q;
+  // Both correlations share the reference entries of their first 64 samples
+  group_t         [LANES-1:0][     1:0][GROUPS-1:0] group_a_q;
+  group_t         [LANES-1:0][     1:0][GROUPS-1:0] group_b_q;
+  group_t         [LANES-1:0][     1:0][GROUPS-1:0] group_c_q;
+  group_t         [LANES-1:0][     1:0][GROUPS-1:0] group_d_q;
+  group_t         [LANES-1:0][HALVES-1:0][GROUPS-1:0] timing_group_a_q;
+  group_t         [LANES-1:0][HALVES-1:0][GROUPS-1:0] timing_group_b_q;
+  group_t         [LANES-1:0][HALVES-1:0][GROUPS-1:0] timing_group_c_q;
+  group_t         [LANES-1:0][HALVES-1:0][GROUPS-1:0] timing_group_d_q;
+  window_power_t                                    window_group_q;
+  timing_window_t                                   timing_window_group_q;
+  logic           [   TIME_W-1:0]                   stamp_group_q;
+  logic                                             valid_group_q;
+  logic           [   HALVES-1:0]                   body_half;
+
+  // Reference entries from N on lie past the body and are left out
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) body_half[h] = h * HALF_LEN < (1 << log2n);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_a_q      <= '0;
-      group_b_q      <= '0;
-      group_c_q      <= '0;
-      group_d_q      <= '0;
-      window_group_q <= '0;
-      stamp_group_q  <= '0;
-      valid_group_q  <= 1'b0;
+      group_a_q             <= '0;
+      group_b_q             <= '0;
+      group_c_q             <= '0;
+      group_d_q             <= '0;
+      timing_group_a_q      <= '0;
+      timing_group_b_q      <= '0;
+      timing_group_c_q      <= '0;
+      timing_group_d_q      <= '0;
+      window_group_q        <= '0;
+      timing_window_group_q <= '0;
+      stamp_group_q         <= '0;
+      valid_group_q         <= 1'b0;
     end else begin
       valid_group_q <= valid_level_q;
       if (valid_level_q) begin
         for (int l = 0; l < LANES; l++) begin
-          for (int h = 0; h < 2; h++) begin
+          for (int h = 0; h < HALVES; h++) begin
             for (int g = 0; g < GROUPS; g++) begin
-              group_a_q[l][h][g] <= group_sum(
+              timing_group_a_q[l][h][g] <= group_sum(
                 level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
                 ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
               );
-              group_b_q[l][h][g] <= group_sum(
+              timing_group_b_q[l][h][g] <= group_sum(
                 level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
                 ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
               );
-              group_c_q[l][h][g] <= group_sum(
+              timing_group_c_q[l][h][g] <= group_sum(
                 level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
                 ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
               );
-              group_d_q[l][h][g] <= group_sum(
+              timing_group_d_q[l][h][g] <= group_sum(
                 level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ~ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+            end
+          end
+          for (int h = 0; h < 2; h++) begin
+            for (int g = 0; g < GROUPS; g++) begin
+              group_a_q[l][h][g] <= group_sum(
+                level_i_q[DETECT_BASE+l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_b_q[l][h][g] <= group_sum(
+                level_q_q[DETECT_BASE+l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_c_q[l][h][g] <= group_sum(
+                level_q_q[DETECT_BASE+l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
+                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+              );
+              group_d_q[l][h][g] <= group_sum(
+                level_i_q[DETECT_BASE+l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
                 ~ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
               );
             end
           end
         end
         window_group_q <= window_power_q;
-        stamp_group_q  <= stamp_level_q;
+        timing_window_group_q <= timing_window_t'(oldest_power_q)
+                               + (body_half[2] ? timing_window_t'(middle_power_q) : '0)
+                               + (body_half[4] ? timing_window_t'(window_power_q) : '0);
+        stamp_group_q <= stamp_level_q;
       end
     end
   end
@@ -347,6 +427,8 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Half correlations
   // ---------------------------------------------------------------------------
+  // The timing correlation sums the halves inside the body. Its first two
+  // halves, the 64-sample correlation of the same lag, give the fine CFO.
   function automatic sum_t half_total(group_t [GROUPS-1:0] groups);
     sum_t result;
     result = '0;
@@ -358,60 +440,82 @@ module ks_sync_xcorr
     return ((half_t'(left) + half_t'(right)) <<< 1) + half_t'(2 * HALF_LEN);
   endfunction
 
-  half_t         [ LANES-1:0][1:0] half_re_q;
-  half_t         [ LANES-1:0][1:0] half_im_q;
-  corr_t         [ LANES-1:0]      corr_re_q;
-  corr_t         [ LANES-1:0]      corr_im_q;
-  limit_t                          limit_q;
-  window_power_t                   window_half_q;
-  logic          [TIME_W-1:0]      stamp_half_q;
-  logic                            valid_half_q;
-  half_t         [ LANES-1:0][1:0] half_re;
-  half_t         [ LANES-1:0][1:0] half_im;
+  half_t          [LANES-1:0][     1:0] half_re_q;
+  half_t          [LANES-1:0][     1:0] half_im_q;
+  corr_t          [LANES-1:0]           corr_re_q;
+  corr_t          [LANES-1:0]           corr_im_q;
+  timing_corr_t   [LANES-1:0]           timing_re_q;
+  timing_corr_t   [LANES-1:0]           timing_im_q;
+  limit_t                               limit_q;
+  window_power_t                        window_half_q;
+  timing_window_t                       timing_window_half_q;
+  logic           [   TIME_W-1:0]       stamp_half_q;
+  logic                                 valid_half_q;
+  half_t          [LANES-1:0][     1:0] detect_re;
+  half_t          [LANES-1:0][     1:0] detect_im;
+  half_t          [LANES-1:0][HALVES-1:0] timing_half_re;
+  half_t          [LANES-1:0][HALVES-1:0] timing_half_im;
+  timing_corr_t   [LANES-1:0]           timing_re;
+  timing_corr_t   [LANES-1:0]           timing_im;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int h = 0; h < 2; h++) begin
-        half_re[l][h] = half_of(half_total(group_a_q[l][h]), half_total(group_b_q[l][h]));
-        half_im[l][h] = half_of(half_total(group_c_q[l][h]), half_total(group_d_q[l][h]));
+        detect_re[l][h] = half_of(half_total(group_a_q[l][h]), half_total(group_b_q[l][h]));
+        detect_im[l][h] = half_of(half_total(group_c_q[l][h]), half_total(group_d_q[l][h]));
+      end
+      timing_re[l] = '0;
+      timing_im[l] = '0;
+      for (int h = 0; h < HALVES; h++) begin
+        timing_half_re[l][h] = half_of(half_total(timing_group_a_q[l][h]),
+                                       half_total(timing_group_b_q[l][h]));
+        timing_half_im[l][h] = half_of(half_total(timing_group_c_q[l][h]),
+                                       half_total(timing_group_d_q[l][h]));
+        if (body_half[h]) begin
+          timing_re[l] += timing_corr_t'(timing_half_re[l][h]);
+          timing_im[l] += timing_corr_t'(timing_half_im[l][h]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_re_q     <= '0;
-      half_im_q     <= '0;
-      corr_re_q     <= '0;
-      corr_im_q     <= '0;
-      limit_q       <= '0;
-      window_half_q <= '0;
-      stamp_half_q  <= '0;
-      valid_half_q  <= 1'b0;
+      half_re_q            <= '0;
+      half_im_q            <= '0;
+      corr_re_q            <= '0;
+      corr_im_q            <= '0;
+      timing_re_q          <= '0;
+      timing_im_q          <= '0;
+      limit_q              <= '0;
+      window_half_q        <= '0;
+      timing_window_half_q <= '0;
+      stamp_half_q         <= '0;
+      valid_half_q         <= 1'b0;
     end else begin
       valid_half_q <= valid_group_q;
       if (valid_group_q) begin
-        half_re_q <= half_re;
-        half_im_q <= half_im;
         for (int l = 0; l < LANES; l++) begin
-          corr_re_q[l] <= corr_t'(half_re[l][0]) + corr_t'(half_re[l][1]);
-          corr_im_q[l] <= corr_t'(half_im[l][0]) + corr_t'(half_im[l][1]);
+          half_re_q[l] <= timing_half_re[l][1:0];
+          half_im_q[l] <= timing_half_im[l][1:0];
+          corr_re_q[l] <= corr_t'(detect_re[l][0]) + corr_t'(detect_re[l][1]);
+          corr_im_q[l] <= corr_t'(detect_im[l][0]) + corr_t'(detect_im[l][1]);
         end
-        limit_q       <= xcorr_thresh * window_group_q;
-        window_half_q <= window_group_q;
-        stamp_half_q  <= stamp_group_q;
+        timing_re_q          <= timing_re;
+        timing_im_q          <= timing_im;
+        limit_q              <= xcorr_thresh * window_group_q;
+        window_half_q        <= window_group_q;
+        timing_window_half_q <= timing_window_group_q;
+        stamp_half_q         <= stamp_group_q;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Metric and threshold
+  // Powers
   // ---------------------------------------------------------------------------
   // The metric |X|^2 / (128 P) is one for a perfect match, P the window power
   // of the levels, so the Q0.16 threshold compares |X|^2 * 2^9 with thr * P.
-  // A lag is a path when |X|^2 reaches 8 P, a metric of 1/16, and a far path
-  // when it reaches P << far_shift. The sidelobes of the correlation, whose
-  // mean is near 2 P, seldom reach either.
   function automatic power_t power_of(corr_t re, corr_t im);
     logic signed [2*CORR_W-1:0] re_square;
     logic signed [2*CORR_W-1:0] im_square;
@@ -420,106 +524,128 @@ module ks_sync_xcorr
     return power_t'(re_square + im_square);
   endfunction
 
-  power_t        [ LANES-1:0]      square_q;
+  // At most 2 * 2688^2, which fits 24 bits
+  function automatic timing_power_t timing_power_of(timing_corr_t re, timing_corr_t im);
+    logic signed [2*TIMING_CORR_W-1:0] re_square;
+    logic signed [2*TIMING_CORR_W-1:0] im_square;
+    re_square = re * re;
+    im_square = im * im;
+    return timing_power_t'(re_square + im_square);
+  endfunction
+
+  power_t         [LANES-1:0]      square_q;
+  timing_power_t  [LANES-1:0]      timing_square_q;
   limit_t                          limit_square_q;
   window_power_t                   window_square_q;
-  half_t         [ LANES-1:0][1:0] half_re_square_q;
-  half_t         [ LANES-1:0][1:0] half_im_square_q;
-  logic          [TIME_W-1:0]      stamp_square_q;
+  timing_window_t                  timing_window_square_q;
+  half_t          [LANES-1:0][1:0] half_re_square_q;
+  half_t          [LANES-1:0][1:0] half_im_square_q;
+  logic           [TIME_W-1:0]     stamp_square_q;
   logic                            valid_square_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_q         <= '0;
-      limit_square_q   <= '0;
-      window_square_q  <= '0;
-      half_re_square_q <= '0;
-      half_im_square_q <= '0;
-      stamp_square_q   <= '0;
-      valid_square_q   <= 1'b0;
+      square_q               <= '0;
+      timing_square_q        <= '0;
+      limit_square_q         <= '0;
+      window_square_q        <= '0;
+      timing_window_square_q <= '0;
+      half_re_square_q       <= '0;
+      half_im_square_q       <= '0;
+      stamp_square_q         <= '0;
+      valid_square_q         <= 1'b0;
     end else begin
       valid_square_q <= valid_half_q;
       if (valid_half_q) begin
-        for (int l = 0; l < LANES; l++) square_q[l] <= power_of(corr_re_q[l], corr_im_q[l]);
-        limit_square_q   <= limit_q;
-        window_square_q  <= window_half_q;
-        half_re_square_q <= half_re_q;
-        half_im_square_q <= half_im_q;
-        stamp_square_q   <= stamp_half_q;
+        for (int l = 0; l < LANES; l++) begin
+          square_q[l]        <= power_of(corr_re_q[l], corr_im_q[l]);
+          timing_square_q[l] <= timing_power_of(timing_re_q[l], timing_im_q[l]);
+        end
+        limit_square_q         <= limit_q;
+        window_square_q        <= window_half_q;
+        timing_window_square_q <= timing_window_half_q;
+        half_re_square_q       <= half_re_q;
+        half_im_square_q       <= half_im_q;
+        stamp_square_q         <= stamp_half_q;
       end
     end
   end
 
-  power_t      [ LANES-1:0]      power_q;
-  power_t      [ LANES-1:0]      excess_q;
-  power_t      [ LANES-1:0]      excess;
-  logic        [ LANES-1:0]      above_q;
-  logic        [ LANES-1:0]      path_q;
-  logic        [ LANES-1:0]      far_path_q;
-  logic                          level_q;
-  half_t       [ LANES-1:0][1:0] power_re_q;
-  half_t       [ LANES-1:0][1:0] power_im_q;
-  spread_t                       beat_spread_q;
-  limit_t                        limit_power_q;
-  logic        [TIME_W-1:0]      stamp_power_q;
-  logic                          valid_power_q;
-  logic                          spread_open_q;
-  spread_t                       beat_spread;
-  logic signed [TIME_W-1:0]      since_open;
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
+  // Only detection lags of at least 4 P enter the spread sum, which keeps
+  // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
+  // its power reaches 8 P_T, a far path when it reaches P_T << far_shift,
+  // and its excess over 8 P_T is summed by the timing.
+  logic          [ LANES-1:0]      above_q;
+  logic                            level_q;
+  spread_t                         beat_spread_q;
+  limit_t                          limit_power_q;
+  logic                            spread_open_q;
+  timing_power_t [ LANES-1:0]      power_q;
+  timing_power_t [ LANES-1:0]      excess_q;
+  logic          [ LANES-1:0]      path_q;
+  logic          [ LANES-1:0]      far_path_q;
+  half_t         [ LANES-1:0][1:0] power_re_q;
+  half_t         [ LANES-1:0][1:0] power_im_q;
+  logic          [TIME_W-1:0]      stamp_power_q;
+  logic                            valid_power_q;
+  spread_t                         beat_spread;
+  timing_power_t [ LANES-1:0]      excess;
+  timing_power_t                   path_floor;
+  logic signed   [TIME_W-1:0]      since_open;
 
   assign since_open = $signed(stamp_square_q - spread_from);
+  assign path_floor = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
 
-  // Only lags of at least 4 P enter the spread sum, which keeps most
-  // sidelobes (mean near 2 P) out of it. The timing sums the excess of each
-  // lag over 8 P, which few sidelobes reach.
   always_comb begin
     beat_spread = '0;
     for (int l = 0; l < LANES; l++) begin
-      excess[l] = '0;
       if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << FLOOR_SHIFT) begin
         beat_spread += spread_t'(square_q[l]);
       end
-      if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << EXCESS_SHIFT) begin
-        excess[l] = power_t'(limit_t'(square_q[l]) - (limit_t'(window_square_q) << EXCESS_SHIFT));
-      end
+      excess[l] = timing_square_q[l] >= path_floor ? timing_square_q[l] - path_floor : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_q       <= '0;
-      excess_q      <= '0;
       above_q       <= '0;
-      path_q        <= '0;
-      far_path_q    <= '0;
       level_q       <= 1'b0;
-      power_re_q    <= '0;
-      power_im_q    <= '0;
       beat_spread_q <= '0;
       limit_power_q <= '0;
+      spread_open_q <= 1'b0;
+      power_q       <= '0;
+      excess_q      <= '0;
+      path_q        <= '0;
+      far_path_q    <= '0;
+      power_re_q    <= '0;
+      power_im_q    <= '0;
       stamp_power_q <= '0;
       valid_power_q <= 1'b0;
-      spread_open_q <= 1'b0;
     end else begin
       valid_power_q <= valid_square_q;
       if (valid_square_q) begin
         for (int l = 0; l < LANES; l++) begin
-          above_q[l]    <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
-          path_q[l]     <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << PATH_SHIFT;
-          far_path_q[l] <= limit_t'(square_q[l]) >= limit_t'(window_square_q) << far_shift;
+          above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
+          path_q[l] <= timing_square_q[l]
+                       >= timing_power_t'(timing_window_square_q) << PATH_SHIFT;
+          far_path_q[l] <= timing_square_q[l]
+                           >= timing_power_t'(timing_window_square_q) << far_shift;
         end
         // Noise far under the step gives levels of +-1 only, the floor of
         // the window power. A body at the step's scale lies several times
         // over it.
         level_q       <= window_square_q >= window_power_t'(2 * LEVEL_FLOOR);
-        power_q       <= square_q;
+        beat_spread_q <= beat_spread;
+        limit_power_q <= limit_square_q;
+        spread_open_q <= spread_allow && since_open >= 0 && since_open < SPREAD_SPAN;
+        power_q       <= timing_square_q;
         excess_q      <= excess;
         power_re_q    <= half_re_square_q;
         power_im_q    <= half_im_square_q;
-        beat_spread_q <= beat_spread;
-        limit_power_q <= limit_square_q;
         stamp_power_q <= stamp_square_q;
-        spread_open_q <= spread_allow && since_open >= 0 && since_open < SPREAD_SPAN;
       end
     end
   end
@@ -532,20 +658,20 @@ module ks_sync_xcorr
   // sum * 2^11 > 7 * thr * P, a metric of 1.75 times the threshold. The sum
   // is cleared outside the span that the synchronizer opens after a full
   // plateau.
-  spread_t [SPREAD_BEATS-1:0]      spread_history_q;
-  spread_t                         spread_sum_q;
-  spread_t                         spread_sum;
-  power_t  [       LANES-1:0]      out_power_q;
-  power_t  [       LANES-1:0]      out_excess_q;
-  logic    [       LANES-1:0]      out_above_q;
-  logic    [       LANES-1:0]      out_path_q;
-  logic    [       LANES-1:0]      out_far_path_q;
-  logic                            out_spread_q;
-  logic                            out_level_q;
-  half_t   [       LANES-1:0][1:0] out_re_q;
-  half_t   [       LANES-1:0][1:0] out_im_q;
-  logic    [      TIME_W-1:0]      stamp_out_q;
-  logic                            valid_out_q;
+  spread_t       [SPREAD_BEATS-1:0]      spread_history_q;
+  spread_t                               spread_sum_q;
+  spread_t                               spread_sum;
+  logic          [       LANES-1:0]      out_above_q;
+  logic                                  out_spread_q;
+  logic                                  out_level_q;
+  timing_power_t [       LANES-1:0]      out_power_q;
+  timing_power_t [       LANES-1:0]      out_excess_q;
+  logic          [       LANES-1:0]      out_path_q;
+  logic          [       LANES-1:0]      out_far_path_q;
+  half_t         [       LANES-1:0][1:0] out_re_q;
+  half_t         [       LANES-1:0][1:0] out_im_q;
+  logic          [      TIME_W-1:0]      stamp_out_q;
+  logic                                  valid_out_q;
 
   assign spread_sum = spread_sum_q + beat_spread_q - spread_history_q[SPREAD_BEATS-1];
 
@@ -553,13 +679,13 @@ module ks_sync_xcorr
     if (!rst_n) begin
       spread_history_q <= '0;
       spread_sum_q     <= '0;
-      out_power_q      <= '0;
-      out_excess_q     <= '0;
       out_above_q      <= '0;
-      out_path_q       <= '0;
-      out_far_path_q   <= '0;
       out_spread_q     <= 1'b0;
       out_level_q      <= 1'b0;
+      out_power_q      <= '0;
+      out_excess_q     <= '0;
+      out_path_q       <= '0;
+      out_far_path_q   <= '0;
       out_re_q         <= '0;
       out_im_q         <= '0;
       stamp_out_q      <= '0;
@@ -576,10 +702,10 @@ module ks_sync_xcorr
         end
         out_spread_q <= spread_open_q && spread_limit_t'({spread_sum, SPREAD_SHIFT'(0)})
                         > spread_limit_t'(limit_power_q) * spread_limit_t'(SPREAD_FACTOR);
+        out_above_q <= above_q;
         out_level_q <= level_q;
         out_power_q <= power_q;
         out_excess_q <= excess_q;
-        out_above_q <= above_q;
         out_path_q <= path_q;
         out_far_path_q <= far_path_q;
         out_re_q <= power_re_q;
@@ -589,22 +715,25 @@ module ks_sync_xcorr
     end
   end
 
-  assign out_valid    = valid_out_q;
-  assign out_stamp    = stamp_out_q;
-  assign out_power    = out_power_q;
-  assign out_excess   = out_excess_q;
-  assign out_above    = out_above_q;
-  assign out_path     = out_path_q;
-  assign out_far_path = out_far_path_q;
-  assign out_spread   = out_spread_q;
-  assign out_level    = out_level_q;
+  // Both streams leave together. The timing lags of a beat are those of the
+  // detection beat 32 beats older, and carry its stamp.
+  assign out_valid       = valid_out_q;
+  assign out_stamp       = stamp_out_q;
+  assign out_above       = out_above_q;
+  assign out_spread      = out_spread_q;
+  assign out_level       = out_level_q;
+  assign timing_stamp    = stamp_out_q - TIME_W'(REF_LEN - DETECT_LEN);
+  assign timing_power    = out_power_q;
+  assign timing_excess   = out_excess_q;
+  assign timing_path     = out_path_q;
+  assign timing_far_path = out_far_path_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      out_first_re[l]  = out_re_q[l][0];
-      out_first_im[l]  = out_im_q[l][0];
-      out_second_re[l] = out_re_q[l][1];
-      out_second_im[l] = out_im_q[l][1];
+      timing_first_re[l]  = out_re_q[l][0];
+      timing_first_im[l]  = out_im_q[l][0];
+      timing_second_re[l] = out_re_q[l][1];
+      timing_second_im[l] = out_im_q[l][1];
     end
   end
 
@@ -622,11 +751,19 @@ module ks_sync_xcorr
     valid_half_q |-> half_re_q[0][0] <= half_t'(448) && half_re_q[0][0] >= -half_t'(448)
       && half_im_q[3][1] <= half_t'(448) && half_im_q[3][1] >= -half_t'(448));
 
+  a_timing_range : assert property (@(posedge clk) disable iff (!rst_n)
+    valid_half_q |-> timing_re_q[0] <= timing_corr_t'(HALVES * 448)
+      && timing_re_q[0] >= -timing_corr_t'(HALVES * 448)
+      && timing_im_q[3] <= timing_corr_t'(HALVES * 448)
+      && timing_im_q[3] >= -timing_corr_t'(HALVES * 448));
+
   a_spread_only_open : assert property (@(posedge clk) disable iff (!rst_n)
     valid_power_q && !spread_open_q |=> !out_spread && spread_sum_q == '0);
 
   a_window_power_bound : assert property (@(posedge clk) disable iff (!rst_n)
-    window_power_q <= window_power_t'(REF_LEN * 2 * 49));
+    window_power_q <= window_power_t'(DETECT_LEN * 2 * 49)
+      && middle_power_q <= window_power_t'(DETECT_LEN * 2 * 49)
+      && oldest_power_q <= window_power_t'(DETECT_LEN * 2 * 49));
   // verilator lint_on SYNCASYNCNET
   // verilog_format: on
 
