@@ -500,6 +500,34 @@ module ks_sync
                        && !peak_busy && !window_over && !step_seen;
   assign acquire = trigger || restart;
 
+  // A training that starts during PEAK can trigger only once PEAK ends, up to
+  // 128 samples later than it would have with the detection's timing taken
+  // at once. Its rise is kept, and a trigger after PEAK with the
+  // autocorrelation above ever since takes its stamp from the rise, so that
+  // the plateau of that training is measured whole. A rise before the end of
+  // the hold-off is not taken.
+  stamp_t rise_stamp_q;
+  logic   peak_rise_q;
+  logic   early_rise;
+
+  always_ff @(posedge clk_corr or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_stamp_q <= '0;
+      peak_rise_q  <= 1'b0;
+    end else if (acquire) begin
+      peak_rise_q <= 1'b0;
+    end else if (auto_valid) begin
+      if (!auto_above) begin
+        peak_rise_q <= 1'b0;
+      end else if (state_q == PEAK && rise_run_q == '0) begin
+        rise_stamp_q <= auto_stamp;
+        peak_rise_q  <= 1'b1;
+      end
+    end
+  end
+
+  assign early_rise = peak_rise_q && elapsed_t'(rise_stamp_q - holdoff_end_q) >= 0;
+
   // Stamps of the search, loaded only on correlator events
   always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,7 +535,7 @@ module ks_sync
       plateau_stamp_q <= '0;
       holdoff_end_q   <= '0;
     end else if (rx_enable) begin
-      if (acquire) trigger_stamp_q <= auto_stamp;
+      if (acquire) trigger_stamp_q <= trigger && early_rise ? rise_stamp_q : auto_stamp;
       if (plateau_cut) plateau_stamp_q <= auto_stamp;
       if (state_q == PEAK && peak_found) begin
         holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);
@@ -635,7 +663,7 @@ module ks_sync
   a_corr_closed_stable : assert property (@(posedge clk) disable iff (!rst_n)
     !corr_active |=> $stable({valid_q, sample_i_q, sample_q_q, stamp_q, block_stamp_q, low_snr_q,
                               step_q, scale_q, top_scale_q, below_q, fall_stamp_q, long_plateau_q,
-                              rise_run_q, restarted_q,
+                              rise_run_q, restarted_q, rise_stamp_q, peak_rise_q,
                               trigger_stamp_q, plateau_stamp_q, holdoff_end_q}));
 
   a_corr_closed_drained : assert property (@(posedge clk) disable iff (!rst_n)
