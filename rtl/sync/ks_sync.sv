@@ -269,7 +269,6 @@ module ks_sync
   logic        [LANES-1:0][23:0] timing_excess;
   logic        [LANES-1:0]       timing_path;
   logic        [LANES-1:0]       timing_far_path;
-  logic        [      2:0]       far_shift;
   logic signed [LANES-1:0][ 9:0] first_re;
   logic signed [LANES-1:0][ 9:0] first_im;
   logic signed [LANES-1:0][ 9:0] second_re;
@@ -318,12 +317,6 @@ module ks_sync
     end
   end
 
-  // At N = 64 the lags before a path see a cyclic shift of the same body, and
-  // the correlation's sidelobes stay low. Against a longer body they reach
-  // 12 dB under the peak in a third to a half of the packets, so there a path
-  // more than 6 dB under the peak needs twice the metric.
-  assign far_shift = static_set.log2n == 4'd6 ? 3'd3 : 3'd4;
-
   ks_sync_xcorr #(
     .IN_W(IN_W)
   ) u_xcorr (
@@ -338,7 +331,6 @@ module ks_sync
     .sync_ref        (sync_ref),
     .log2n           (static_set.log2n),
     .xcorr_thresh    (sync_set.xcorr_thresh),
-    .far_shift       (far_shift),
     .spread_allow    (long_plateau_q),
     .spread_from     (spread_from),
     .out_valid       (xcorr_valid),

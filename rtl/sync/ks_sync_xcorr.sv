@@ -18,7 +18,6 @@ module ks_sync_xcorr
   input  sync_ref_t                          sync_ref,
   input  logic        [       3:0]           log2n,
   input  logic        [      15:0]           xcorr_thresh,
-  input  logic        [       2:0]           far_shift,
   input  logic                               spread_allow,
   input  logic        [TIME_W-1:0]           spread_from,
   output logic                               out_valid,
@@ -67,6 +66,7 @@ module ks_sync_xcorr
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
+  localparam int FAR_SHIFT = 3;
   localparam int FLOOR_SHIFT = 2;
   localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 11;
@@ -576,8 +576,11 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Only detection lags of at least 4 P enter the spread sum, which keeps
   // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
-  // its power reaches 8 P_T, a far path when it reaches P_T << far_shift,
-  // and its excess over 8 P_T is summed by the timing.
+  // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
+  // timing. The far path, which may lie 12 dB under the peak, has a floor of
+  // its own. It equals the path floor at every N, because against the
+  // timing correlation's higher peak the 12 dB limit keeps the sidelobes out,
+  // where the 64-sample correlation needed 16 P from N = 128 on.
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
@@ -632,7 +635,7 @@ module ks_sync_xcorr
           path_q[l] <= timing_square_q[l]
                        >= timing_power_t'(timing_window_square_q) << PATH_SHIFT;
           far_path_q[l] <= timing_square_q[l]
-                           >= timing_power_t'(timing_window_square_q) << far_shift;
+                           >= timing_power_t'(timing_window_square_q) << FAR_SHIFT;
         end
         // Noise far under the step gives levels of +-1 only, the floor of
         // the window power. A body at the step's scale lies several times
