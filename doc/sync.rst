@@ -29,10 +29,11 @@ The unit holds five parts, each in its own module.
    * - ``ks_sync_coarse``
      - Coarse CFO from eight autocorrelation blocks, vectoring CORDIC
    * - ``ks_sync_xcorr``
-     - Coarse derotation, three-bit levels, four-lane cross-correlation,
-       spread sum
+     - Coarse derotation, three-bit levels, four-lane detection correlation
+       with its spread sum, four-lane timing correlation
    * - ``ks_sync_peak``
-     - Peak window, window energies and timing, fine CFO, vectoring CORDIC
+     - Crossing delay, peak window, window energies and timing, fine CFO,
+       vectoring CORDIC
 
 The input register saturates each component to 12 bits and holds its value
 while the synchronizer sleeps, so nothing behind it toggles. Both correlators
@@ -67,7 +68,8 @@ of the enable are listed below.
    * - Coarse angle in progress
      - The scaling and the 14-stage CORDIC of the coarse CFO
    * - Peak window busy
-     - Tracking, refinement and the fine CORDIC
+     - A crossing on its way to the timing stream, tracking, refinement and
+       the fine CORDIC
 
 Every register on ``clk_corr`` loads only from a valid stage, on a trigger,
 plateau end, crossing or detection (all taken from a valid stage), or while
@@ -112,7 +114,8 @@ The ports are those of the instance in ``ks_ofdm_rx``.
      - ``energy_gate``, ``auto_thresh``, ``xcorr_thresh``, ``search_window``
    * - ``sync_ref``
      - in
-     - QPSK sign codes of the first 64 full-pilot body samples
+     - QPSK sign codes of the first 192 full-pilot body samples, of which
+       the first ``min(N, 192)`` are read
    * - ``in_valid``, ``in_beat``
      - in
      - Front-end beats with their time stamps
@@ -198,14 +201,17 @@ the training power, ``s = (floor(log2 P) + 7) / 2`` rounded down, taken at the
 trigger and at every plateau beat, which puts it between 0.35 and 0.7 of the
 RMS of a component.
 
-For each beat the unit correlates four lags, one per lane, against the
-reference signs ``c_k``::
+The levels of the newest 196 samples are kept. For each beat the unit
+correlates four lags, one per lane, against the reference signs ``c_k`` in
+two correlations. Detection uses the 64-sample correlation of the newest
+samples::
 
     X = sum_(k=0..63) q(tau + k) conj(c_k)
 
-with ``c_k = +-1 +-j`` and ``tau`` the first sample of the lag. The halves
-``X1`` (``k`` below 32) and ``X2`` are kept for the fine CFO. With ``P_q`` the
-level power of the window, the lag is above the threshold when::
+with ``c_k = +-1 +-j`` and ``tau`` the first sample of the lag. The timing
+uses a longer correlation of the same lags 32 beats later (Section 5.1).
+With ``P_q`` the level power of the 16 newest beats, the lag is above the
+threshold when::
 
     |X|^2 * 2^9 > xcorr_thresh * P_q
 
@@ -263,9 +269,8 @@ reached 34 ``P_q`` within a span. A threshold low enough for every such
 packet also confirms ahead of the correlation peak of ordinary packets and
 starts them early. The threshold of 1.75 times ``xcorr_thresh`` is the
 compromise measured in the table below, over 13 seeds of ``make
-test-sync_spread`` (260 packets) and 11 seeds of ``make test-sync``. The
-timing failures of ``make test-sync`` at these seeds are listed in Section
-11.
+test-sync_spread`` (260 packets) and 11 seeds of ``make test-sync``, with the
+timing then taken on the 64-sample correlation.
 
 .. list-table:: Spread threshold against missed packets and early starts
    :header-rows: 1
@@ -298,24 +303,100 @@ a packet ends as a false alarm. Without the scale gates, 55 of the 660
 bursts and fading DC offsets with noise only behind them (Section 11) were
 confirmed over the same 11 seeds, and with them none.
 
-Each lag also carries two path flags and an excess for the timing of
-Section 6. A lag is a path when ``|X|^2 >= 8 P_q`` (a metric of 1/16) and a
-far path when ``|X|^2 >= 8 P_q`` at ``N`` = 64 or ``|X|^2 >= 16 P_q`` from
-``N`` = 128 on. Its excess is ``E = max(|X|^2 - 8 P_q, 0)``. The sidelobes of
-the correlation have a mean near ``2 P_q``. At ``N`` = 64 the lags before a
-path see a cyclic shift of the same body, and the largest of 15 sidelobes
-passes ``8 P_q`` in about 0.1 % of the packets. Against a longer body the
-sidelobes are those of unrelated samples, and the largest of 15 passes
-``8 P_q`` in 5 % (``N`` = 128) to 17 % (``N`` = 512) of the packets and
-``16 P_q`` in at most 0.2 %.
+5.1 Timing correlation
+----------------------
+
+The timing correlation takes the lags of each detection beat 32 beats
+later, from the oldest samples of the level history, and carries the stamp
+of that detection beat. It covers the first ``M = min(N, 192)`` samples of
+the full-pilot body::
+
+    X_T = sum_(k=0..M-1) q(tau + k) conj(c_k)
+
+Reference entries from ``N`` on are left out by a mask set by ``log2n``.
+``P_T`` is the level power of the ``M`` samples, summed over beats as ``P_q``
+is. At ``N`` = 64 the timing correlation equals the detection correlation of
+the same lag. Its first 64 samples give the 64-sample correlation ``X`` of
+the timing lag, with its halves ``X1`` (``k`` below 32) and ``X2``, from the
+same group sums. Both correlations have a pipeline of 8 stages. The two are
+compared below.
+
+.. list-table:: Correlations of a beat
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Correlation
+     - Samples
+     - Used for
+   * - Detection
+     - 64 from each lag of the newest beat
+     - Threshold, spread sum, level gate (Section 5)
+   * - Timing
+     - ``M`` from each lag of the beat 32 beats older
+     - Peak, first path, energy start, lean (Section 6), fine CFO and
+       metric from its first 64 samples
+
+Each timing lag carries two path flags and an excess. A lag is a path when
+``|X_T|^2 >= 8 P_T``, and a far path under the same condition. Its excess is
+``E = max(|X_T|^2 - 8 P_T, 0)``. The far path differs from a path only in
+the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
+far path from ``N`` = 128 on, which the higher peak of the timing
+correlation makes unnecessary.
+
+A clean body peaks near ``85 P_T`` at ``N`` = 64, ``166 P_T`` at ``N`` = 128
+and ``255 P_T`` at ``N`` = 256 and 512, while the sidelobes keep a mean of
+``0.8 P_T`` to ``1.6 P_T``. The figures below were measured on 100 flat
+packets per size at 30 dB.
+
+.. list-table:: Timing peak and sidelobes of flat packets at 30 dB
+   :header-rows: 1
+   :widths: 16 20 20 22 22
+
+   * - ``N``
+     - Median peak
+     - Least peak
+     - Sidelobe mean
+     - Largest of 15 sidelobes at ``8 P_T`` or more
+   * - 64
+     - ``85 P_T``
+     - ``65 P_T``
+     - ``0.8 P_T``
+     - 2 packets
+   * - 128
+     - ``166 P_T``
+     - ``144 P_T``
+     - ``0.8 P_T``
+     - None
+   * - 256
+     - ``257 P_T``
+     - ``223 P_T``
+     - ``1.1 P_T``
+     - 3 packets
+   * - 512
+     - ``252 P_T``
+     - ``225 P_T``
+     - ``1.6 P_T``
+     - 9 packets
+
+No sidelobe reached ``12 P_T``. A sidelobe of ``8 P_T`` therefore lies more
+than 12 dB under a clean peak from ``N`` = 128 on, where the far-path limit
+keeps it out.
 
 6. Timing
 =========
 
-The beat with the first counted crossing opens a window of 32 lags, four
+The timing is taken on the timing correlation of Section 5.1. The first
+counted crossing, a single-lag or spread crossing of the detection
+correlation, is held by a counter until the timing stream brings the beat
+with the same lags, 32 beats later. The search enters the peak refinement at
+the crossing, so at most one crossing is held. A crossing still held when
+the search ends, by a false alarm in the same cycle or by ``rx_enable``
+falling, is dropped with the peak window.
+
+The crossing beat of the timing stream opens a window of 32 lags, four
 beats before it and three after it, so the 15 lags before a peak in the
-crossing beat are in the window. The peak is the largest ``|X|^2`` from the
-crossing beat on, the earliest one on a tie. A spread crossing can come after
+crossing beat are in the window. The peak is the largest ``|X_T|^2`` from
+the crossing beat on, the earliest one on a tie. A spread crossing can come after
 the strongest path has passed, so for a spread crossing without a single-lag
 crossing in the same beat the peak is sought from three beats before the
 crossing beat on.
@@ -332,8 +413,8 @@ check window keeps the channel, or the peak when none does.
    :header-rows: 1
    :widths: 34 26 40
 
-   * - ``|X|^2`` against the peak
-     - Flag needed (Section 5)
+   * - ``|X_T|^2`` against the peak
+     - Flag needed (Section 5.1)
      - Lags before the peak
    * - At least a quarter (within 6 dB)
      - Path
@@ -345,7 +426,8 @@ check window keeps the channel, or the peak when none does.
 A channel within the prefix has no path more than ``C - 1`` lags ahead of
 its peak. At ``C`` = 8 the lags further back reach into the short training,
 and with freshly drawn full-pilot tables about one flat packet in 250 put a
-far path there and was started 9 to 15 samples early.
+far path there and was started 9 to 15 samples early (measured on the
+64-sample correlation, which equals the timing correlation at ``N`` = 64).
 
 The energy start is chosen by the energy that the projection window of the
 estimator would capture. For a start ``s`` that window runs from ``s - b``
@@ -390,7 +472,7 @@ limited to 0 to ``min(15, C - 1, L - 1)`` lags and to the oldest lag of the
 window. A first path lies at most ``L - 1`` lags before the peak, so a lean
 beyond that gains nothing. ``S`` keeps a channel of ``L`` taps whose first
 path lies at or before the peak within the prefix, because a tap under
-``8 P_q`` adds no excess and can lie anywhere up to ``L - 1`` lags after the
+``8 P_T`` adds no excess and can lie anywhere up to ``L - 1`` lags after the
 first path. ``T`` keeps the last visible path within the prefix, with a
 margin of 4 lags, for a channel that runs longer than ``L``. The lags since
 the last lag with excess are counted as the history shifts, and the lean is
@@ -401,276 +483,137 @@ window. The framer's delay line keeps a beat in hand only up to that
 back-off, and beyond it relies on a start near the peak
 (*Kinsale-OFDM receiver: derotator and framer*, Section 3).
 
-The first path is kept because the energy start alone set the start 7
-samples early on channels with an echo 60 and 100 samples late, with the
-committed seeds of ``make test-sync`` and ``make test-sync_random_state``,
-and 15 samples early on an echo 48 samples late with seed 7.
-Those channels put correlation energy above ``8 P_q`` on several lags before
-the first path, which the flags and their limits against the peak reject.
+The first path is kept because, on the 64-sample correlation, the energy
+start alone set the start 7 samples early on channels with an echo 60 and
+100 samples late, with the seeds of ``make test-sync`` and ``make
+test-sync_random_state`` of that time, and 15 samples early on an echo 48
+samples late with seed 7. Those channels put correlation energy above
+``8 P_q`` on several lags before the first path, which the flags and their
+limits against the peak reject.
 The energy start alone also lost a first path 6 dB under a later one at
 ``N`` = 64 in two of seven seeds. With 1/32 in place of 1/16 the earlier of
 the two still started 7 samples early on one echo channel.
 
-``det.metric`` is ``|X|^2 / 32`` of the peak, saturated to 16 bits.
+``det.metric`` is ``|X|^2 / 32`` of the 64-sample correlation of the peak
+lag, ``X = X1 + X2``, which fits 16 bits.
 
 6.1 Limits of the first-path rules
 ----------------------------------
 
-Because the reference holds only signs, a clean body at 30 dB gives a peak
-near ``75 P_q`` at ``N`` = 512. A first path ``d`` dB under a later peak has
-``|X|^2`` near ``75 P_q * 10^(-d/10)``, to which a sidelobe of the later path
-with a mean power of ``2 P_q`` adds in a random phase. The rules reach
-the depths below against such a peak, in the mean.
+Because the reference holds only signs, a clean body at 30 dB gives a timing
+peak near ``85 P_T`` at ``N`` = 64, ``166 P_T`` at ``N`` = 128 and
+``255 P_T`` from ``N`` = 256 on (Section 5.1). A first path ``d`` dB under a
+later peak reads near the peak times ``10^(-d/10)``, to which the sidelobes
+of the later path and of its tail add in a random phase. The rules reach the
+depths below against a clean later path, in the mean.
 
-.. list-table:: Depth of a first path found at N = 512
+.. list-table:: Depth of a first path found under a clean later path
    :header-rows: 1
-   :widths: 34 30 36
+   :widths: 28 30 14 14 14
 
    * - Rule
      - Needs
-     - First path found up to
+     - ``N`` = 64
+     - ``N`` = 128
+     - ``N`` from 256
    * - Path within 6 dB
-     - ``|X|^2 >= 8 P_q``, a quarter of the peak
-     - 6 dB under
+     - ``|X_T|^2 >= 8 P_T``, a quarter of the peak
+     - 6 dB
+     - 6 dB
+     - 6 dB
    * - Far path within 12 dB
-     - ``|X|^2 >= 16 P_q``
-     - About 6.7 dB under
+     - ``|X_T|^2 >= 8 P_T``, a sixteenth of the peak
+     - 10 dB
+     - 12 dB
+     - 12 dB
    * - Energy start
-     - Excess over 1/16 of the window, ``|X|^2`` near ``12 P_q``
-     - About 8 dB under
+     - Excess over 1/16 of the window
+     - 8 dB
+     - 9.7 dB
+     - 10.4 dB
 
-The spread about these means is wide. Over 11 seeds of ``make
-test-sync_dispersive`` a first path 3 dB under a later path with a Rayleigh
-tail read a median of ``17 P_q`` against a peak of ``37 P_q``. The sidelobes
-of the later path and of its tail add to both in a random phase, and they
-took the first path under ``8 P_q`` in 10 of the 88 packets and left it
-between 8 and ``16 P_q`` under a quarter of the peak in 5 more, so that
-neither flag counted it. At 6 and 10 dB under, 48 and 68 of the 88 packets
-were started late, 38 and 64 of them with the first path under ``8 P_q``.
+The spread about these means is wide. In ``make test-sync_dispersive`` over
+21 seeds (88 packets per depth) first paths 3, 6 and 10 dB under a later
+path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 22
+packets, against 24, 81 and 69 on the 64-sample correlation. The first paths
+of the 22 read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
+``198 P_T``, 11 to 19 dB under the peak, because the sidelobes of the later
+path and its tail took them down.
 
-A first path 10 dB under the peak has ``|X|^2`` near ``7.5 P_q``, which the
-sidelobes before the peak also reach. The largest of the 15 sidelobes before
-the peak passes ``8 P_q`` in about 17 % of the packets at ``N`` = 512
-(Section 5), so a lower threshold cannot tell such a path from a sidelobe,
-and the start then stays on the later path.
+At ``N`` = 64 the timing correlation is the 64-sample correlation, so a first
+path 5 to 7 dB under a later one 9 to 14 samples after it can still be
+missed there when the sidelobe of the later path lowers it.
 
 The early lean keeps a first path that these rules miss when it lies no
 more than ``lean`` lags before the peak. When ``L`` is well under ``C - b``
 the lean reaches 15 lags. When ``L`` equals ``C - b`` it is one lag, so a
-first path 10 dB under a later path 2 or more samples after it is still
-started late unless its flags or its excess find it. The unit cannot lean
-further without knowing that no path lies between the end of its energy
-history and ``L - 1`` lags after the peak, and a path 10 dB under at the end
-of the channel is as invisible to it as one at the start.
+first path far under a later path 2 or more samples after it is still
+started late unless its flags or its excess find it. A lean past ``S``
+needs to know that no path lies between the end of the energy history,
+about 40 lags after the peak, and ``L - 1`` lags after it. Section 6.2 gives
+the leans past ``S`` that were measured.
 
 6.2 Dispersive channels
 -----------------------
 
-On a channel spread over many taps the start often misses the window of the
-test plan. The thresholds of Sections 5 and 6 are multiples of ``P_q``, while
-the peak falls with the spread of the channel. On an exponential profile over
-10 to 20 taps the strongest tap holds 10 to 20 % of the energy, so the peak
-lies near 8 to 15 ``P_q``. A first path 2 to 5 dB under it stays under
-``8 P_q``, adds no excess and is missed, and the start comes late. A
-sidelobe that reaches ``8 P_q`` lies within 6 dB of such a peak and passes as
-a path, and when its window still holds 15/16 of the check energy the start
-comes early. The random top-level tests draw the channel over all ``L`` taps,
-so against a projection window fixed at taps 0 to ``L + b - 1`` only a start
-from 0 to ``b`` samples late kept the energy outside it under ``10^-3``. The
-measurements in the rest of this section, up to the early lean, were made
-against that fixed window.
+On a channel spread over many taps the peak falls with the spread of the
+channel, while the thresholds of Sections 5.1 and 6 are multiples of
+``P_T``. On an exponential profile over 10 to 20 taps the strongest tap holds
+10 to 20 % of the energy, so the timing peak lies near 25 to 50 ``P_T`` from
+``N`` = 256 on and 17 to 33 ``P_T`` at ``N`` = 128, about three times and
+twice the figures of the 64-sample correlation. A first tap 3 dB under the
+strongest then reads 12 to 25 ``P_T`` from ``N`` = 256 on and is flagged,
+where the 64-sample correlation left it near 4 to ``8 P_q``.
 
-The random top-level tests were run with further seeds by the simulator line
-of ``dv/top/unit.mk``: ``+test=random`` with seeds 101, 105 and 113
-(``N`` = 64) and ``+test=random_wide`` with seeds 104 to 125 (``N`` = 128 to
-512). The packets whose timing lies outside the window are listed below.
-Every one of the 17 left with outcome ok.
+The unit tests were run with the committed seeds and seeds 1 to 20. The
+following table gives the packets that fail the timing check, for the
+64-sample correlation as it was built before (on the testbench of that
+time, and on the present testbench, whose full-pilot tables draw different
+random numbers), for the timing correlation with the far-path floor of the
+64-sample correlation, and as built.
 
-.. list-table:: Timing outside the fixed window before the early lean
+.. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 24 19 19 19 19
 
-   * - Group
-     - Packets
-     - Seed and packet (start error in samples)
-   * - ``N`` = 64, late
-     - 2
-     - 101/2 (+3), 101/11 (+3)
-   * - ``N`` of 128 and up, late
-     - 10
-     - 104/5 (+7), 106/5 (+5), 108/1 (+2), 108/6 (+4), 108/8 (+15),
-       108/9 (+3), 108/11 (+19), 111/0 (+1), 118/11 (+11), 121/11 (+15)
-   * - ``N`` of 128 and up, early
-     - 5
-     - 109/6 (-3), 109/9 (-7), 112/9 (-7), 116/10 (-7), 118/7 (-11)
+   * - Test
+     - 64-sample, former testbench
+     - 64-sample
+     - Timing correlation, far path ``16 P_T`` from ``N`` = 128
+     - Timing correlation, as built
+   * - ``make test-sync``
+     - 9 (8)
+     - 12 (10)
+     - 11 (8)
+     - 11 (8)
+   * - ``make test-sync_random_state``
+     - 9 (8)
+     - 11 (9)
+     - 10 (7)
+     - 10 (7)
+   * - ``make test-sync_first_path``
+     - 16 (16)
+     - 16 (16)
+     - 2 (2)
+     - 2 (2)
+   * - ``make test-sync_dispersive``
+     - 233 (21)
+     - 236 (21)
+     - 95 (21)
+     - 35 (16)
+   * - ``make test-sync_spread``
+     - 32 (14)
+     - 32 (16)
+     - 16 (13)
+     - 16 (13)
 
-The starts 15 and 19 samples late come on slow profiles (decay 25 to 37 over
-64 to 103 taps). At 19 samples the first path lies more than 15 lags before
-the peak, out of reach of the candidates whatever the thresholds. Each lag of
-further look-back moves the latest ``det_valid`` one sample later against
-the start, and Section 9 leaves 5 of the framer's 192 samples.
+The far-path floor and the lean were varied on the same tests, with the
+results below. A lean past ``S`` applies from ``N`` = 128 on only, because
+at ``N`` = 64 a tap 10 dB under the peak stays under ``8 P_T``.
 
-Seven changes of the rule were tried on the tests of the unit and of the
-top level that exercise the timing (``make test-sync``,
-``test-sync_random_state``, ``test-sync_first_path``, ``test-sample_side``,
-``test-top-random``, ``test-top-random-wide``, ``test-top-first-path``,
-``test-top-false-trigger``, ``test-top-false-trigger-low-snr``,
-``test-top-backoff``, ``test-top-stronger-second``, ``test-top-noise``,
-``test-top-smoke``, ``test-top-back-to-back-512``,
-``test-top-back-to-back-64``, ``test-top-accuracy-short``) and on the seeds
-above. The results are given in the following table. The first five were
-measured against 21 packets of a rule without the limits to ``L`` and
-``C - 1`` lags. The last two were measured with the limit to ``C - 1`` lags
-in place, on the unit tests, ``make test-sync_dispersive``,
-``test-top-random``, ``test-top-random-wide``, ``test-top-first-path``,
-``test-top-backoff``, ``test-top-stronger-second``,
-``test-top-false-trigger``, the two latency sweeps, the back-to-back tests
-and the seed rows of ``make test``, without the further seeds.
-
-.. list-table:: Rules tried on dispersive channels
+.. list-table:: Settings tried on the timing correlation, timing failures over 21 seeds
    :header-rows: 1
-   :widths: 30 35 35
-
-   * - Rule
-     - Fixed
-     - Broken
-   * - Excess counted above ``4 P_q``, start the latest lag within 63/64
-       of the largest window energy
-     - 7 (all three at ``N`` = 64, 106/5, 108/1, 108/9, 111/0), and the four
-       packets of ``make test-top-first-path``
-     - 21 probe packets 1 to 10 samples early, and 113/0 (flat, ``N`` = 64)
-       placed so far off that its record matched no packet.
-       ``make test-sync`` (six cases 3 to 11 samples early: echoes 6 and
-       3 dB under at 80 and 100 samples, two equal paths 50 and 75 apart,
-       the weak lock, random case 5), ``test-sync_random_state`` (two, 7
-       and 12 early) and ``test-top-backoff`` (three packets 2 to 8 early)
-       fail
-   * - Excess above ``4 P_q``, 15/16 kept, flags counted only when the
-       peak holds a quarter of the largest window energy
-     - One of the four packets of ``make test-top-first-path``
-     - ``make test-sync`` (echo 3 dB under at 100, 7 early, and two equal
-       paths 75 apart, 8 early) and ``test-sync_random_state`` (echo 6 dB
-       under at 60, 7 early) fail, so the run was stopped after the unit
-       tests
-   * - Flags counted only when the peak reaches ``32 P_q``
-     - 6 early (109/6, 109/9, 112/9, 116/10, 118/9, 120/6)
-     - 10 late by 2 to 13 (105/0, 106/8, 107/4, 113/4, 115/0, 118/0,
-       119/10, 120/11, 122/1, 125/7), whose first path the flags had found
-       under a weak peak. Every listed test keeps its result
-   * - As above, with the excess counted above ``4 P_q`` at ``N`` = 64
-     - The 6 above and 101/2, 101/11
-     - The same 10. Every listed test keeps its result
-   * - As above, with the flags counted from a peak of ``16 P_q``
-     - 3 (101/2, 101/11, 116/10)
-     - 2 late (113/4 by 3, 122/1 by 4). Every listed test keeps its result
-   * - Start in the middle between the rule of Section 6 and the earliest
-       candidate within 63/64 of the largest window energy, when ``L`` is
-       at most the lags seen after the peak
-     - 5 of the 7 late profiles of ``make test-sync_dispersive``, all of
-       them at ``L`` = 32
-     - ``make test-sync`` (seven packets 4 to 8 samples early, among them
-       the echo 10 dB under at 40, the decay of 9 over 21 taps at
-       ``N`` = 256 and the weak lock) and ``test-sync_random_state`` (five)
-       fail
-   * - As above, at most 2 samples before the rule of Section 6
-     - 4 of the same 7 profiles
-     - ``test-top-random``, ``test-top-random-seed113``,
-       ``test-top-back-to-back-64-seed116``, ``test-top-back-to-back-64``
-       and ``test-top-latency-sweep-nobuf`` fail. There a BPSK packet with
-       ``L`` = 8 and an echo 10 dB under at 7 samples started 2 samples
-       early with a record EVM of 0.1, because the echo stays under
-       ``8 P_q`` and adds no excess
-
-No rule tried passes all of them. A floor under ``8 P_q`` lets the
-sidelobes before the first path add energy, and on an echo past the energy
-history an earlier window loses nothing that the unit can see, so the start
-moves early. Counting the flags only under a strong peak removes the sidelobe
-starts, but also the first paths that only the flags find under a weak peak.
-The first paths of these channels lie near 3 to 9 ``P_q`` by the figures of
-Section 6.1, against sidelobes with a mean near ``2 P_q``, so no threshold
-on one lag of a 64-sample sign correlation tells them apart. An early start
-within the plateau of window energy loses the taps under ``8 P_q`` at the
-end of a channel whose length equals ``L``.
-
-Three further rules were measured on the unit tests with the committed seeds
-and seeds 1 to 10 (``make test-sync``, ``test-sync_first_path`` and
-``test-sync_dispersive``) or 1 to 3 (``test-sync_random_state`` and
-``test-sync_spread``). The first two were measured with a model of the rule
-run over the correlation of every lag logged from the RTL, which gives the
-start of the RTL itself in 19,294 of the 19,305 packets. The third was built
-in the RTL and also run on the top-level tests of this section. The results
-are given in the following table.
-
-.. list-table:: Rules measured on the unit and top-level tests
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Rule
-     - Fixed
-     - Broken
-   * - Path, far-path and excess thresholds set against a floor measured in
-       each packet, the mean ``|X|^2`` of the 16 lags before the peak window,
-       in seven settings from 3, 6 and 3 to 4, 8 and 4 times the floor
-     - 42 to 64 packets, 34 to 51 of them in
-       ``make test-sync_dispersive``
-     - 18 to 22 packets, 14 to 17 of them in ``make test-sync`` and
-       ``test-sync_random_state``, started 4 to 15 samples early on echoes
-       3 and 6 dB under at 48 to 100 samples, on the decay of 9 over 21 taps
-       and on two equal paths 20 apart
-   * - A flagged lag counted only when the phase advance between the halves
-       of its correlation is within 26 degrees of that of the peak
-     - Not a separating test. 56 % of the first paths of 5 to ``8 P_q``
-       pass it, and 43 % of the sidelobes of the same level
-     - Not built
-   * - Start up to 2 samples before the rule of Section 6 when the whole
-       projection window of the earlier start lies in the energy history
-       and its last quarter and the lags after it hold no excess
-     - 27 packets, 23 of them profiles at ``L`` = 32 in
-       ``make test-sync_dispersive`` (3 of the 19 failures of the committed
-       seed before the lean), and packet 4 of ``test-top-random-wide``. No
-       failing top-level test passes
-     - ``test-top-random`` (8 packets with ``L`` of 2 to 7 started 1 or 2
-       samples early), ``test-top-back-to-back-64`` (4 packets),
-       ``test-top-random-wide`` and ``test-top-random-wide-seed106`` (one
-       packet each). Limited to ``L`` of at least 32, it still starts a BPSK
-       packet with ``L`` = 41 of ``test-top-random-wide-seed106`` 2 samples
-       early
-
-The floor measured in each packet lies between 0.94 and ``2.18 P_q`` in
-90 % of the packets (mean ``1.49 P_q``), so thresholds set against it act as
-fixed multiples of ``P_q`` with some noise, and the sidelobes ahead of an
-echo past the energy history pass them as before. The phase advance fails
-because the sidelobes of the sign correlation share the advance of the
-peak. The early start fails because the random top-level channels fill all
-``L`` taps, and their last taps stay under ``8 P_q`` and out of sight of the
-excess, so no start before the first path keeps them. A look-back past 15
-lags and a correlation over more of the body were not tried.
-
-The early lean of Section 6 was chosen with a model of the rule run over
-the correlation logged from the RTL, which gives the start of the RTL itself
-in all but 37 of 40,141 packets, for the committed seed and seeds 1 to 20 of
-each unit test. The row of the built setting was then measured on the RTL
-over the same seeds and agrees with the model in every column.
-Every start is judged by the timing loss of *Kinsale-OFDM receiver:
-interface*, Section 8.2, as in Section 11. The results are given in the
-following table, for a margin of 4 lags. A margin of 0 or 8 lags changes no
-column by more than 3 packets. ``T`` alone, the visible tail with no limit from
-``L``, finds nearly every weak first path but pushes the last taps of short
-channels past the prefix (at ``N`` = 64 and 128 with ``C`` = 8 and 16, where
-taps 5 and 9 of the four-path channel stay under ``8 P_q``) and puts echoes
-past the energy history outside it (an echo 6 dB under at 60 samples and
-two equal paths 50 apart, both at ``N`` = 256 with ``C`` = 64). A lean that
-passes ``S`` by 4 lags when the visible tail allows it was measured best in
-the unit tests, but at the top level it started packets with an echo 10 dB
-under at tap ``L - 1`` 2 to 4 samples early (``make test-top-backoff``,
-``test-top-back-to-back-64``, ``test-top-buffered-short``,
-``test-top-gating-transparent``, ``test-top-random-q``), whose echo then lay
-past the prefix with a timing loss of 2.4e-3 to 8.5e-3, because such an echo
-stays under ``8 P_q``. The lean therefore never passes ``S``.
-
-.. list-table:: Early lean settings, packets failing the timing check over 21 seeds
-   :header-rows: 1
-   :widths: 28 12 12 12 12 12
+   :widths: 30 14 14 14 14 14
 
    * - Setting
      - ``sync``
@@ -678,68 +621,102 @@ stays under ``8 P_q``. The lean therefore never passes ``S``.
      - ``sync_first_path``
      - ``sync_dispersive``
      - ``sync_spread``
-   * - No lean
-     - 20
-     - 20
-     - 23
-     - 259
-     - 37
-   * - ``T`` alone
-     - 102
-     - 101
-     - 0
-     - 9
-     - 53
-   * - ``S`` and ``T`` with no passing lags (built)
-     - 9
-     - 9
+   * - Far path ``16 P_T`` from ``N`` = 128
+     - 11
+     - 10
+     - 2
+     - 95
      - 16
-     - 233
-     - 32
-   * - Passing by 2 lags
-     - 9
-     - 9
+   * - Far path ``12 P_T`` from ``N`` = 128
+     - 11
+     - 10
+     - 2
+     - 55
      - 16
-     - 209
-     - 29
-   * - Passing by 4 lags
-     - 9
-     - 9
+   * - Far path ``8 P_T`` (built)
+     - 11
+     - 10
+     - 2
+     - 35
      - 16
-     - 156
-     - 22
-   * - Passing by 6 lags
-     - 27
-     - 27
-     - 16
-     - 103
-     - 36
-   * - Passing by 8 lags
-     - 38
-     - 38
-     - 1
+   * - As built, lean past ``S`` by 4 lags
      - 56
-     - 58
-   * - Passing by 15 lags
-     - 79
-     - 78
-     - 1
+     - 55
+     - 0
+     - 19
+     - 15
+   * - As built, lean past ``S`` by 8 lags
+     - 56
+     - 55
+     - 0
+     - 5
+     - 15
+   * - As built, lean past ``S`` by 15 lags
+     - 56
+     - 55
+     - 0
+     - 3
+     - 14
+   * - As built, lean past ``S`` by 4 lags when the energy history covers
+       ``L`` lags after the peak
+     - 14
+     - 13
+     - 2
+     - 30
      - 16
-     - 54
+   * - The same by 8 lags
+     - 14
+     - 13
+     - 2
+     - 28
+     - 16
+   * - The same by 15 lags
+     - 14
+     - 13
+     - 2
+     - 26
+     - 16
+
+The lower far-path floor changes no start outside ``make
+test-sync_dispersive``. Every lean past ``S`` starts an echo 6 dB under at
+60 samples and two equal paths 50 apart at ``N`` = 256 with ``C`` = 64 too
+early in every seed, because both lie past the energy history and the visible
+tail does not hold them back, so their later path ends past the prefix with a
+timing loss of 6.3e-3 and 3.9e-3. Limited to channels that the energy history
+covers, a lean past ``S`` still starts the profile of decay 9 over 21 taps at
+``N`` = 128 15 samples early in two seeds and the 15 dB sweep packet at
+``N`` = 128 9 samples early, because the last taps of those channels stay
+under ``8 P_T``. The lean therefore never passes ``S``.
+
+The 35 failures of the built rule in ``make test-sync_dispersive`` are 22
+first paths 10 dB under and one 6 dB under (Section 6.1), 8, 1 and 1
+exponential profiles at ``N`` = 128, 256 and 512, started 1 to 3 samples
+late against peaks of ``18 P_T`` to ``56 P_T``, and 2 of the 31,500 flat
+packets at ``N`` = 64, started 35 and 46 samples early, as two such packets
+were on the 64-sample correlation.
+
+Ten further rules were measured on the 64-sample correlation before the
+timing correlation was built: excess floors of ``4 P_q``, flags counted only
+under a strong peak, thresholds set against a floor measured in each packet,
+a test of the phase advance between the halves and early starts within the
+plateau of window energy. None passed the unit and top-level tests, because
+the first paths of those channels read 3 to 9 ``P_q`` against sidelobes near
+``2 P_q``, and none was tried again on the timing correlation.
 
 7. Fine CFO
 ===========
 
 The fine word is the derotation step plus the phase advance between the
-halves, ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. When the
+halves of the peak lag (Section 5.1), ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. When the
 clean flag was low at the last summed block and the advance is within an
 eighth of a turn, ``det.cfo`` is the coarse word plus the difference of the
 two words shifted right by six bits, a weight of 1/64. Otherwise ``det.cfo``
 is the coarse word.
 
-A second full-pilot symbol would give a far better fine word, but its
-correlation ends ``N + C + 64`` samples after ``det.start``, past the
-detection deadline of Section 9.
+A second full-pilot symbol would give a far better fine word. Its
+correlation ends ``N + C + 64`` samples after ``det.start``, which from
+``N`` = 256 on lies past the detection deadline of Section 9, and such a
+word was not built.
 
 7.1 Weight
 ----------
@@ -830,22 +807,22 @@ table.
      - Fine RMS (model)
      - Fine RMS without the table error (model)
    * - 3 dB
-     - 17.2 (16.5)
-     - 16.7 (16.4)
-     - 95 (106)
-     - 88 (83)
+     - 18.4 (16.5)
+     - 18.3 (16.4)
+     - 123 (106)
+     - 104 (83)
    * - 5 dB
-     - 11.1 (10.8)
-     - 11.0 (10.7)
-     - 105 (93)
+     - 10.6 (10.8)
+     - 10.8 (10.7)
+     - 93 (93)
      - 68 (66)
 
 The fine word is recovered from the move of the final word. With the weight
-of 1/8 the same packets gave a final RMS error of 17.0 at 3 dB and 16.0 at
-5 dB. The coarse mean was -6.3 and +1.6, within 2.3 standard errors of zero.
-With the committed seed and seeds 7 and 8 the final RMS error was 1 to 5 %
-under the coarse one in all six runs. In ``make test-sync_random_state`` it
-was 3 % under at 3 dB and 1 % over at 5 dB.
+of 1/8, an earlier draw of the same test gave a final RMS error of 17.0 at
+3 dB and 16.0 at 5 dB, against 16.7 and 11.0 with 1/64. The coarse mean was
+-4.8 and -2.0, within 1.6 standard errors of zero. With the committed seed
+and seeds 7 and 8 the final RMS error lay between 3.5 % under and 1.7 % over
+the coarse one, and in ``make test-sync_random_state`` within 0.7 % of it.
 
 The coarse word stays 7 times over the Cramer-Rao bound for 528 samples at
 3 dB (2.28e-5) and 4 times at 10 dB, because of the noise-by-noise products
@@ -946,6 +923,18 @@ still on the air triggers again. After a detection, triggers are held off
 until the time stamps pass ``det.start + N + C``, which covers the full-pilot
 symbol and keeps a second full-pilot symbol from being found again.
 
+The search stays in the peak refinement until ``det_valid``, up to
+``det.start + 315``, so a training that starts less than about 300 samples
+after a confirmation can trigger only when the refinement ends. A rise of the
+autocorrelation above its threshold during the refinement is therefore kept.
+When the first trigger after the refinement comes with the autocorrelation
+above since that rise, and the rise is at or past the end of the hold-off,
+the trigger takes the stamp of the rise. The search window, the step mask and
+the 768 samples of the plateau are then counted from the rise, as they would
+be without the wait. Trainings of 800 to 880 samples that start 0 to 90
+samples after a packet at ``N`` = 64 were all confirmed with the kept rise,
+while without it 4 of the 12 cases were missed.
+
 With ``energy_gate`` set the input register loads only while
 ``energy_wake`` is high or a search is running. With ``rx_enable`` low the
 unit is idle and outputs nothing.
@@ -953,22 +942,26 @@ unit is idle and outputs nothing.
 9. Latency
 ==========
 
-With an unbroken input stream, ``det_valid`` comes 26 cycles after the
+With an unbroken input stream, ``det_valid`` comes 58 cycles after the
 crossing beat enters the input register. The front-end time stamp in that
-cycle is at most ``det.start + 186``, when the start is 15 lags before a peak
-in the first lane of the crossing beat, and at most ``det.start + 187`` after a
+cycle is at most ``det.start + 314``, when the start is 15 lags before a peak
+in the first lane of the crossing beat, and at most ``det.start + 315`` after a
 spread crossing, whose start can be the oldest lag of the window. Both are
-inside the 192 samples that the framer allows. Of the 26 cycles, the
-cross-correlation takes 8, the rest of the peak window 3, the refinement 2,
-the fine CORDIC 12 and the output register one. The seven beats of energy
-history and the three steps of the start are taken while the CORDIC runs.
-With gaps in the input the energy history waits for its beats, which costs
-no samples against the deadline. The early lean never takes the start before
+inside the 320 samples that the framer allows. Of the 58 cycles, the
+cross-correlation takes 8, the delay from the detection to the timing stream
+32, the rest of the peak window 3, the refinement 2, the fine CORDIC 12 and
+the output register one. The timing correlation has the same 8 stages as the
+detection correlation. The seven beats of energy history and the three
+steps of the start are taken while the CORDIC runs. With gaps in the input
+the delay and the energy history wait for their beats, which costs no
+samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 138,154
-cells, of which 13,048 are registers, and an area of 1.81 mm2. It meets
-96 MHz with 0.17 ns of slack by the layout estimate.
+Synthesis alone at the slow corner (``make synth-sync``) gives 218,467
+cells, of which 16,955 are registers, and an area of 2.76 mm2. It meets
+96 MHz with 0.39 ns of slack by the layout estimate. The timing correlation
+adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
+were 138,154 cells, 13,048 registers and 1.81 mm2.
 
 10. Settings
 ============
@@ -1137,83 +1130,58 @@ instances that no valid stage is left when the gate closes.
        ``C`` = 128, ``b`` = 0, 39.5 dB
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 186 samples, and outside the CFO
-statistics the coarse error is below 9 kHz from 12 dB up, 25 kHz at 10 dB
-and 81 kHz at 5 dB. In the CFO statistics, where the start is counted but
-not checked, 3 of the 40 packets at 3 dB and none at 5 dB start with a loss
-over ``10^-3``.
+SNR. With the committed seed the latency is 313 samples, and the coarse
+error is below 7 kHz from 12 dB up and 11 kHz at 10 dB. In the CFO
+statistics, where the start is counted but not checked, none of the 40
+packets at 3 dB and one at 5 dB start with a loss over ``10^-3``.
 
-With the committed seed every case of ``make test-sync_spread`` is
-confirmed, but the second and third packets on the 86-tap Rayleigh profile
-at ``N`` = 512 start 6 and 10 samples after their first tap, and the second
-has a coarse CFO error of 11 kHz against a bound of 4.6 kHz.
+``make test-sync_cancel`` runs the same testbench on crossings cut short.
+Reception is dropped after each beat from the one that completes the
+correlation of a packet's body to the one before its ``det_valid``, and the
+search window is set to end at each beat around the crossing. The dropped
+packet must give no output, ``corr_active`` must fall within the drain, and
+the packet behind it must be found once with a right start.
 
-The unit tests were run with the committed seed and seeds 1 to 20. The
-timing failures are given in the following table, for the rule before the
-early lean judged by the projection window fixed at taps 0 to ``L + b - 1``
-that the estimator used before it placed its window, for the same rule
-judged by the timing loss, and for the rule of Section 6 as built. The last
-column gives the packets of the built rule that fail with the committed seed.
+The timing failures over the committed seeds and seeds 1 to 20 are given in
+Section 6.2. The following table gives the failures of the committed seeds
+as built.
 
-.. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
+.. list-table:: Failures with the committed seeds
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 30 70
 
    * - Test
-     - Fixed window, no lean
-     - Timing loss, no lean
-     - Timing loss, early lean
-     - Committed seed, early lean
+     - Failures
    * - ``make test-sync``
-     - 22 (15)
-     - 20 (13)
-     - 9 (8)
-     - 0
+     - Two equal paths 75 apart at ``N`` = 512 start on the later path
+       (60 samples late)
    * - ``make test-sync_random_state``
-     - 22 (15)
-     - 20 (13)
-     - 9 (8)
-     - 0
+     - None
    * - ``make test-sync_first_path``
-     - 23 (17)
-     - 23 (17)
-     - 16 (16)
-     - 1
+     - None
    * - ``make test-sync_dispersive``
-     - 375 (21)
-     - 259 (21)
-     - 233 (21)
-     - 14
+     - First paths 10 dB under a later one 5, 7 and 12 samples after it,
+       started 4, 6 and 11 samples late
    * - ``make test-sync_spread``
-     - 56 (21)
-     - 37 (18)
-     - 32 (14)
-     - 2
-   * - ``make test-sample_side``
-     - 0
-     - 0
-     - 0
-     - 0
+     - The profile of decay 3 over 12 taps at ``N`` = 64 and 38 dB has a
+       coarse CFO error of 8.6 kHz against a bound of 4.9 kHz
+   * - ``make test-sync_cancel``
+     - None
 
-In ``make test-sync`` the committed seed passes, and each of the 9 packets
-left also fails before the lean. Three packets on two equal paths 75 apart
-and one on two equal paths 50 apart start on the later path, one on two
-equal paths 20 apart starts 15 samples early, the echo 6 dB under at 60
-samples starts 15 early on a flagged sidelobe with seed 18, the 5 dB sweep
-packet at ``N`` = 512 starts 29 early with seed 17, and the packets behind
-a truncated training start 14 and 18 early on a spread crossing ahead of
-their peak. One more error, with seed 11, is the coarse CFO of the echo
-6 dB under at 96 samples. ``make test-sync_random_state`` fails on the same
-packets with the same seeds.
-
-In ``make test-sync_dispersive`` the 233 failures are 24, 81 and 69 first
-paths 3, 6 and 10 dB under (24, 87 and 84 before the lean) and 31, 17 and 11
-profiles at ``N`` = 128, 256 and 512 (34, 18 and 12). The flat packets all
-pass. In ``make test-sync_spread`` 19 of the 32 are packets on the 86-tap
-Rayleigh profile, and the other 13 lie on six to eight equal taps, 10 of
-them at ``N`` = 256. Over the same seeds 11 spread packets are never
-confirmed, one detection matches no packet and 7 packets on the 86-tap
-profile miss the CFO bound.
+The two failures of ``make test-sync`` and ``make test-sync_spread`` come
+with the 64-sample correlation as well, on the present testbench. Over the
+21 seeds the 11 timing failures of ``make test-sync`` are two equal paths 75
+apart in four seeds (the later path's training holds the gates of Section 5
+shut over the first path's body), first paths 5 and 7 dB under a later one at ``N`` = 64
+in two seeds each, the echo 3 dB under at 100 samples at ``N`` = 512 in one
+(85 samples late, on the echo), the 5 dB sweep packet at ``N`` = 512 (18
+early) and one back-to-back packet at ``N`` = 64 (7 early). Three more
+errors are coarse CFO errors of the echo 3 dB under at 48 samples at 20 dB.
+``make test-sync_random_state``, whose committed seed differs, fails on the
+same packets with seeds 1 to 20. In ``make test-sync_spread`` 6 of the 16 are packets on the 86-tap
+Rayleigh profile and 10 lie on six to eight equal taps, 9 of them at ``N``
+= 64. Over the same seeds 6 spread packets are never confirmed and 7 miss
+the CFO bound. ``make test-sample_side`` passes with all 21 seeds.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
 the following table.
@@ -1230,26 +1198,30 @@ the following table.
      - None
    * - 6 dB under one 7 later, ``C`` = 64
      - 21 of 21
-     - None (18 of 21 before the lean)
+     - None
    * - 6 dB under one 12 later, ``C`` = 128
      - 21 of 21
-     - None (17 of 21 before the lean)
+     - None
    * - 10 dB under one 13 later, ``C`` = 64
-     - 5 of 21
-     - Start 10 samples late (8 with two seeds), where ``S`` limits the
-       lean to 3 lags
+     - 19 of 21
+     - Start 10 samples late, where ``S`` limits the lean to 3 lags (5 of
+       21 passed on the 64-sample correlation)
    * - 10 dB under one 5 later, ``C`` = 128
      - 21 of 21
      - None, the later path lies within the back-off
 
-The timing rule has limits that follow from the sidelobes of a 64-sample
-correlation. A first path 8 to 10 dB under a later one at ``N`` = 64, or 5 dB
-or more under from ``N`` = 128 on, can fall under the limits of Section 6.1
-when the sidelobe of the later path lowers it, and the start then stays on
-the later path unless the early lean covers it. When the peak is weak, as in a long
-channel with no dominant path, a sidelobe that is a path can still pass the 6 dB test and
-set the start a few samples early. In such a channel a first path that has
-faded under the sidelobes is not found either, and the start then comes a few
-samples late. Two equal paths a multiple of 16 samples apart can cancel most
-of the training, and such a packet is missed when its plateau ends before 768
-samples.
+The timing rule has limits that follow from the sidelobes of a sign
+correlation. At ``N`` = 64 the timing correlation has 64 samples, and a first
+path 5 to 10 dB under a later one can fall under the limits of Section 6.1
+when the sidelobe of the later path lowers it. From ``N`` = 128 on the same
+happens to a first path that the tail of a later path takes 11 dB or more
+under the peak. The start then stays on the later path unless the early lean
+covers it. When the peak is weak, as in a long channel with no dominant path,
+a sidelobe that is a path can still pass the 6 dB test and set the start a
+few samples early. In such a channel a first path that has faded under the
+sidelobes is not found either, and the start then comes a few samples late.
+Two equal paths a multiple of 16 samples apart can cancel most of the
+training, and such a packet is missed when its plateau ends before 768
+samples. Two equal paths 50 to 75 samples apart hold the plateau up to the
+later path's training, so the crossing gates can stay shut over the first
+path's body and the start is taken on the later path.
