@@ -468,25 +468,29 @@ lag-16 autocorrelation summed over at least 512 settled short-training
 samples and refined by the cross-correlation. The acquisition range is
 ``|CFO| <= 5 MHz``.
 
-The symbol timing is first taken among the last ``min(L, 15)`` lags up to
-the cross-correlation peak, with ``L`` = 0 counted as 1. The energy of a
-window is the sum, over its lags, of ``|X|^2`` above ``8 P``. The first path
-is the earliest of those lags whose correlation energy is within 12 dB of the
+The symbol timing is taken on a longer correlation ``X_T`` of the same
+lags, over the first ``M = min(N, 192)`` samples of the full-pilot body, with
+``P_T`` the power of its window. The detection correlation confirms, and the
+timing correlation of the confirming lags follows 32 beats later. With an
+unbroken input ``det_valid`` therefore comes no later than the beat with
+time stamp ``det.start + 315``. The timing is first taken among the last ``min(L, 15)`` lags up to
+the peak of ``|X_T|^2``, with ``L`` = 0 counted as 1. The energy of a window
+is the sum, over its lags, of ``|X_T|^2`` above ``8 P_T``. The first path is
+the earliest of those lags whose correlation energy is within 12 dB of the
 peak and stands clear of the reference's sidelobes, so that a strong late
-path does not move the window past the first path. A lag within 6 dB of the
-peak needs ``|X|^2 >= 8 P``. A lag 6 to 12 dB under the peak needs
-``|X|^2 >= 8 P`` at ``N`` = 64 and ``|X|^2 >= 16 P`` from ``N`` = 128 on, and
-must lie at most ``C - 1`` lags before the peak. Either counts only when its
-window, from ``b`` samples before it to ``L`` samples after it inclusive and
-cut 15 samples after the peak, holds at least 15/16 of the largest such
-energy. The peak is the first path when no lag counts. The energy start is
-the latest of those lags whose window, from ``b`` samples before it to
+path does not move the window past the first path. A lag needs
+``|X_T|^2 >= 8 P_T``, and one 6 to 12 dB under the peak must also lie at
+most ``C - 1`` lags before the peak. Either counts only when its window,
+from ``b`` samples before it to ``L`` samples after it inclusive and cut 15
+samples after the peak, holds at least 15/16 of the largest such energy.
+The peak is the first path when no lag counts. The energy start is the
+latest of those lags whose window, from ``b`` samples before it to
 ``L - 1`` samples after it, holds at least 15/16 of the largest such energy.
 The timing is the earliest of the first path, the energy start and the peak
 less a lean, because the estimator places its projection window (Section
 8.2) and a start before the first path costs nothing while every path stays
 within the prefix. The lean is at most ``C - b - 4`` less the lags from the
-peak to the last lag whose ``|X|^2`` passes ``8 P``, and at most
+peak to the last lag whose ``|X_T|^2`` passes ``8 P_T``, and at most
 ``C - b - (L - 1)``, so that a channel of ``L`` taps from a first path at or
 before the peak stays within the prefix. It is never negative and never
 exceeds 15, ``C - 1`` or ``L - 1`` lags, and for ``b`` over 48 it is cut so
