@@ -744,6 +744,12 @@ module ks_sync_xcorr
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
+  // The three power windows and the halves of the timing mask are sized for
+  // this split of the reference
+  if (REF_LEN != 3 * DETECT_LEN || REF_LEN % LANES != 0) begin : g_length_check
+    $error("ks_sync_xcorr: the reference must hold three detection lengths");
+  end
+
   // verilator lint_off SYNCASYNCNET
   // The disable conditions read the asynchronous reset as a sampled signal.
   a_latency : assert property (@(posedge clk) disable iff (!rst_n)
