@@ -25,6 +25,7 @@ module ks_sync_xcorr
   output logic        [ LANES-1:0]           out_above,
   output logic                               out_spread,
   output logic                               out_level,
+  output logic        [       5:0]           timing_delay,
   output logic        [TIME_W-1:0]           timing_stamp,
   output logic        [ LANES-1:0][    23:0] timing_power,
   output logic        [ LANES-1:0][    23:0] timing_excess,
@@ -243,14 +244,16 @@ module ks_sync_xcorr
   endfunction
 
   // Sample s of the history is sample (stamp - 192 + s) of the newest beat.
-  // The timing window of lane l starts at index l + 1 and the detection
-  // window at index 129 + l, so both hold the newest sample of the lane.
+  // The timing tree of lane l spans indices l + 1 to l + 192 and the
+  // detection window starts at index 129 + l, so both end on the newest
+  // sample of the lane. The timing correlation of M samples takes the last M
+  // of those indices.
   //
   // The level power is summed in three windows of 16 beats, newest first.
-  // The detection takes the newest, and the timing the oldest, or more of
-  // them for a longer body. The beats leaving the two older windows are
-  // taken from the history itself, so the sums start from the power of the
-  // history after reset, whose levels all stand for +1.
+  // The detection takes the newest, and the timing the newest M / 64. The
+  // beats leaving the two older windows are taken from the history itself,
+  // so the sums start from the power of the history after reset, whose
+  // levels all stand for +1.
   localparam int RESET_BEAT_POWER = 2 * LANES;
   localparam int RESET_WINDOW_POWER = WINDOW_BEATS * RESET_BEAT_POWER;
 
@@ -349,11 +352,31 @@ module ks_sync_xcorr
   timing_window_t                                   timing_window_group_q;
   logic           [   TIME_W-1:0]                   stamp_group_q;
   logic                                             valid_group_q;
-  logic           [   HALVES-1:0]                   body_half;
+  logic           [   HALVES-1:0]                   active_half;
+  logic           [   HALVES-1:0][HALF_LEN-1:0]     half_negative_i;
+  logic           [   HALVES-1:0][HALF_LEN-1:0]     half_negative_q;
+  logic           [          2:0]                   lead_halves;
 
-  // Reference entries from N on lie past the body and are left out
+  // Timing length
+  // The tree stays on fixed history indices and the reference moves instead.
+  // Half h takes reference half h - lead, and the lead halves in front of
+  // the body are left out. A masked half keeps the reference of the longest
+  // body, because its sum is never used.
+  assign lead_halves  = log2n <= 4'd6 ? 3'd4 : log2n == 4'd7 ? 3'd2 : 3'd0;
+  assign timing_delay = 6'((REF_LEN - DETECT_LEN) / LANES) - (6'(lead_halves) << 3);
+
   always_comb begin
-    for (int h = 0; h < HALVES; h++) body_half[h] = h * HALF_LEN < (1 << log2n);
+    for (int h = 0; h < HALVES; h++) begin
+      active_half[h]     = h >= int'(lead_halves);
+      half_negative_i[h] = ref_negative_i[h*HALF_LEN+:HALF_LEN];
+      half_negative_q[h] = ref_negative_q[h*HALF_LEN+:HALF_LEN];
+      for (int lead = 2; lead <= h; lead += 2) begin
+        if (int'(lead_halves) == lead) begin
+          half_negative_i[h] = ref_negative_i[(h-lead)*HALF_LEN+:HALF_LEN];
+          half_negative_q[h] = ref_negative_q[(h-lead)*HALF_LEN+:HALF_LEN];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,19 +401,19 @@ module ks_sync_xcorr
             for (int g = 0; g < GROUPS; g++) begin
               timing_group_a_q[l][h][g] <= group_sum(
                 level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
-                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+                half_negative_i[h][g*GROUP_LEN+:GROUP_LEN]
               );
               timing_group_b_q[l][h][g] <= group_sum(
                 level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
-                ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+                half_negative_q[h][g*GROUP_LEN+:GROUP_LEN]
               );
               timing_group_c_q[l][h][g] <= group_sum(
                 level_q_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
-                ref_negative_i[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+                half_negative_i[h][g*GROUP_LEN+:GROUP_LEN]
               );
               timing_group_d_q[l][h][g] <= group_sum(
                 level_i_q[l+1+h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN],
-                ~ref_negative_q[h*HALF_LEN+g*GROUP_LEN+:GROUP_LEN]
+                ~half_negative_q[h][g*GROUP_LEN+:GROUP_LEN]
               );
             end
           end
@@ -416,9 +439,9 @@ module ks_sync_xcorr
           end
         end
         window_group_q <= window_power_q;
-        timing_window_group_q <= timing_window_t'(oldest_power_q)
-                               + (body_half[2] ? timing_window_t'(middle_power_q) : '0)
-                               + (body_half[4] ? timing_window_t'(window_power_q) : '0);
+        timing_window_group_q <= timing_window_t'(window_power_q)
+                               + (active_half[2] ? timing_window_t'(middle_power_q) : '0)
+                               + (active_half[0] ? timing_window_t'(oldest_power_q) : '0);
         stamp_group_q <= stamp_level_q;
       end
     end
@@ -427,8 +450,8 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Half correlations
   // ---------------------------------------------------------------------------
-  // The timing correlation sums the halves inside the body. Its first two
-  // halves, the 64-sample correlation of the same lag, give the fine CFO.
+  // The timing correlation sums the active halves. Its first two, the
+  // 64-sample correlation of the same lag, give the fine CFO and the metric.
   function automatic sum_t half_total(group_t [GROUPS-1:0] groups);
     sum_t result;
     result = '0;
@@ -471,7 +494,7 @@ module ks_sync_xcorr
                                        half_total(timing_group_b_q[l][h]));
         timing_half_im[l][h] = half_of(half_total(timing_group_c_q[l][h]),
                                        half_total(timing_group_d_q[l][h]));
-        if (body_half[h]) begin
+        if (active_half[h]) begin
           timing_re[l] += timing_corr_t'(timing_half_re[l][h]);
           timing_im[l] += timing_corr_t'(timing_half_im[l][h]);
         end
@@ -496,8 +519,8 @@ module ks_sync_xcorr
       valid_half_q <= valid_group_q;
       if (valid_group_q) begin
         for (int l = 0; l < LANES; l++) begin
-          half_re_q[l] <= timing_half_re[l][1:0];
-          half_im_q[l] <= timing_half_im[l][1:0];
+          half_re_q[l] <= timing_half_re[l][lead_halves+:2];
+          half_im_q[l] <= timing_half_im[l][lead_halves+:2];
           corr_re_q[l] <= corr_t'(detect_re[l][0]) + corr_t'(detect_re[l][1]);
           corr_im_q[l] <= corr_t'(detect_im[l][0]) + corr_t'(detect_im[l][1]);
         end
@@ -719,13 +742,13 @@ module ks_sync_xcorr
   end
 
   // Both streams leave together. The timing lags of a beat are those of the
-  // detection beat 32 beats older, and carry its stamp.
+  // detection beat (M - 64) / 4 beats older, and carry its stamp.
   assign out_valid       = valid_out_q;
   assign out_stamp       = stamp_out_q;
   assign out_above       = out_above_q;
   assign out_spread      = out_spread_q;
   assign out_level       = out_level_q;
-  assign timing_stamp    = stamp_out_q - TIME_W'(REF_LEN - DETECT_LEN);
+  assign timing_stamp    = stamp_out_q - TIME_W'({timing_delay, 2'b00});
   assign timing_power    = out_power_q;
   assign timing_excess   = out_excess_q;
   assign timing_path     = out_path_q;
@@ -765,6 +788,10 @@ module ks_sync_xcorr
       && timing_re_q[0] >= -timing_corr_t'(HALVES * 448)
       && timing_im_q[3] <= timing_corr_t'(HALVES * 448)
       && timing_im_q[3] >= -timing_corr_t'(HALVES * 448));
+
+  a_delay_by_length : assert property (@(posedge clk) disable iff (!rst_n)
+    timing_delay <= 6'((REF_LEN - DETECT_LEN) / LANES) && timing_delay[2:0] == '0
+      && lead_halves <= 3'(HALVES - 2));
 
   a_spread_only_open : assert property (@(posedge clk) disable iff (!rst_n)
     valid_power_q && !spread_open_q |=> !out_spread && spread_sum_q == '0);
