@@ -264,6 +264,7 @@ module ks_sync
   logic        [LANES-1:0]       xcorr_above;
   logic                          xcorr_spread;
   logic                          xcorr_level;
+  logic        [      5:0]       timing_delay;
   stamp_t                        timing_stamp;
   logic        [LANES-1:0][23:0] timing_power;
   logic        [LANES-1:0][23:0] timing_excess;
@@ -338,6 +339,7 @@ module ks_sync
     .out_above       (xcorr_above),
     .out_spread      (xcorr_spread),
     .out_level       (xcorr_level),
+    .timing_delay    (timing_delay),
     .timing_stamp    (timing_stamp),
     .timing_power    (timing_power),
     .timing_excess   (timing_excess),
@@ -442,6 +444,7 @@ module ks_sync
     .chan_len    (chan_len),
     .prefix      (CHAN_LEN_W'(prefix_len)),
     .reach       (reach),
+    .delay       (timing_delay),
     .busy        (peak_busy),
     .pending     (peak_pending),
     .found       (peak_found),
@@ -493,8 +496,8 @@ module ks_sync
   assign acquire = trigger || restart;
 
   // A training that starts during PEAK can trigger only once PEAK ends, up to
-  // 128 samples later than it would have with the detection's timing taken
-  // at once. Its rise is kept, and a trigger after PEAK with the
+  // M - 64 samples later than it would have with the detection's timing
+  // taken at once. Its rise is kept, and a trigger after PEAK with the
   // autocorrelation above ever since takes its stamp from the rise, so that
   // the plateau of that training is measured whole. A rise before the end of
   // the hold-off is not taken.

@@ -28,6 +28,7 @@ module ks_sync_peak
   input  logic        [CHAN_LEN_W-1:0]       chan_len,
   input  logic        [CHAN_LEN_W-1:0]       prefix,
   input  logic        [           3:0]       reach,
+  input  logic        [           5:0]       delay,
   output logic                               busy,
   output logic                               pending,
   output logic                               found,
@@ -107,18 +108,22 @@ module ks_sync_peak
   // Delayed crossing
   // ---------------------------------------------------------------------------
   // A crossing is decided on the detection flags and taken on the timing
-  // stream, whose beat with the same lags comes 32 beats later. The search
-  // enters PEAK on the crossing, so at most one is in flight, and the clear
-  // drops it.
+  // stream, whose beat with the same lags comes delay beats later. With no
+  // delay (N = 64) it is taken at once. The search enters PEAK on the
+  // crossing, so at most one is in flight, and the clear drops it.
   state_e               state_q;
   logic   [DELAY_W-1:0] pending_q;
   logic                 pending_single_q;
   logic                 detect_single;
   logic                 detected;
+  logic                 crossing;
+  logic                 crossing_single;
 
   assign detect_single = enable && (|in_above);
   assign detected = state_q == IDLE && pending_q == '0 && in_valid
                   && (detect_single || (enable && in_spread));
+  assign crossing = (in_valid && pending_q == DELAY_W'(1)) || (detected && delay == '0);
+  assign crossing_single = pending_q == '0 ? detect_single : pending_single_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +132,7 @@ module ks_sync_peak
     end else if (clear) begin
       pending_q <= '0;
     end else if (detected) begin
-      pending_q        <= DELAY_W'(DELAY_BEATS);
+      pending_q        <= DELAY_W'(delay);
       pending_single_q <= detect_single;
     end else if (in_valid && pending_q != '0) begin
       pending_q <= pending_q - 1'b1;
@@ -219,7 +224,6 @@ module ks_sync_peak
   half_t                     second_re_q;
   half_t                     second_im_q;
   logic        [ TIME_W-1:0] base_lag_q;
-  logic                      crossing;
   logic                      look_back;
   logic                      take_peak;
   logic                      extending;
@@ -231,8 +235,7 @@ module ks_sync_peak
   logic        [QUIET_W-1:0] quiet_q;
   logic        [QUIET_W-1:0] beat_quiet;
 
-  assign crossing = in_valid && pending_q == DELAY_W'(1);
-  assign look_back = crossing && !pending_single_q && previous.power >= beat_power;
+  assign look_back = crossing && !crossing_single && previous.power >= beat_power;
   assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
   assign taken = look_back ? previous : current;
   assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
@@ -703,6 +706,12 @@ module ks_sync_peak
   a_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
     pending_q != '0 |-> state_q == IDLE && pending_q <= DELAY_W'(DELAY_BEATS));
 
+  a_delay_range : assert property (@(posedge clk) disable iff (!rst_n)
+    delay <= 6'(DELAY_BEATS));
+
+  a_crossing_idle : assert property (@(posedge clk) disable iff (!rst_n)
+    crossing |-> state_q == IDLE);
+
   a_pending_cleared : assert property (@(posedge clk) disable iff (!rst_n)
     clear |=> pending_q == '0);
 
@@ -715,7 +724,7 @@ module ks_sync_peak
     state_q == REFINE |-> peak_index_q >= index_t'(LANES));
 
   a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
-    crossing && pending_single_q |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
+    crossing && crossing_single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
     select_valid_q |-> int'(tail_offset_q) <= SEEN + 1 && front_offset_q < tail_offset_q);
