@@ -471,9 +471,11 @@ samples and refined by the cross-correlation. The acquisition range is
 The symbol timing is taken on a longer correlation ``X_T`` of the same
 lags, over the first ``M = min(N, 192)`` samples of the full-pilot body, with
 ``P_T`` the power of its window. The detection correlation confirms, and the
-timing correlation of the confirming lags follows 32 beats later. With an
-unbroken input ``det_valid`` therefore comes no later than the beat with
-time stamp ``det.start + 315``. The timing is first taken among the last ``min(L, 15)`` lags up to
+timing correlation of the confirming lags follows ``(M - 64) / 4`` beats
+later, at once at ``N`` = 64. With an unbroken input ``det_valid`` therefore
+comes no later than the beat with time stamp ``det.start + 187 + (M - 64)``
+(187 at ``N`` = 64, 251 at ``N`` = 128 and 315 from ``N`` = 256 on). The
+timing is first taken among the last ``min(L, 15)`` lags up to
 the peak of ``|X_T|^2``, with ``L`` = 0 counted as 1. The energy of a window
 is the sum, over its lags, of ``|X_T|^2`` above ``8 P_T``. The first path is
 the earliest of those lags whose correlation energy is within 12 dB of the
