@@ -30,9 +30,11 @@ The unit holds five parts, each in its own module.
      - Coarse CFO from eight autocorrelation blocks, vectoring CORDIC
    * - ``ks_sync_xcorr``
      - Coarse derotation, three-bit levels, four-lane detection correlation
-       with its spread sum, four-lane timing correlation
+       with its spread sum, four-lane timing correlation over ``min(N, 192)``
+       samples with the reference placed by ``N``
    * - ``ks_sync_peak``
-     - Crossing delay, peak window, window energies and timing, fine CFO,
+     - Crossing delay of 0 to 32 beats by ``N``, peak window, window
+       energies and timing, fine CFO,
        vectoring CORDIC
 
 The input register saturates each component to 12 bits and holds its value
@@ -209,7 +211,8 @@ samples::
     X = sum_(k=0..63) q(tau + k) conj(c_k)
 
 with ``c_k = +-1 +-j`` and ``tau`` the first sample of the lag. The timing
-uses a longer correlation of the same lags 32 beats later (Section 5.1).
+uses a longer correlation of the same lags, ``(M - 64) / 4`` beats later
+(Section 5.1).
 With ``P_q`` the level power of the 16 newest beats, the lag is above the
 threshold when::
 
@@ -306,20 +309,52 @@ confirmed over the same 11 seeds, and with them none.
 5.1 Timing correlation
 ----------------------
 
-The timing correlation takes the lags of each detection beat 32 beats
-later, from the oldest samples of the level history, and carries the stamp
-of that detection beat. It covers the first ``M = min(N, 192)`` samples of
-the full-pilot body::
+The timing correlation covers the first ``M = min(N, 192)`` samples of the
+full-pilot body::
 
     X_T = sum_(k=0..M-1) q(tau + k) conj(c_k)
 
-Reference entries from ``N`` on are left out by a mask set by ``log2n``.
-``P_T`` is the level power of the ``M`` samples, summed over beats as ``P_q``
-is. At ``N`` = 64 the timing correlation equals the detection correlation of
-the same lag. Its first 64 samples give the 64-sample correlation ``X`` of
-the timing lag, with its halves ``X1`` (``k`` below 32) and ``X2``, from the
-same group sums. Both correlations have a pipeline of 8 stages. The two are
-compared below.
+Its tree spans the oldest 192 samples of the level history, in six halves of
+32 samples, and the newest ``M`` of them hold the lag. History position
+``j`` takes reference entry ``j - (192 - M)``, and the ``(192 - M) / 32``
+halves in front are left out, so the history needs no multiplexer and only
+the reference is selected by ``log2n``. The timing lags of a beat are those
+of the detection beat ``D = (M - 64) / 4`` beats older, whose stamp they
+carry.
+
+.. list-table:: Timing correlation by symbol size
+   :header-rows: 1
+   :widths: 16 16 24 22 22
+
+   * - ``N``
+     - ``M``
+     - Halves left out
+     - Delay ``D``
+     - ``P_T`` windows
+   * - 64
+     - 64
+     - 4
+     - 0 beats
+     - Newest
+   * - 128
+     - 128
+     - 2
+     - 16 beats
+     - Two newest
+   * - 256, 512
+     - 192
+     - None
+     - 32 beats
+     - All three
+
+``P_T`` is the level power of the ``M`` samples, the sum of the newest
+``M / 64`` of three windows of 16 beats, as ``P_q`` is of the newest one. At
+``N`` = 64 the timing correlation is the detection correlation of the same
+beat, so every flag, stamp and decision is that of the 64-sample design. The
+first two active halves give the 64-sample correlation ``X`` of the timing
+lag, with its halves ``X1`` (``k`` below 32) and ``X2``, from the same group
+sums. Both correlations have a pipeline of 8 stages. The two are compared
+below.
 
 .. list-table:: Correlations of a beat
    :header-rows: 1
@@ -332,7 +367,7 @@ compared below.
      - 64 from each lag of the newest beat
      - Threshold, spread sum, level gate (Section 5)
    * - Timing
-     - ``M`` from each lag of the beat 32 beats older
+     - ``M`` from each lag of the beat ``D`` beats older
      - Peak, first path, energy start, lean (Section 6), fine CFO and
        metric from its first 64 samples
 
@@ -388,7 +423,8 @@ keeps it out.
 The timing is taken on the timing correlation of Section 5.1. The first
 counted crossing, a single-lag or spread crossing of the detection
 correlation, is held by a counter until the timing stream brings the beat
-with the same lags, 32 beats later. The search enters the peak refinement at
+with the same lags, ``D`` beats later. At ``N`` = 64 ``D`` is zero and the
+crossing is taken in its own beat. The search enters the peak refinement at
 the crossing, so at most one crossing is held. A crossing still held when
 the search ends, by a false alarm in the same cycle or by ``rx_enable``
 falling, is dropped with the peak window.
@@ -924,16 +960,19 @@ until the time stamps pass ``det.start + N + C``, which covers the full-pilot
 symbol and keeps a second full-pilot symbol from being found again.
 
 The search stays in the peak refinement until ``det_valid``, up to
-``det.start + 315``, so a training that starts less than about 300 samples
-after a confirmation can trigger only when the refinement ends. A rise of the
+``det.start + 187 + (M - 64)`` (Section 9), so a training that starts less
+than about ``170 + (M - 64)`` samples after a confirmation can trigger only
+when the refinement ends. A rise of the
 autocorrelation above its threshold during the refinement is therefore kept.
 When the first trigger after the refinement comes with the autocorrelation
 above since that rise, and the rise is at or past the end of the hold-off,
 the trigger takes the stamp of the rise. The search window, the step mask and
 the 768 samples of the plateau are then counted from the rise, as they would
-be without the wait. Trainings of 800 to 880 samples that start 0 to 90
-samples after a packet at ``N`` = 64 were all confirmed with the kept rise,
-while without it 4 of the 12 cases were missed.
+be without the wait. With a refinement lasting to ``det.start + 315`` at
+every size, trainings of 800 to 880 samples that start 0 to 90 samples after
+a packet at ``N`` = 64 were all confirmed with the kept rise, while without
+it 4 of the 12 cases were missed. At ``N`` = 64 the refinement now ends as in
+the 64-sample design.
 
 With ``energy_gate`` set the input register loads only while
 ``energy_wake`` is high or a search is running. With ``rx_enable`` low the
@@ -942,15 +981,43 @@ unit is idle and outputs nothing.
 9. Latency
 ==========
 
-With an unbroken input stream, ``det_valid`` comes 58 cycles after the
-crossing beat enters the input register. The front-end time stamp in that
-cycle is at most ``det.start + 314``, when the start is 15 lags before a peak
-in the first lane of the crossing beat, and at most ``det.start + 315`` after a
-spread crossing, whose start can be the oldest lag of the window. Both are
-inside the 320 samples that the framer allows. Of the 58 cycles, the
-cross-correlation takes 8, the delay from the detection to the timing stream
-32, the rest of the peak window 3, the refinement 2, the fine CORDIC 12 and
-the output register one. The timing correlation has the same 8 stages as the
+With an unbroken input stream, ``det_valid`` comes ``26 + D`` cycles after
+the crossing beat enters the input register, with ``D = (M - 64) / 4`` the
+delay of the timing stream. The front-end time stamp in that cycle is at
+most ``det.start + 186 + (M - 64)``, when the start is 15 lags before a peak
+in the first lane of the crossing beat, and at most
+``det.start + 187 + (M - 64)`` after a spread crossing, whose start can be
+the oldest lag of the window. The bounds are listed below, and every one is
+inside the 320 samples that the framer allows. Of the cycles, the
+cross-correlation takes 8, the delay to the timing stream ``D``, the rest of
+the peak window 3, the refinement 2, the fine CORDIC 12 and the output
+register one.
+
+.. list-table:: Latest ``det_valid`` by symbol size
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - ``N``
+     - ``D``
+     - Cycles after the crossing beat
+     - Latest time stamp
+   * - 64
+     - 0
+     - 26
+     - ``det.start + 187``
+   * - 128
+     - 16
+     - 42
+     - ``det.start + 251``
+   * - 256, 512
+     - 32
+     - 58
+     - ``det.start + 315``
+
+A packet of one full-pilot symbol, the header and one data symbol at
+``N`` = 64 ends 240 samples after ``det.start``, so it is confirmed before
+its last sample and the sequencer takes its settings from ``PACKET`` in
+time. The timing correlation has the same 8 stages as the
 detection correlation. The seven beats of energy history and the three
 steps of the start are taken while the CORDIC runs. With gaps in the input
 the delay and the energy history wait for their beats, which costs no
