@@ -621,12 +621,12 @@ random numbers), for the timing correlation with the far-path floor of the
      - 9 (8)
      - 12 (10)
      - 11 (8)
-     - 11 (8)
+     - 11 (9)
    * - ``make test-sync_random_state``
      - 9 (8)
      - 11 (9)
      - 10 (7)
-     - 10 (7)
+     - 10 (8)
    * - ``make test-sync_first_path``
      - 16 (16)
      - 16 (16)
@@ -636,12 +636,19 @@ random numbers), for the timing correlation with the far-path floor of the
      - 233 (21)
      - 236 (21)
      - 95 (21)
-     - 35 (16)
+     - 34 (15)
    * - ``make test-sync_spread``
      - 32 (14)
      - 32 (16)
      - 16 (13)
-     - 16 (13)
+     - 13 (10)
+
+The last column is taken with the delay by symbol size of Section 5.1. With
+a delay of 32 beats at every size the same floor gave 11 (8), 10 (7), 2 (2),
+35 (16) and 16 (13). The rules are the same. In the cases looked at, the
+packets differ because the phase accumulator of the derotation runs on for
+the beats of a longer refinement, so the packets behind it see other
+levels.
 
 The far-path floor and the lean were varied on the same tests, with the
 results below. A lean past ``S`` applies from ``N`` = 128 on only, because
@@ -1024,9 +1031,11 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 218,467
-cells, of which 16,955 are registers, and an area of 2.76 mm2. It meets
-96 MHz with 0.39 ns of slack by the layout estimate. The timing correlation
+Synthesis alone at the slow corner (``make synth-sync``) gives 220,606
+cells, of which 16,955 are registers, and an area of 2.77 mm2. It meets
+96 MHz with 0.24 ns of slack by the layout estimate, on a path of the window
+energies. The reference selection by symbol size adds about 2,100 cells and
+no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
 were 138,154 cells, 13,048 registers and 1.81 mm2.
 
@@ -1197,7 +1206,7 @@ instances that no valid stage is left when the gate closes.
        ``C`` = 128, ``b`` = 0, 39.5 dB
 
 The test prints the worst detection latency and the worst CFO errors per
-SNR. With the committed seed the latency is 313 samples, and the coarse
+SNR. With the committed seed the latency is 312 samples, and the coarse
 error is below 7 kHz from 12 dB up and 11 kHz at 10 dB. In the CFO
 statistics, where the start is counted but not checked, none of the 40
 packets at 3 dB and one at 5 dB start with a loss over ``10^-3``.
@@ -1238,16 +1247,18 @@ as built.
 The two failures of ``make test-sync`` and ``make test-sync_spread`` come
 with the 64-sample correlation as well, on the present testbench. Over the
 21 seeds the 11 timing failures of ``make test-sync`` are two equal paths 75
-apart in four seeds (the later path's training holds the gates of Section 5
-shut over the first path's body), first paths 5 and 7 dB under a later one at ``N`` = 64
-in two seeds each, the echo 3 dB under at 100 samples at ``N`` = 512 in one
-(85 samples late, on the echo), the 5 dB sweep packet at ``N`` = 512 (18
-early) and one back-to-back packet at ``N`` = 64 (7 early). Three more
+apart at ``N`` = 512 in five seeds (the later path's training holds the
+gates of Section 5 shut over the first path's body), two equal paths 50
+apart at ``N`` = 256 in one (36 samples late), a first path 7 dB under a
+later one at ``N`` = 64 in two seeds (12 and 14 late), the echo 3 dB under
+at 100 samples at ``N`` = 512 in one (85 samples late, on the echo), a sweep
+packet at ``N`` = 256 (25 early) and one back-to-back packet at ``N`` = 64
+(7 early). Three more
 errors are coarse CFO errors of the echo 3 dB under at 48 samples at 20 dB.
 ``make test-sync_random_state``, whose committed seed differs, fails on the
-same packets with seeds 1 to 20. In ``make test-sync_spread`` 6 of the 16 are packets on the 86-tap
-Rayleigh profile and 10 lie on six to eight equal taps, 9 of them at ``N``
-= 64. Over the same seeds 6 spread packets are never confirmed and 7 miss
+same kinds of packets with seeds 1 to 20. In ``make test-sync_spread`` 2 of
+the 13 are packets on the 86-tap Rayleigh profile and 11 lie on six to eight
+equal taps, 10 of them at ``N`` = 64. Over the same seeds 6 spread packets are never confirmed and 7 miss
 the CFO bound. ``make test-sample_side`` passes with all 21 seeds.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
