@@ -210,28 +210,28 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M04
      - ``sync``
-     - ``ks_sync.sv:140``
+     - ``ks_sync.sv:150``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
      - ``sync``
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:461``
+     - ``ks_sync.sv:580``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:421``
+     - ``ks_sync.sv:536``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
      - killed
    * - M07
      - ``derot_framer``
-     - ``ks_derot_framer.sv:65``
+     - ``ks_derot_framer.sv:67``
      - ``stop_request_q  <= 1'b0;``
      - ``stop_request_q  <= 1'b1;``
      - ``derot_framer``
@@ -301,28 +301,28 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M19
      - ``pn_eq``
-     - ``ks_pn_eq_datapath.sv:135``
+     - ``ks_pn_eq_datapath.sv:140``
      - ``prod_q_q[l][t] <= comp2_q[t].i * window_q[l+t].q - comp2_q[t].q * window_q[l+t].i;``
      - ``prod_q_q[l][t] <= comp2_q[t].i * window_q[l+t].q + comp2_q[t].q * window_q[l+t].i;``
      - ``pn_eq_deconv``
      - killed
    * - M20
      - ``pn_eq``
-     - ``ks_pn_eq_pass.sv:166``
+     - ``ks_pn_eq_pass.sv:196``
      - ``4'd6:    slot_last = SLOT_W'(STORE_BINS / 64 - 1);``
      - ``4'd6:    slot_last = SLOT_W'(STORE_BINS / 64 + 1);``
      - ``pn_eq_wrap``
      - killed
    * - M21
      - ``pn_eq``
-     - ``ks_pn_eq_pass.sv:240``
+     - ``ks_pn_eq_pass.sv:272``
      - ``assign pend_reads = pend_valid && (!act_valid || finishing);``
      - ``assign pend_reads = pend_valid || (!act_valid || finishing);``
      - ``pn_eq_deconv``
      - killed
    * - M22
      - ``demapper``
-     - ``ks_demapper_lane.sv:114``
+     - ``ks_demapper_lane.sv:121``
      - ``level_one                       = own_bit != 0 ? own_level : other_level;``
      - ``level_one                       = own_bit == 0 ? own_level : other_level;``
      - ``demapper_llr``
@@ -343,21 +343,21 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M25
      - ``header_dec``
-     - ``ks_header_dec.sv:96``
+     - ``ks_header_dec.sv:102``
      - ``crc_calc = {crc_calc[CRC_W-2:0], 1'b0} ^ (feedback ? CRC_POLY : '0);``
      - ``crc_calc = {crc_calc[CRC_W-2:0], 1'b1} ^ (feedback ? CRC_POLY : '0);``
      - ``header_dec``
      - killed
    * - M26
      - ``header_dec``
-     - ``ks_header_dec_viterbi.sv:148``
+     - ``ks_header_dec_viterbi.sv:166``
      - ``branch[3] <= branch_t'(soft_a) + branch_t'(soft_b);``
      - ``branch[3] <= branch_t'(soft_a) - branch_t'(soft_b);``
      - ``header_dec``
      - killed
    * - M27
      - ``header_dec``
-     - ``ks_header_dec_viterbi.sv:194``
+     - ``ks_header_dec_viterbi.sv:212``
      - ``if (load && decoder_state == DECODER_IDLE) begin``
      - ``if (load && decoder_state != DECODER_IDLE) begin``
      - ``header_dec``
@@ -378,7 +378,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - waived
    * - M30
      - ``sequencer``
-     - ``ks_sequencer_context.sv:356``
+     - ``ks_sequencer_context.sv:364``
      - ``held_valid <= quality_hit && header_hit;``
      - ``held_valid <= quality_hit || header_hit;``
      - ``sequencer``
@@ -483,7 +483,7 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M45
      - ``joint_est``
-     - ``ks_joint_est.sv:237``
+     - ``ks_joint_est.sv:239``
      - ``symbol_weak <= lag[0].re < (G_W'(SYMBOL_FLOOR) <<< (G_FRAC + 32'(log2n_q)));``
      - ``symbol_weak <= lag[0].re <= (G_W'(SYMBOL_FLOOR) <<< (G_FRAC + 32'(log2n_q)));``
      - ``joint_est_checks``
