@@ -102,6 +102,7 @@ package tb_ofdm_pkg;
       real bin_im [];
       real body_re[];
       real body_im[];
+      logic [31:0] tail = 32'h9e3779b9;
       bin_re = new[n];
       bin_im = new[n];
       for (int k = 0; k < n; k++) begin
@@ -113,12 +114,19 @@ package tb_ofdm_pkg;
         re.push_back(body_re[i]);
         im.push_back(body_im[i]);
       end
-      // Reference entries from N on are random, as the design ignores them
+      // Reference entries from N on are random, as the design ignores them.
+      // They come from a generator of their own, seeded by the body, so that
+      // the stimulus is the same at every reference length.
       if (keep_reference) begin
         fp_body = re.size();
+        for (int k = 0; k < n; k++) tail = tail * 32'd1664525 + 32'd1013904223 + (bin_re[k] > 0.0);
         for (int i = 0; i < REF_LEN; i++) begin
-          if (i < n) sync_ref[i] = {body_im[i] < 0.0, body_re[i] < 0.0};
-          else sync_ref[i] = 2'($urandom_range(3));
+          if (i < n) begin
+            sync_ref[i] = {body_im[i] < 0.0, body_re[i] < 0.0};
+          end else begin
+            tail        = tail * 32'd1664525 + 32'd1013904223;
+            sync_ref[i] = tail[31:30];
+          end
         end
       end
       for (int i = 0; i < n; i++) begin
