@@ -26,7 +26,7 @@ Kinsale-OFDM (`ks_ofdm_rx`) is a packet OFDM receiver baseband in SystemVerilog 
 ## Features
 
 - Front-end loops: a first-order DC-offset loop per rail, a blind IQ gain and phase estimate from second-order statistics of header, data and idle blocks, and a digital AGC driving the 6-bit gain word with one coarse and one fine step, a clip step and a settle timer. Each loop has a freeze, an override and a readback.
-- Packet detection by lag-16 autocorrelation, confirmation by cross-correlation with the full-pilot reference on one lag or on the sum over spread lags, only where the window holds a signal at the training's level, coarse CFO over 512 settled training samples, false-alarm rejection, a fresh acquisition for a training that starts during a search, energy-gated idle listening. The symbol start leans before the correlation peak by as much as the channel length leaves within the prefix, so a weak first path is not started after.
+- Packet detection by lag-16 autocorrelation, confirmation by cross-correlation with the full-pilot reference on one lag or on the sum over spread lags, only where the window holds a signal at the training's level, coarse CFO over 512 settled training samples, false-alarm rejection, a fresh acquisition for a training that starts during a search, energy-gated idle listening. The symbol timing is taken on a correlation over the first min(N, 192) samples of the full-pilot body against a 192-entry reference, three times the peak-to-sidelobe ratio of the 64-sample detection correlation from N=256 on, and the start leans before its peak by as much as the channel length leaves within the prefix, so a weak first path is not started after.
 - Derotation by a 32-bit NCO and four pipelined CORDICs, prefix removal with a timing back-off chosen by the window energy, symbol framing that replays a new packet's first window from the delay line.
 - Four-lane pipelined radix-2^2 FFT, N of 64 to 512 per setting, per-symbol block exponent, SRAM delay lines.
 - Joint channel and phase-noise estimation on the last full-pilot symbol (Q of 0, 2 or 4, channel length L up to the prefix), a 16-lane memory-based projection engine with its workspaces in two-port SRAM macros, and a fraction-free two-lane solve. The estimator places its own projection window within 16 taps either side of the FFT window, on the taps of the unshifted full-pilot products, so a start error of the synchronizer does not drop a path from the channel estimate.
@@ -57,9 +57,9 @@ The figures below were measured by the make targets named in each row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 596 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
-| Latency, buffered build, same sweep | 784 cycles | worst 689 over 21 settings | `make test-top-latency-sweep-buf` |
-| Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.19 and 14.80 dB), all 200 packets received, measured again on this change's RTL | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
+| Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 629 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
+| Latency, buffered build, same sweep | 784 cycles | worst 719 over 21 settings | `make test-top-latency-sweep-buf` |
+| Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.11 and 14.76 dB), all 200 packets received, measured again on this change's RTL | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
 | Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received, measured again on this change's RTL | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
 | Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received, and the N=64, C=8 seed that lost a packet to an early start now receives all 11 | `make test-top-back-to-back-512`, `make test-top-back-to-back-64`, `make test-top-back-to-back-64-seed116` |
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
@@ -70,9 +70,9 @@ The figures below were measured by the make targets named in each row.
 | Line and branch coverage | 90 % | 96.5 % lines, 92.3 % branches, every cover point hit; 111 of 133 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, measured again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.19 ns (`joint_est`, with the window placement) and 0.17 ns (`sync`); both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
-| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 6 of the 11 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, `derot_framer`, and `header_dec` and `sequencer` on their current RTL) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on hold); `pn_eq` and `sync` were not laid out on their current RTL, and `front_end` and `regs` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
-| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `regs` and `cpe_interp` once per build as synthesized; the estimator, front end, synchronizer and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.24 ns (`sync`, with the timing correlation), 0.03 ns (`derot_framer`) and 0.04 and 0.03 ns (`regs`, per build), `joint_est` with 0.19 ns; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
+| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 6 of the 11 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, and `derot_framer`, `header_dec` and `sequencer` on their current RTL) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on their current RTL by up to 0.94 ns output hold); `pn_eq` and `sync` were not laid out on their current RTL, and `front_end` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
+| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `regs` (per build), `derot_framer`, `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `cpe_interp` once per build as synthesized; the estimator, front end, synchronizer and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on earlier RTL, the smoke test also with the energy gate set, and were not run again on the current RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist of earlier RTL at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
@@ -80,10 +80,10 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 
 | Unit | Cells | Registers | Area (mm2) | SRAM macros |
 |---|---|---|---|---|
-| `regs` | 25,363 | 5,582 | 0.45 | 0 |
+| `regs` | 26,415 | 5,838 | 0.47 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
-| `sync` | 138,154 | 13,048 | 1.81 | 0 |
-| `derot_framer` | 37,983 | 5,502 | 0.98 | 4 |
+| `sync` | 220,606 | 16,955 | 2.77 | 0 |
+| `derot_framer` | 38,206 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
 | `cpe_interp` | 69,158 | 5,706 | 0.88 | 0 |
@@ -100,4 +100,4 @@ The test suite (`make test`) runs 135 tests: 119 pass and 16 fail only on the me
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer no longer drops a path from the channel estimate, and the synchronizer leans its start before the correlation peak by the slack that the channel length leaves within the prefix. Where `L` equals `C - b` there is no such slack, and a first path 3 to 10 dB under a later one, which reads within the sidelobe range of the 64-sample sign correlation, is still started after by 1 to 13 samples, so that the late path replaces that part of its symbol (timing losses of 1e-3 to 3e-2 in the tests, record SNR down to 13 dB against 31 dB, no wrong hard decision seen; `doc/sync.rst` Sections 6.1 and 6.2); a first path more than 16 taps before the start is outside every window, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels spread over many taps that are still never confirmed (6 of 260 in the unit measurement), a training less than 40 samples behind a long false plateau that can take a mixed coarse CFO, the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the layouts and proofs of the units changed here, the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer does not drop a path from the channel estimate, and the synchronizer takes its timing from a correlation over min(N, 192) samples of the full-pilot body and leans its start before the peak by the slack that the channel length leaves within the prefix. Over the committed seed and 20 more of each unit test, the timing correlation cut the packets started late on dispersive channels from 233 to 34 and on weak first paths from 16 to 2 (`doc/sync.rst` Section 6). Where `L` equals `C - b` there is no slack to lean, so a first path 10 dB under a later one at N=512 is still sometimes started 4 to 11 samples late, and at N=64, where the timing correlation is the 64-sample one, the first taps of dispersive profiles 1 to 9 samples late (timing losses of 1e-3 to 2e-2 in the tests, no wrong hard decision seen). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`), or a spread profile confirmed far after its strongest tap (57 samples in one packet of `make test-top-random-wide`), is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels spread over many taps that are still never confirmed (6 of 260 in the unit measurement), a training less than 40 samples behind a long false plateau that can take a mixed coarse CFO, the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the layout and proof of the synchronizer on its current RTL (220,606 cells), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, and an RF settle time of at most 44 samples within the 1,024-sample training.
