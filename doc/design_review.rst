@@ -1058,12 +1058,21 @@ part in it. Its six findings are given below.
      - *Kinsale-OFDM receiver: interface*, Section 4.3 gives both figures.
      - ``make test-top-back-to-back-512``, ``test-top-back-to-back-64``.
    * - R37
-     - ``N`` = 64, ``C`` = 16. A confirmation now holds the search for 128
-       more samples, so a training that starts 40 to 60 samples behind a
-       confirmed decoy triggers later and can miss the 768-sample plateau
-       rule.
+     - ``N`` = 128, ``C`` = 16. A confirmation holds the search for up to
+       ``M - 64`` more samples, so a training that starts 40 to 60 samples
+       behind a confirmed decoy triggers later and can miss the 768-sample
+       plateau rule.
      - Minor
-     - RESULT_R37
+     - The delay follows ``M``, so at ``N`` = 64 there is none. A rise of
+       the autocorrelation seen during the peak refinement, after the
+       hold-off has ended, gives the next trigger its stamp, so that the
+       training's plateau is measured whole (*Kinsale-OFDM receiver:
+       synchronizer*, Section 8). The test also found a framer fault: a new
+       first window that starts in the last two beats of a window being sent
+       was replayed by three or four beats, too few for the read path, and
+       the packet left with wrong LLRs or no record. The replay now takes at
+       least five beats (*Kinsale-OFDM receiver: derotator and framer*,
+       Section 4.1).
      - ``make test-top-false-trigger-behind``.
    * - R38
      - A second 64-sample tree for the halves of the fine CFO duplicates the
