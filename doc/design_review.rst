@@ -1073,7 +1073,7 @@ part in it. Its six findings are given below.
        the packet left with wrong LLRs or no record. The replay now takes at
        least five beats (*Kinsale-OFDM receiver: derotator and framer*,
        Section 4.1).
-     - ``make test-top-false-trigger-behind``.
+     - ``make test-top-false-trigger-behind``, ``test-derot_framer``.
    * - R38
      - A second 64-sample tree for the halves of the fine CFO duplicates the
        first eight group sums of the timing tree.
