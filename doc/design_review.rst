@@ -1010,8 +1010,9 @@ findings are given below.
 
 The symbol timing was moved from the 64-sample detection correlation to a
 timing correlation over ``min(N, 192)`` samples of the full-pilot body, which
-runs 32 beats behind detection, and the synchronization reference grew to
-192 entries. Before the RTL, the plan was reviewed by a reviewer who had no
+runs ``(M - 64) / 4`` beats behind detection (none at ``N`` = 64 and 32 beats
+from ``N`` = 256 on), and the synchronization reference grew to 192
+entries. Before the RTL, the plan was reviewed by a reviewer who had no
 part in it. Its six findings are given below.
 
 .. list-table:: Timing correlation findings
