@@ -200,7 +200,7 @@ matches a point fails the report.
 ==========
 
 The figures per unit are given below. They were measured by ``make
-coverage`` on the committed design with 133 simulations, of which 111
+coverage`` on the committed design with 136 simulations, of which 114
 passed. Each of the others fails only on the messages keyed in its row of
 the known-issues list (Section 7), as a listed failure of the simulator or
 as a failure of Verilator's own draw.
@@ -228,10 +228,10 @@ as a failure of Verilator's own draw.
      - 199 of 201
      - 99.0
    * - ``derot_framer``
-     - 217 of 223
+     - 218 of 224
      - 97.3
-     - 88 of 91
-     - 96.7
+     - 90 of 93
+     - 96.8
    * - ``fft``
      - 345 of 356
      - 96.9
@@ -258,9 +258,9 @@ as a failure of Verilator's own draw.
      - 232 of 245
      - 94.7
    * - ``regs``
-     - 202 of 202
+     - 204 of 204
      - 100.0
-     - 85 of 85
+     - 89 of 89
      - 100.0
    * - ``sequencer``
      - 418 of 419
@@ -268,22 +268,22 @@ as a failure of Verilator's own draw.
      - 204 of 206
      - 99.0
    * - ``sync``
-     - 881 of 892
-     - 98.8
-     - 332 of 345
-     - 96.2
+     - 984 of 995
+     - 98.9
+     - 353 of 365
+     - 96.7
    * - ``top``
      - 3 of 3
      - 100.0
      - 2 of 2
      - 100.0
    * - Total
-     - 6155 of 6376
-     - 96.5
-     - 2625 of 2844
-     - 92.3
+     - 6261 of 6482
+     - 96.6
+     - 2652 of 2870
+     - 92.4
 
-Both totals meet the 90 % requirement. Of the 219 arms not hit, 164 are
+Both totals meet the 90 % requirement. Of the 218 arms not hit, 164 are
 function arms that hold only a ``return`` (Section 3).
 
 6. Holes

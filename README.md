@@ -67,7 +67,7 @@ The figures below were measured by the make targets named in each row.
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
 | Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 303 / 548 / 189 cycles, with the window placement | `make test-joint_est` |
 | Estimator area, synthesized alone | at most 400,000 cells | 753,294 cells (known issue) | `make synth-joint_est` |
-| Line and branch coverage | 90 % | 96.5 % lines, 92.3 % branches, every cover point hit; 111 of 133 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
+| Line and branch coverage | 90 % | 96.6 % lines, 92.4 % branches, every cover point hit; 114 of 136 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, measured again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.24 ns (`sync`, with the timing correlation), 0.03 ns (`derot_framer`) and 0.04 and 0.03 ns (`regs`, per build), `joint_est` with 0.19 ns; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
