@@ -736,9 +736,12 @@ Each error case and its action is listed below.
      - Packet aborted, queued symbols discarded, abort beat if the header
        passed, record with overflow. With ``m_axis_tready`` low from before
        the first LLR, the block holds the header and the first ``D`` data
-       symbols, and data symbol ``D + 1`` overflows. ``D`` is 48 at ``N`` =
-       64 with ``C`` = 8 and 47 with ``C`` = 16, 47 at 128, 27 at 256 and 15
-       at 512, in both builds.
+       symbols, and data symbol ``D + 1`` overflows. ``D`` is 46 at ``N`` =
+       64 and 128, 26 at 256 and 14 at 512, at every prefix, in both
+       builds. At ``N`` = 64 a BPSK symbol fits the demapper's output queue,
+       so ``D`` is 47 there. The data symbols already demapped when the
+       overflow comes (symbol 1, and symbol 2 in the BPSK case) are still
+       delivered before the abort beat, and ``delivered`` counts them.
    * - Output stalled, or no progress, for ``timeout`` cycles
      - As for overflow, record with timeout.
    * - New confirmation or power step while the header is pending
