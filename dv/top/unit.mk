@@ -129,6 +129,16 @@ TOP_RUNS += \
   top-window-offsets:top_nobuf:window_offsets:152 \
   top-window-low-snr:top_nobuf:window_low_snr:153
 
+# A packet right behind a short burst, the same samples with and without
+# input pauses, and a disable after a packet's last beat
+TOP_RUNS += \
+  top-burst-cfo:top_nobuf:burst_cfo:160 \
+  top-burst-cfo-buf:top_buf:burst_cfo:165 \
+  top-pause-exact:top_nobuf:pause_exact:161 \
+  top-pause-exact-buf:top_buf:pause_exact:171 \
+  top-disable-after-last:top_nobuf:disable_after_last:163 \
+  top-disable-after-last-buf:top_buf:disable_after_last:164
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
