@@ -237,8 +237,8 @@ its LLR stream have arrived. The checks are listed below.
        over the true channel taps, is at most ``10^-3``. A start of zero
        loss keeps the channel within the prefix and within one of the
        estimator's candidate windows, so ``e`` has no further bound. The
-       timing, multipath and close false-trigger tests also apply it to the
-       nearest record of a packet that matched none.
+       timing, multipath, close false-trigger and short-burst tests also
+       apply it to the nearest record of a packet that matched none.
    * - ``est_fallback``
      - Equal to the model's fallback check, except where it says either, in
        records of outcome ok, header error, overflow, timeout and estimate
@@ -847,6 +847,45 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``10^-3``, ok with its LLRs as the reference, or dropped, because the
        packet follows the decoy by far less than the minimum gap and can find
        the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
+   * - ``test-top-burst-cfo``, ``test-top-burst-cfo-buf``
+     - both
+     - A burst repeating one random 16-sample pattern for 260 to 340
+       samples at the packet's power, 5 to 32 samples of noise, then a
+       packet, five each at ``N`` = 64, 128 and 256 with either prefix,
+       35 dB, flat channels, ``Q`` = 0, one full-pilot symbol and 1 to 4
+       data symbols. The synchronizer settings of
+       ``test-top-false-trigger-close`` with a search window of 2,048
+       samples. The last packet of each ``N`` has a CFO of up to 20 kHz and
+       the others none. Every packet ok with the checks of Section 4 and a
+       timing loss of at most ``10^-3``. Because the reference takes the
+       record's CFO, no nonzero LLR of an ok packet may also have the sign
+       opposite to its coded bit. The CFO error of each packet is printed.
+   * - ``test-top-pause-exact``, ``test-top-pause-exact-buf``
+     - both
+     - ``N`` = 64, ``C`` = 16, ``b`` = 5, 4 pilots, ``L`` = 11, 30 dB, two-
+       and three-tap Rayleigh channels, CFO up to 0.01 cycles per sample,
+       loops off. Three rounds of four packets 3,072 to 5,000 samples apart,
+       each round with a 256-QAM packet at ``Q`` = 2 with two full-pilot
+       symbols. Each round is loaded before a reset and received twice, once
+       with ``s_axis_tvalid`` always high and once with pauses of 1 to 40
+       cycles after runs of 1 to 64 cycles, so that both passes take the
+       same samples from the reset on. Both passes get the checks of
+       Section 4. Every record field and every beat of the two passes must
+       match, except the differences that ``interface.rst`` Section 3.1
+       allows: the CFO word within ``10^-5`` cycles per sample and each LLR
+       within one.
+   * - ``test-top-disable-after-last``, ``test-top-disable-after-last-buf``
+     - both
+     - ``N`` = 64, ``C`` = 16, ``b`` = 2, 4 pilots, flat, 30 dB, packets of
+       six data symbols. Reception is disabled 5, 60, 120, 185 and 240
+       cycles after the packet's ``tlast`` beat, one packet each, and
+       enabled again 600 cycles later. Ok and disabled records are accepted,
+       but record and stream must agree (``interface.rst`` Section 3.2). A
+       stream that ends with ``tlast`` and no abort beat needs an ok record
+       with ``delivered`` equal to ``nsym``, and an aborted record needs a
+       stream that ends with the abort beat. A timeout cannot be placed
+       after the last beat from the ports, because the output is not
+       stalled there and the progress that reloads the timer is internal.
 
 Two unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.
