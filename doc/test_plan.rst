@@ -847,6 +847,45 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``10^-3``, ok with its LLRs as the reference, or dropped, because the
        packet follows the decoy by far less than the minimum gap and can find
        the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
+   * - ``test-top-confirm-equal-taps``
+     - no-buffer
+     - ``N`` = 64, ``C`` = 16, ``b`` = 6, ``L`` = 10, 6 pilots, QPSK,
+       ``Q`` = 0, two data symbols, 30 dB, no CFO. Four runs with their own
+       tables, each of six peak channels of 4 to 8 taps in phase on a data
+       subcarrier. Every packet confirmed with a record, ``CNT_PACKETS``
+       counting all 24, and the SINR bound below.
+   * - ``test-top-timing-equal-taps``
+     - no-buffer
+     - As above with ``b`` = 2 and ``L`` = 14 in three runs, where a start
+       late by more than ``b`` puts the first paths before the FFT window.
+   * - ``test-top-confirm-exp-prefix``
+     - no-buffer
+     - One run of eight packets at each ``N`` of 64 to 512, ``C`` of
+       ``N/8`` or ``N/4``, ``b`` of 0 to 8 (at most ``C/2``), ``L = C - b``.
+       Exponential Rayleigh profiles over all ``L`` taps with a decay of
+       0.1 to 0.3 times ``L``, any modulation and ``Q``, 32 to 40 dB, CFO
+       up to 100 kHz. Every packet confirmed and ok with its LLRs as the
+       reference, and the SINR bound below.
+   * - ``test-top-confirm-two-zeros``
+     - no-buffer
+     - ``N`` = 256, ``C`` = 64, ``b`` = 21, ``L`` = 16, 16 pilots, 256-QAM
+       at 52.6 dB, every ``Q``, twelve three-tap channels with two zeros of
+       radius 0.95 to 1.05, the first on a data subcarrier and the second
+       1 to 8 subcarriers above it or on another data subcarrier. Every
+       packet confirmed and ok, and the SINR bound below.
+   * - ``test-top-timing-weak-first-512``
+     - no-buffer
+     - The channels of ``test-top-timing-first-path`` (``N`` = 512, ``C`` =
+       64, ``b`` = 0, ``L`` = 64, 16 pilots, 64-QAM, ``Q`` = 2, 36 dB, CFO
+       within 0.005 cycles per sample, three data symbols) in three runs of
+       six packets, each run with its own tables. Every packet ok and the
+       SINR bound below.
+
+The five tests above also hold every packet to a timing loss of at most
+0.12 times its noise-to-signal power ratio, which costs at most 0.5 dB of
+SINR. A packet without a record is judged at the nearest record, and fails
+when there is none. Each packet's start error, loss and SINR cost are
+printed.
 
 Two unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.

@@ -15,6 +15,7 @@ package ks_tb_pkg;
   typedef class ks_tb_header_tests;
   typedef class ks_tb_sync_tests;
   typedef class ks_tb_window_tests;
+  typedef class ks_tb_prefix_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -29,5 +30,6 @@ package ks_tb_pkg;
   `include "ks_tb_tests_header.svh"
   `include "ks_tb_tests_sync.svh"
   `include "ks_tb_tests_window.svh"
+  `include "ks_tb_tests_prefix.svh"
 
 endpackage

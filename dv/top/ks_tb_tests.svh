@@ -43,6 +43,7 @@ class ks_tb_tests;
         ks_tb_header_tests header;
         ks_tb_sync_tests sync_tests;
         ks_tb_window_tests window;
+        ks_tb_prefix_tests prefix;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -72,6 +73,10 @@ class ks_tb_tests;
         if (!known) begin
           window = new(env);
           window.run_window(name, known);
+        end
+        if (!known) begin
+          prefix = new(env);
+          prefix.run_prefix(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

@@ -129,6 +129,15 @@ TOP_RUNS += \
   top-window-offsets:top_nobuf:window_offsets:152 \
   top-window-low-snr:top_nobuf:window_low_snr:153
 
+# Confirmation and timing on channels within the prefix, each start also held
+# to a timing loss of 0.12 times the noise-to-signal power ratio
+TOP_RUNS += \
+  top-confirm-equal-taps:top_nobuf:confirm_equal_taps:160 \
+  top-confirm-exp-prefix:top_nobuf:confirm_exp_prefix:161 \
+  top-confirm-two-zeros:top_nobuf:confirm_two_zeros:44 \
+  top-timing-weak-first-512:top_nobuf:timing_weak_first_512:163 \
+  top-timing-equal-taps:top_nobuf:timing_equal_taps:6
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
