@@ -1074,13 +1074,18 @@ The tests use the settings below, with a noise floor of 16 LSB RMS.
 synchronizer. A packet model builds the training, one or two full-pilot
 symbols, the header and data symbols per the interface specification, and a
 channel model applies multipath, CFO and noise. Every packet must be found
-once, with ``det_valid`` before the deadline and with a timing loss of at
-most ``10^-3`` (*Kinsale-OFDM receiver: interface*, Section 8.2, with
-``G`` = 16 and ``L' = L + b``), computed from the true channel taps with the
-``L`` and ``b`` of the case. A channel that no start receives within that
-bound, such as an echo past the prefix or more taps than ``L``, must be
-started within two samples of its first path or lose at most ``10^-3`` more
-than its best start. The coarse CFO must lie within five standard deviations of
+once, with ``det_valid`` before the deadline and with a timing loss
+(*Kinsale-OFDM receiver: interface*, Section 8.2, with ``G`` = 16 and
+``L' = L + b``) within ``min(0.12 rho, 10^-3)``, computed from the true
+channel taps with the ``L`` and ``b`` of the case. The ratio ``rho`` is the
+channel's noise power over the received signal power, which is
+``10^(-SNR/10)`` because the taps and the packet have unit power, and a loss
+of ``0.12 rho`` costs 0.5 dB of SINR. A channel that no start receives
+within that bound may lose the bound more than its best start, up to
+``10^-3``. One whose best start loses more than ``10^-3``, such as an echo
+past the prefix or more taps than ``L``, must be started within two samples
+of its first path or lose at most the bound more than its best start. The
+coarse CFO must lie within five standard deviations of
 ``var_c`` and the final CFO within five of the blend (Section 7.1), both
 plus 3 kHz for the angle quantization. The final word must also lie within
 ``(2^-16 + 2^-8) / 64`` cycles per sample of the coarse word, the largest

@@ -162,8 +162,9 @@ front-end output of the recorded ADC codes, computed in the integer
 arithmetic that ``registers.rst`` gives for ``FE_DC`` and ``FE_IQ``. In the
 loop tests it uses the applied values that ``FE_DC_EST`` and ``FE_IQ_EST``
 read at each sample (Section 9). For the LLR and status checks it uses the
-design's reported timing and CFO when the timing passes the check of
-Section 4, so that both receivers transform the same windows. For
+design's reported timing and CFO when the start's timing loss is at most
+``10^-3``, so that both receivers transform the same windows. This choice
+accepts no start, which the ``timing`` check of Section 4 judges. For
 the hard decisions of the loopback test it uses the true values. The header
 is decoded by a soft Viterbi decoder over the summed metrics of the
 repeated coded bits, from the lower half of the band when ``N`` is 256 or
@@ -234,11 +235,19 @@ its LLR stream have arrived. The checks are listed below.
    * - ``timing``
      - A start error ``e`` from the first full-pilot body sample of the
        first path whose timing loss of ``interface.rst`` Section 8.2, taken
-       over the true channel taps, is at most ``10^-3``. A start of zero
-       loss keeps the channel within the prefix and within one of the
-       estimator's candidate windows, so ``e`` has no further bound. The
-       timing, multipath and close false-trigger tests also apply it to the
-       nearest record of a packet that matched none.
+       over the true channel taps, is within the timing bound
+       ``min(0.12 rho, 10^-3)``. The ratio ``rho`` is the channel's noise
+       power over the packet's received signal power,
+       ``rho = 10^(-SNR/10) / sum_d p_d`` with ``p_d`` the power of the true
+       tap at delay ``d``, because the training has unit power. A loss of
+       ``0.12 rho`` adds interference that costs 0.5 dB of SINR, and the
+       bound reaches ``10^-3`` below 21 dB SNR. A start of zero loss keeps
+       the channel within the prefix and within one of the estimator's
+       candidate windows, so ``e`` has no further bound. The timing,
+       window, multipath, reference-tail and false-trigger tests print the
+       loss and the bound of every packet, and those other than the window
+       tests also apply the bound to the nearest record of a packet that
+       matched none.
    * - ``est_fallback``
      - Equal to the model's fallback check, except where it says either, in
        records of outcome ok, header error, overflow, timeout and estimate
@@ -760,15 +769,15 @@ simulator exits cleanly with the pass line. The tests are listed below.
        10 dB under a path 40 samples after it, 30 dB, six 16- and 64-QAM
        packets with ``Q`` of 0, 2 and 4. A start on the later path puts the
        first path at tap -32, outside every candidate window. Every packet
-       ok with a timing loss (``interface.rst`` Section 8.2) of at most
-       ``10^-3``, computed by the test from the true taps.
+       ok within the timing bound of Section 4, with the loss computed by
+       the test from the true taps.
    * - ``test-top-window-before-fft``
      - no-buffer
      - ``N`` = 64, ``C`` = 16, ``b`` = 4, ``L`` = 12, 6 pilots, 16- and
        64-QAM at 35 dB with ``Q`` of 0, 2 and 4, on a main path and a path
        10 dB under it, 6 samples ahead in six packets and 10 ahead in six.
        A start on the main path puts the weak path at tap -2 or -6, before
-       the FFT window. Every packet ok within the same loss.
+       the FFT window. Every packet ok within the timing bound.
    * - ``test-top-window-offsets``
      - no-buffer
      - 16 pilots, 36 dB, 16- and 64-QAM with ``Q`` of 0, 2 and 4. At
@@ -781,7 +790,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        ``b`` = 16 and at ``N`` = 128, ``C`` = 32, ``b`` = 8, both with
        ``L`` = 8, three channels of one to three taps, for which the rule
        takes a window start of ``b``, or a later one after an early start.
-       Every packet ok within the same loss. The start error, the best
+       Every packet ok within the timing bound. The start error, the best
        window starts and the loss of each packet are printed.
    * - ``test-top-window-low-snr``
      - no-buffer
@@ -789,7 +798,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        of it, ``Q`` of 0, 2 and 4: nine packets at ``N`` = 64, ``C`` = 16,
        ``b`` = 4, ``L`` = 12, 6 pilots, 4 samples ahead, and three at
        ``N`` = 512, ``C`` = 64, ``b`` = 8, ``L`` = 56, 16 pilots, 8 samples
-       ahead. Every packet ok within the same loss, or with the outcome of
+       ahead. Every packet ok within the timing bound, or with the outcome of
        the reference. A header error is accepted only where the reference
        does not decode the header either.
    * - ``test-top-false-trigger-close``
@@ -799,33 +808,32 @@ simulator exits cleanly with the pass line. The tests are listed below.
        far gaps, then a packet, at ``N`` = 64, 128 and 256, 35 dB,
        ``AUTO_THRESH`` 0x8000, ``XCORR_THRESH`` 0x4000, ``STEP_THRESH``
        0x0A00. Three bursts of about 300 samples as controls. Every packet
-       ok with a timing loss of at most ``10^-3``.
+       ok within the timing bound.
    * - ``test-top-multipath-confirm``
      - no-buffer
      - ``N`` = 64, ``C`` = 16, ``b`` = 2, ``L`` = 14, BPSK, 4 to 8 equal
        taps in phase on one data subcarrier at 30 dB, exponential Rayleigh
        profiles at 32 to 40 dB and channels with two notches. Every packet
-       confirmed and ok with a timing loss of at most ``10^-3``, and no
-       false alarm.
+       confirmed and ok within the timing bound, and no false alarm.
    * - ``test-top-timing-first-path``
      - no-buffer
      - ``N`` = 512, ``C`` = 64, ``b`` = 0, ``L`` = 64, ``Q`` = 2, 64-QAM,
        36 dB, CFO within 0.005 cycles per sample, a first path 3, 6 and
        10 dB under a later path 3 to 12 samples after it with a Rayleigh
-       tail, 24 packets. Timing loss at most ``10^-3`` and LLRs within
-       the reference range.
+       tail, 24 packets. Every start within the timing bound and LLRs
+       within the reference range.
    * - ``test-top-timing-dispersive``
      - no-buffer
      - 19-tap exponential Rayleigh profiles with the first tap at 10 % of
        the energy at ``N`` = 512, ``C`` = 64, 35 dB, and 25 profiles of
        ``C/4`` to ``3C/4`` taps at ``N`` of 128 to 512, 32 to 40 dB,
-       ``b`` = 0, ``L = C``, 16-QAM, ``Q`` = 4. Timing loss at most
-       ``10^-3``.
+       ``b`` = 0, ``L = C``, 16-QAM, ``Q`` = 4. Every start within the
+       timing bound.
    * - ``test-top-timing-short-prefix``
      - no-buffer
      - 1,500 packets at ``N`` = 64, ``C`` = 8, flat, 35 dB, with a full-pilot
-       table drawn for every packet. No timing loss over ``10^-3`` and no
-       header error.
+       table drawn for every packet. Every start within the timing bound
+       and no header error.
    * - ``test-top-sync-ref-tail``
      - no-buffer
      - ``SYNC_REF`` entries from ``N`` on set to code 0 and then to code 3,
@@ -834,7 +842,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        one packet at ``N`` = 256, ``C`` = 32. Random modulation and ``Q``,
        an echo 10 dB under the direct path, 45 dB. Every ``SYNC_REF`` word
        reads back as written, and every packet is ok with its record and
-       LLRs as the reference and a timing loss of at most ``10^-3``.
+       LLRs as the reference and a start within the timing bound.
    * - ``test-top-false-trigger-behind``
      - no-buffer
      - At ``N`` = 64 and 128 with ``C`` = 16, ``b`` = 2, ``L`` = 14,
@@ -843,8 +851,8 @@ simulator exits cleanly with the pass line. The tests are listed below.
        each followed at once by a packet of random modulation and 1 to 4
        data symbols. A training burst alone is never confirmed, so the decoy
        carries part of a full-pilot body. A header-error record for each
-       decoy. For each packet a record with a timing loss of at most
-       ``10^-3``, ok with its LLRs as the reference, or dropped, because the
+       decoy. For each packet a record with a start within the timing
+       bound, ok with its LLRs as the reference, or dropped, because the
        packet follows the decoy by far less than the minimum gap and can find
        the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
 

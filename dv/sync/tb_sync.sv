@@ -14,7 +14,10 @@ module tb_sync;
   // Timing loss of a start against the true taps, with the placement guard
   // of the estimator's projection window
   localparam int GUARD = 16;
-  localparam real LOSS_BOUND = 1.0e-3;
+  // A start may cost at most 0.5 dB of SINR, a loss of 0.12 times the
+  // noise-to-signal ratio, and never more than 1e-3
+  localparam real LOSS_NOISE_SHARE = 0.12;
+  localparam real LOSS_CAP = 1.0e-3;
   // Start window of a channel that no start receives without loss
   localparam int TIMING_TOLERANCE = 2;
   localparam real NOISE_RMS = 16.0;
@@ -372,28 +375,40 @@ module tb_sync;
     return least;
   endfunction
 
+  // The taps and the packet have unit power, so the channel noise power over
+  // the received signal power is the SNR's inverse
+  function automatic real loss_bound(real snr_db);
+    real bound;
+    bound = LOSS_NOISE_SHARE * $pow(10.0, -snr_db / 10.0);
+    return bound < LOSS_CAP ? bound : LOSS_CAP;
+  endfunction
+
   // A start is right when its loss, with the channel length and back-off of
   // the packet settings, is within the bound. A channel that no start
-  // receives within the bound, such as an echo past the prefix, must be
-  // started within a few samples of its first path or lose no more than the
-  // best start plus the bound.
-  function automatic bit start_right(stream_model stream, int p, longint error, output real loss);
+  // receives within the bound may lose the best start's loss plus the bound,
+  // up to 1e-3. One whose best start loses more than 1e-3, such as an echo
+  // past the prefix, must instead be started within a few samples of its
+  // first path or lose no more than the best start plus the bound.
+  function automatic bit start_right(stream_model stream, int p, longint error, output real loss,
+                                     output real limit);
     int  n;
     int  prefix;
     int  length;
     int  backoff;
+    real bound;
     real least;
     n       = stream.placed[p].n;
     prefix  = stream.placed[p].prefix;
     length  = chan_len == '0 ? 1 : int'(chan_len);
     backoff = int'(static_set.backoff);
+    bound   = loss_bound(stream.placed[p].snr_db);
     loss    = timing_loss(channel_delays[p], channel_power[p], error, n, prefix, backoff, length);
     least   = least_loss(channel_delays[p], channel_power[p], n, prefix, backoff, length);
-    if (least > LOSS_BOUND) begin
-      return (error >= -TIMING_TOLERANCE && error <= TIMING_TOLERANCE)
-          || loss <= least + LOSS_BOUND;
-    end
-    return loss <= LOSS_BOUND;
+    limit   = bound;
+    if (least > bound) limit = least + bound;
+    if (least <= LOSS_CAP && limit > LOSS_CAP) limit = LOSS_CAP;
+    if (least > LOSS_CAP && error >= -TIMING_TOLERANCE && error <= TIMING_TOLERANCE) return 1'b1;
+    return loss <= limit;
   endfunction
 
   // Every real packet is found once, on time and with its CFO, and nothing
@@ -419,10 +434,11 @@ module tb_sync;
           found++;
           if (timing) begin
             real loss;
-            if (!start_right(stream, p, detections[k].start - want, loss)) begin
-              $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d, loss %.2e", name, p,
-                     stream.placed[p].n, stream.placed[p].snr_db, detections[k].start, want,
-                     loss);
+            real limit;
+            if (!start_right(stream, p, detections[k].start - want, loss, limit)) begin
+              $error("%s: packet %0d (N %0d, %.0f dB) timing %0d, want %0d, loss %.2e over %.2e",
+                     name, p, stream.placed[p].n, stream.placed[p].snr_db, detections[k].start,
+                     want, loss, limit);
               errors++;
             end
           end
@@ -1225,8 +1241,9 @@ module tb_sync;
       if (detections.size() == 1) begin
         longint offset;
         real    loss;
+        real    limit;
         offset = detections[0].start - (base + stream.placed[0].fp_body);
-        if (!start_right(stream, 0, offset, loss)) begin
+        if (!start_right(stream, 0, offset, loss, limit)) begin
           $display("statistics %.0f dB, packet %0d: start %0d samples off", snr_db, k, offset);
           off_start++;
         end
@@ -1254,8 +1271,8 @@ module tb_sync;
       snr_db, 1.0e5 * $sqrt(fine_square / count), 1.0e5 * $sqrt(residual_square / count),
       1.0e5 * fine_sigma(snr_db), 1.0e5 * $sqrt(NOISE_VARIANCE / $pow(10.0, snr_db / 10.0))
       / (2.0 * PI * 32.0));
-    $display("sync: %0d of %0d packets at %.0f dB started with a timing loss over %.0e",
-             off_start, count, snr_db, LOSS_BOUND);
+    $display("sync: %0d of %0d packets at %.0f dB started with a timing loss over %.1e",
+             off_start, count, snr_db, loss_bound(snr_db));
     if (coarse_rms > 1.5 * coarse_sigma(snr_db) || final_rms > 1.5 * final_model) begin
       $error("statistics %.0f dB: RMS error %.2e coarse, %.2e final, over 1.5 times the model",
              snr_db, coarse_rms, final_rms);
@@ -1845,10 +1862,12 @@ module tb_sync;
       found = 0;
       for (int k = detections.size() - 1; k >= 0; k--) begin
         real loss;
+        real limit;
         if (detections[k].start > want - MATCH_WINDOW
             && detections[k].start < want + MATCH_WINDOW) begin
-          if (!start_right(stream, 0, detections[k].start - want, loss)) begin
-            $error("%s: timing %0d, want %0d, loss %.2e", name, detections[k].start, want, loss);
+          if (!start_right(stream, 0, detections[k].start - want, loss, limit)) begin
+            $error("%s: timing %0d, want %0d, loss %.2e over %.2e", name, detections[k].start,
+                   want, loss, limit);
             errors++;
           end
           found++;

@@ -6,24 +6,31 @@
 // -----------------------------------------------------------------------------
 // Tolerances
 // -----------------------------------------------------------------------------
-localparam real TIMING_LOSS      = 1.0e-3;
-localparam real CFO_TOLERANCE    = 0.02;
-localparam real CFO_DEVIATIONS   = 5.0;
-localparam int  CFO_LAG          = 16;
-localparam int  CFO_PRODUCTS     = 512;
-localparam real EQ_TOLERANCE     = 0.02;
+// A start may cost at most 0.5 dB of SINR, a timing loss of 0.12 times the
+// noise-to-signal ratio. The bound never exceeds 1e-3, which it reaches
+// below 21 dB SNR.
+localparam real TIMING_NOISE_SHARE = 0.12;
+localparam real TIMING_LOSS_CAP    = 1.0e-3;
+// The reference takes the design's timing and CFO up to this loss. It only
+// picks the reception that the LLRs are compared with and accepts no start.
+localparam real REFERENCE_LOSS     = 1.0e-3;
+localparam real CFO_TOLERANCE      = 0.02;
+localparam real CFO_DEVIATIONS     = 5.0;
+localparam int  CFO_LAG            = 16;
+localparam int  CFO_PRODUCTS       = 512;
+localparam real EQ_TOLERANCE       = 0.02;
 // The derotator rounds every sample to whole LSBs, which the reference does
 // not copy, so the range also allows three deviations of that rounding
-localparam real ROUNDING_SIGMAS  = 3.0;
-localparam real CSI_TOLERANCE    = 0.05;
-localparam real QUALITY_DB       = 3.0;
-localparam real QUALITY_FLOOR    = 1.0e-4;
-localparam real QUALITY_WEAK     = 0.1;
-localparam real SINR_TOLERANCE   = 0.5;
-localparam real MEASURE_LOSS_DB  = 0.25;
-localparam real CLEAN_SNR_DB     = 40.0;
-localparam int  REPORT_LIMIT     = 5;
-localparam real LLR_FAULT_WEIGHT = 1.0e9;
+localparam real ROUNDING_SIGMAS    = 3.0;
+localparam real CSI_TOLERANCE      = 0.05;
+localparam real QUALITY_DB         = 3.0;
+localparam real QUALITY_FLOOR      = 1.0e-4;
+localparam real QUALITY_WEAK       = 0.1;
+localparam real SINR_TOLERANCE     = 0.5;
+localparam real MEASURE_LOSS_DB    = 0.25;
+localparam real CLEAN_SNR_DB       = 40.0;
+localparam int  REPORT_LIMIT       = 5;
+localparam real LLR_FAULT_WEIGHT   = 1.0e9;
 
 typedef enum int {
   EXPECT_OK,
@@ -492,7 +499,7 @@ class ks_tb_scoreboard;
     int symbols = packet.symbols_sent;
     int first;
     int count;
-    if (design_sync && timing_ok(packet, dut_fp_body - fp_body)) begin
+    if (design_sync && packet.timing_loss(dut_fp_body - fp_body) <= REFERENCE_LOSS) begin
       fp_body = dut_fp_body;
       cfo = real'(record.cfo) / 4294967296.0;
     end
@@ -614,17 +621,30 @@ class ks_tb_scoreboard;
     return LLR_FAULT_WEIGHT * faults + distance;
   endfunction
 
-  // Any start whose timing loss of interface.rst Section 8.2 is within
-  // bound. Such a start also keeps the strong paths within the prefix, so
-  // the error needs no bound of its own.
   // Equalized-value tolerance of the LLR range
   static function real eq_tolerance(ks_tb_reception reference);
     if (reference.symbol_energy <= 0.0) return EQ_TOLERANCE;
     return EQ_TOLERANCE + ROUNDING_SIGMAS * $sqrt(1.0 / (12.0 * reference.symbol_energy));
   endfunction
 
+  // Channel noise power over the received power of the unit-power training
+  static function real noise_ratio(ks_tb_packet packet);
+    real energy = 0.0;
+    foreach (packet.taps[t]) energy += cabs2(packet.taps[t]);
+    if (energy <= 0.0) return 1.0e30;
+    return 10.0 ** (-(packet.pkt.snr_db + packet.pkt.level_db) / 10.0) / energy;
+  endfunction
+
+  static function real timing_bound(ks_tb_packet packet);
+    real bound = TIMING_NOISE_SHARE * noise_ratio(packet);
+    return bound < TIMING_LOSS_CAP ? bound : TIMING_LOSS_CAP;
+  endfunction
+
+  // Any start whose timing loss of interface.rst Section 8.2 is within
+  // bound. Such a start also keeps the strong paths within the prefix, so
+  // the error needs no bound of its own.
   static function bit timing_ok(ks_tb_packet packet, int error);
-    return packet.timing_loss(error) <= TIMING_LOSS;
+    return packet.timing_loss(error) <= timing_bound(packet);
   endfunction
 
   function void check_record(ks_tb_expected entry, ks_tb_reception estimate);
@@ -716,9 +736,9 @@ class ks_tb_scoreboard;
     // Measurements
     if (!timing_ok(packet, timing_error)) begin
       fail($sformatf(
-          "%s: timing %0d is %0d samples from the first full-pilot body sample, a timing loss of %0.2g (b %0d, taps %s dB)",
-          name, record.timing, timing_error, packet.timing_loss(timing_error), packet.cfg.backoff,
-          packet.tap_profile()));
+          "%s: timing %0d is %0d samples from the first full-pilot body sample, a timing loss of %0.2g over its bound of %0.2g (b %0d, taps %s dB)",
+          name, record.timing, timing_error, packet.timing_loss(timing_error),
+          timing_bound(packet), packet.cfg.backoff, packet.tap_profile()));
     end
     cfo_limit = CFO_TOLERANCE / packet.cfg.n;
     if (CFO_DEVIATIONS * cfo_sigma(packet.pkt.snr_db) > cfo_limit) begin

@@ -94,10 +94,11 @@ class ks_tb_sync_tests extends ks_tb_tests;
   // of the first path, judged by its timing loss over the true taps
   function void check_loss(ks_tb_packet packet, status_t record, int error);
     real loss = packet.timing_loss(error);
-    if (loss > TIMING_LOSS) begin
+    real bound = ks_tb_scoreboard::timing_bound(packet);
+    if (loss > bound) begin
       env.scoreboard.fail($sformatf(
           "%s: start error %0d has a timing loss of %0.3g, over %0.2g (Lc %0d, L %0d, b %0d), record tag %0d outcome %0d timing %0d",
-          packet.describe(), error, loss, TIMING_LOSS, packet.taps.size(), packet.pkt.chan_len,
+          packet.describe(), error, loss, bound, packet.taps.size(), packet.pkt.chan_len,
           packet.cfg.backoff, record.tag, record.outcome, record.timing));
     end
   endfunction
@@ -114,8 +115,9 @@ class ks_tb_sync_tests extends ks_tb_tests;
       if (entry == null || !entry.have_record) begin
         if (nearest_record(packet, record, error) && error >= -SHORT_LENGTH
             && error <= packet.cfg.period()) begin
-          $display("  %s packet %0d: no matched record, nearest record tag %0d outcome %0d at start error %0d, timing loss %0.3g%s",
-                   label, packet.id, record.tag, record.outcome, error, packet.timing_loss(error), note);
+          $display("  %s packet %0d: no matched record, nearest record tag %0d outcome %0d at start error %0d, timing loss %0.3g (bound %0.2g)%s",
+                   label, packet.id, record.tag, record.outcome, error, packet.timing_loss(error),
+                   ks_tb_scoreboard::timing_bound(packet), note);
           check_loss(packet, record, error);
         end else begin
           $display("  %s packet %0d: no record%s", label, packet.id, note);
@@ -124,8 +126,9 @@ class ks_tb_sync_tests extends ks_tb_tests;
       end
       record = entry.item.record;
       error  = int'(record.timing) + env.source.reset_base - packet.air_fp_body;
-      $display("  %s packet %0d: start error %0d, timing loss %0.3g, outcome %0d, SNR %0.2f dB, EVM %0.3g%s, taps %s dB",
-               label, packet.id, error, packet.timing_loss(error), record.outcome,
+      $display("  %s packet %0d: start error %0d, timing loss %0.3g (bound %0.2g), outcome %0d, SNR %0.2f dB, EVM %0.3g%s, taps %s dB",
+               label, packet.id, error, packet.timing_loss(error),
+               ks_tb_scoreboard::timing_bound(packet), record.outcome,
                $signed(record.snr) / 256.0, record.evm / 65536.0, note, packet.tap_profile());
       check_loss(packet, record, error);
     end

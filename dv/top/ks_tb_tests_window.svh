@@ -12,8 +12,7 @@ localparam real EARLY_PATH_UNDER_DB = 10.0;
 localparam int  EARLY_PATH_TAP      = 6;
 
 // First paths that the synchronizer can miss, in dB under the strong path.
-// They are kept weak enough that a start on the strong path stays within
-// the timing loss bound.
+// A start on the strong path loses at most about 6e-4 of the channel energy.
 localparam real FAINT_UNDER_512_DB  = 20.0;
 localparam real FAINT_UNDER_128_DB  = 26.0;
 
@@ -116,6 +115,7 @@ class ks_tb_window_tests extends ks_tb_tests;
       real missed;
       real weighted;
       real loss;
+      real bound = ks_tb_scoreboard::timing_bound(packet);
 
       if (entry == null || !entry.have_record) begin
         $display("  %s packet %0d: no matched record%s", label, packet.id, note);
@@ -129,13 +129,13 @@ class ks_tb_window_tests extends ks_tb_tests;
       if (placed == 0 || last_start < start_low) start_low = last_start;
       if (placed == 0 || last_start > start_high) start_high = last_start;
       placed++;
-      $display("  %s packet %0d: start error %0d, first path at tap %0d, best window start %0d to %0d, timing loss %0.3g (missed %0.3g, outside the prefix %0.3g), outcome %0d, SNR %0.2f dB%s",
+      $display("  %s packet %0d: start error %0d, first path at tap %0d, best window start %0d to %0d, timing loss %0.3g (missed %0.3g, outside the prefix %0.3g, bound %0.2g), outcome %0d, SNR %0.2f dB%s",
                label, packet.id, error, packet.cfg.backoff - error, first_start, last_start, loss,
-               missed, weighted, record.outcome, $signed(record.snr) / 256.0, note);
-      if (loss > TIMING_LOSS) begin
+               missed, weighted, bound, record.outcome, $signed(record.snr) / 256.0, note);
+      if (loss > bound) begin
         env.scoreboard.fail($sformatf(
             "%s: start error %0d puts the first path at tap %0d, timing loss %0.3g over %0.3g (missed %0.3g, outside the prefix %0.3g, taps %s dB)",
-            packet.describe(), error, packet.cfg.backoff - error, loss, TIMING_LOSS, missed,
+            packet.describe(), error, packet.cfg.backoff - error, loss, bound, missed,
             weighted, packet.tap_profile()));
       end
     end

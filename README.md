@@ -96,7 +96,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 
 The estimator's cells by module are in `syn/README.rst`.
 
-The test suite (`make test`) runs 139 tests: 124 pass and 15 fail only on the messages keyed in their known-issue rows.
+The test suite (`make test`) runs 139 tests: 122 pass and 17 fail only on the messages keyed in their known-issue rows.
 
 ## Known issues
 
