@@ -89,6 +89,7 @@ module ks_sequencer_formal
   logic                       confirm;
   logic        [CONTEXTS-1:0] allocate;
   logic        [CONTEXTS-1:0] release_ctx;
+  logic        [CONTEXTS-1:0] free_ctx;
   logic                       record_valid;
   logic                       record_ready;
   logic        [ DEPTH_W-1:0] token_count;
@@ -110,6 +111,7 @@ module ks_sequencer_formal
   logic                       packet_cover_ok;
   logic                       context_0_hold_ok;
   logic                       context_1_hold_ok;
+  logic        [CONTEXTS-1:0] context_recorded;
   logic                       mean_hold_ok;
   logic        [ DEPTH_W-1:0] fifo_fill;
   logic                       fifo_ready_q;
@@ -166,6 +168,7 @@ module ks_sequencer_formal
     .confirm                  (confirm),
     .allocate                 (allocate),
     .release_ctx              (release_ctx),
+    .free_ctx                 (free_ctx),
     .\u_status_fifo.in_valid  (record_valid),
     .fifo_ready               (record_ready),
     .token_count              (token_count),
@@ -187,6 +190,8 @@ module ks_sequencer_formal
     .packet_cover_ok          (packet_cover_ok),
     .\g_ctx[0].u_context.hold_ok (context_0_hold_ok),
     .\g_ctx[1].u_context.hold_ok (context_1_hold_ok),
+    .\g_ctx[0].u_context.recorded_q (context_recorded[0]),
+    .\g_ctx[1].u_context.recorded_q (context_recorded[1]),
     .\u_mean.hold_ok          (mean_hold_ok),
     .\u_status_fifo.fill      (fifo_fill),
     .\u_status_fifo.ready_q   (fifo_ready_q)
@@ -214,6 +219,7 @@ module ks_sequencer_formal
     .confirm             (confirm),
     .allocate            (allocate),
     .release_ctx         (release_ctx),
+    .free_ctx            (free_ctx),
     .complete            (complete),
     .head_ready          (head_ready),
     .record_valid        (record_valid),
@@ -270,8 +276,8 @@ module ks_sequencer_formal
     end
   end
 
-  // Each active context has exactly one token waiting for its record, and
-  // every other token is immediate
+  // Each active context whose record is not yet written has exactly one token
+  // waiting for it, and every other token is immediate
   logic context_state;
 
   always_comb begin
@@ -284,8 +290,10 @@ module ks_sequencer_formal
     end
     context_state = 1'b1;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (waiting[c] != int'(ctx_state[c].active)) context_state = 1'b0;
+      if (waiting[c] != int'(ctx_state[c].active && !u_props.recorded[c])) context_state = 1'b0;
       if (complete[c] && !ctx_state[c].active) context_state = 1'b0;
+      if (context_recorded[c] != u_props.recorded[c]) context_state = 1'b0;
+      if (context_recorded[c] && !(ctx_state[c].active && complete[c])) context_state = 1'b0;
     end
   end
 

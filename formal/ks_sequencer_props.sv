@@ -22,6 +22,7 @@ module ks_sequencer_props
   input logic                      confirm,
   input logic       [CONTEXTS-1:0] allocate,
   input logic       [CONTEXTS-1:0] release_ctx,
+  input logic       [CONTEXTS-1:0] free_ctx,
   input logic       [CONTEXTS-1:0] complete,
   input logic                      head_ready,
   input logic                      record_valid,
@@ -61,25 +62,37 @@ module ks_sequencer_props
   // ---------------------------------------------------------------------------
   // Context ownership
   // ---------------------------------------------------------------------------
-  // A context is owned from its allocation until its record is written
+  // A context is owned from its allocation until it is freed, which is when
+  // its record is written or, for a packet whose symbols past nsym are still
+  // draining, later. Release names the context of a written record.
   logic [CONTEXTS-1:0] owned;
+  logic [CONTEXTS-1:0] recorded;
   logic                allocate_free;
   logic                allocate_one;
   logic                owners_match;
+  logic                free_after_record;
 
   assign allocate_one = (allocate & (allocate - 1'b1)) == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) owned <= '0;
-    else owned <= (owned | allocate) & ~release_ctx;
+    if (!rst_n) begin
+      owned    <= '0;
+      recorded <= '0;
+    end else begin
+      owned    <= (owned | allocate) & ~free_ctx;
+      recorded <= (recorded | release_ctx) & ~free_ctx;
+    end
   end
 
   always_comb begin
-    allocate_free = 1'b1;
-    owners_match  = 1'b1;
+    allocate_free     = 1'b1;
+    owners_match      = 1'b1;
+    free_after_record = 1'b1;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (allocate[c] && owned[c]) allocate_free = 1'b0;
       if (ctx_state[c].active != owned[c]) owners_match = 1'b0;
+      if (free_ctx[c] && !recorded[c] && !release_ctx[c]) free_after_record = 1'b0;
+      if (release_ctx[c] && recorded[c]) free_after_record = 1'b0;
     end
   end
 
@@ -180,6 +193,7 @@ module ks_sequencer_props
   p_release_recorded : assert property (@(posedge clk)
     !(rst_n && release_ctx != '0 && !(record_valid && record_ready)));
   p_context_owner : assert property (@(posedge clk) !rst_n || owners_match);
+  p_free_recorded : assert property (@(posedge clk) !rst_n || free_after_record);
   p_record_prompt : assert property (@(posedge clk) !rst_n || prompt < PROMPT_W'(RECORD_PROMPT));
   p_packet_bound : assert property (@(posedge clk) !rst_n || packets_prompt);
   p_record_span : assert property (@(posedge clk) !rst_n || span_ok);
@@ -203,6 +217,8 @@ module ks_sequencer_props
     release_ctx != '0 |-> record_valid && record_ready);
   p_context_owner : assert property (@(posedge clk) disable iff (!rst_n)
     owners_match);
+  p_free_recorded : assert property (@(posedge clk) disable iff (!rst_n)
+    free_after_record);
   p_record_prompt : assert property (@(posedge clk) disable iff (!rst_n)
     prompt < PROMPT_W'(RECORD_PROMPT));
   p_packet_bound : assert property (@(posedge clk) disable iff (!rst_n)

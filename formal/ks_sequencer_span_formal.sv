@@ -119,6 +119,7 @@ module ks_sequencer_span_formal
   logic                       confirm;
   logic        [CONTEXTS-1:0] allocate;
   logic        [CONTEXTS-1:0] release_ctx;
+  logic        [CONTEXTS-1:0] free_ctx;
   logic        [CONTEXTS-1:0] complete;
   logic                       record_valid;
   logic                       record_ready;
@@ -174,6 +175,7 @@ module ks_sequencer_span_formal
     .confirm                 (confirm),
     .allocate                (allocate),
     .release_ctx             (release_ctx),
+    .free_ctx                (free_ctx),
     .complete                (complete),
     .\u_status_fifo.in_valid (record_valid),
     .fifo_ready              (record_ready)
@@ -477,6 +479,7 @@ module ks_sequencer_span_formal
     .confirm             (confirm),
     .allocate            (allocate),
     .release_ctx         (release_ctx),
+    .free_ctx            (free_ctx),
     .complete            (complete),
     .head_ready          (1'b0),
     .record_valid        (record_valid),

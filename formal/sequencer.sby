@@ -27,7 +27,7 @@ read_slang -D FORMAL --no-implicit-memories --ignore-assertions --top ks_sequenc
 # The proofs run the unit with its clock gate held open, as test_mode does.
 # The kit cell is read by its ports alone, and its output is tied to the clock.
 connect -set clk_packet clk ks_sequencer
-expose ks_sequencer/w:confirm ks_sequencer/w:allocate ks_sequencer/w:release_ctx ks_sequencer/w:u_status_fifo.in_valid ks_sequencer/w:fifo_ready ks_sequencer/w:token_count ks_sequencer/w:record_count ks_sequencer/w:token_read ks_sequencer/w:token_write ks_sequencer/w:tokens ks_sequencer/w:head ks_sequencer/w:next_tag ks_sequencer/w:record_state ks_sequencer/w:mean_busy ks_sequencer/w:complete ks_sequencer/w:record ks_sequencer/w:u_status_fifo.read_ptr ks_sequencer/w:u_status_fifo.write_ptr ks_sequencer/w:u_status_fifo.slots ks_sequencer/w:packet_en ks_sequencer/w:packet_hold_ok ks_sequencer/w:packet_cover_ok ks_sequencer/w:g_ctx*.u_context.hold_ok ks_sequencer/w:u_mean.hold_ok ks_sequencer/w:u_status_fifo.fill ks_sequencer/w:u_status_fifo.ready_q
+expose ks_sequencer/w:confirm ks_sequencer/w:allocate ks_sequencer/w:release_ctx ks_sequencer/w:free_ctx ks_sequencer/w:u_status_fifo.in_valid ks_sequencer/w:fifo_ready ks_sequencer/w:token_count ks_sequencer/w:record_count ks_sequencer/w:token_read ks_sequencer/w:token_write ks_sequencer/w:tokens ks_sequencer/w:head ks_sequencer/w:next_tag ks_sequencer/w:record_state ks_sequencer/w:mean_busy ks_sequencer/w:complete ks_sequencer/w:record ks_sequencer/w:u_status_fifo.read_ptr ks_sequencer/w:u_status_fifo.write_ptr ks_sequencer/w:u_status_fifo.slots ks_sequencer/w:packet_en ks_sequencer/w:packet_hold_ok ks_sequencer/w:packet_cover_ok ks_sequencer/w:g_ctx*.u_context.hold_ok ks_sequencer/w:g_ctx*.u_context.recorded_q ks_sequencer/w:u_mean.hold_ok ks_sequencer/w:u_status_fifo.fill ks_sequencer/w:u_status_fifo.ready_q
 records: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
 latency: read_slang -D FORMAL --top ks_sequencer_formal rtl/common/ks_pkg.sv formal/ks_sequencer_props.sv formal/ks_sequencer_formal.sv
 # The span is proved from the packet bound and the record prompt, which the

@@ -132,6 +132,7 @@ module tb_sva_sequencer;
     .confirm             (confirm),
     .allocate            (allocate),
     .release_ctx         (release_ctx),
+    .free_ctx            (free_ctx),
     .complete            (complete),
     .head_ready          (head_valid && (head.immediate || complete[head.ctx])),
     .record_valid        (u_status_fifo.in_valid),

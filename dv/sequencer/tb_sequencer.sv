@@ -1418,6 +1418,59 @@ module tb_sequencer;
     end
   endtask
 
+  // A disable or a timeout after the last data symbol was sent in full, while
+  // the symbols framed past nsym before the header result are held in the
+  // equalizer. The packet stays ok, its record leaves without waiting for
+  // them, and the context is freed only once they have drained.
+  task automatic scenario_after_last();
+    packet p;
+    int    guard;
+    for (int cause = 0; cause < 2; cause++) begin
+      if (cause == 1) set_timeout(40);
+      p                = new_packet();
+      p.hdr_nsym       = 2 + cause;
+      p.decode_latency = 60;
+      detect(p);
+
+      // Hold every symbol behind the last one in the equalizer
+      while (!p.data_evm.exists(p.hdr_nsym)) step();
+      eq_freeze = 1'b1;
+      while (p.delivered < p.hdr_nsym) step();
+      step(4);
+      if (int'(ctx_state[p.ctx].last_framed) <= p.hdr_nsym) begin
+        fail($sformatf("packet %0d: framing did not run past nsym", p.id));
+      end
+
+      if (cause == 0) begin
+        rx_enable = 1'b0;
+        step(5);
+        rx_enable = 1'b1;
+      end
+
+      // The record may not wait for the held symbols
+      guard = 0;
+      while (!p.record_seen && guard < 300) begin
+        step();
+        guard++;
+      end
+      if (!p.record_seen) begin
+        fail($sformatf("packet %0d: record held by the symbols past nsym", p.id));
+      end else if (!ctx_state[p.ctx].active) begin
+        fail($sformatf("packet %0d: context freed before it drained", p.id));
+      end
+
+      // A disable while it drains
+      rx_enable = 1'b0;
+      step(5);
+      rx_enable = 1'b1;
+      step(20);
+      eq_freeze = 1'b0;
+      settle();
+      if (ctx_state[p.ctx].active) fail($sformatf("packet %0d: context not freed", p.id));
+      if (cause == 1) set_timeout(0);
+    end
+  endtask
+
   // Estimate results alone, in either context, against a header result, an
   // overflow and a disable
   task automatic scenario_estimate();
@@ -1781,6 +1834,7 @@ module tb_sequencer;
     scenario_truncated();
     scenario_dropped();
     scenario_disabled();
+    scenario_after_last();
     scenario_estimate();
     scenario_lost_first();
     scenario_missed();

@@ -204,7 +204,9 @@ module ks_sequencer
   logic     [CONTEXTS-1:0]              header_passed;
   logic     [CONTEXTS-1:0]              abort_now;
   logic     [CONTEXTS-1:0]              chan_wait;
+  logic     [CONTEXTS-1:0]              ended;
   logic     [CONTEXTS-1:0]              complete;
+  logic     [CONTEXTS-1:0]              free_ctx;
   logic     [CONTEXTS-1:0]              active;
   outcome_e [CONTEXTS-1:0]              outcome;
   logic     [CONTEXTS-1:0][        1:0] flags;
@@ -251,7 +253,9 @@ module ks_sequencer
       .header_passed (header_passed[c]),
       .abort_now     (abort_now[c]),
       .chan_wait     (chan_wait[c]),
+      .ended         (ended[c]),
       .complete      (complete[c]),
+      .free          (free_ctx[c]),
       .outcome       (outcome[c]),
       .flags         (flags[c]),
       .est_fallback  (est_fallback[c]),
@@ -526,7 +530,7 @@ module ks_sequencer
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      eligible[c] = active[c] && !complete[c] && !context_state[c].aborted;
+      eligible[c] = active[c] && !complete[c] && !context_state[c].aborted && !ended[c];
     end
   end
 
@@ -550,7 +554,7 @@ module ks_sequencer
       oldest <= '0;
     end else if (allocate_now && active == '0) begin
       oldest <= free_index;
-    end else if (release_ctx[oldest]) begin
+    end else if (free_ctx[oldest]) begin
       oldest <= ~oldest;
     end
   end

@@ -70,7 +70,9 @@ module ks_sequencer_context
   output logic                     header_passed,
   output logic                     abort_now,
   output logic                     chan_wait,
+  output logic                     ended,
   output logic                     complete,
+  output logic                     free,
   output outcome_e                 outcome,
   output logic       [        1:0] flags,
   output logic                     est_fallback,
@@ -105,7 +107,9 @@ module ks_sequencer_context
   logic                         capture_framed;
   outstanding_t                 outstanding;
   logic         [   NSYM_W-1:0] delivered_q;
+  logic                         ended_q;
   logic                         complete_q;
+  logic                         recorded_q;
   tally_t                       tally;
   tally_t       [TENTATIVE-1:0] snapshot;
   logic         [TENTATIVE-1:0] snapshot_valid;
@@ -127,6 +131,7 @@ module ks_sequencer_context
   logic                         coef_last;
   logic                         inv_last;
   logic                         est_failed;
+  logic                         last_sent;
 
   assign live = ctx.active && !complete_q;
 
@@ -136,9 +141,10 @@ module ks_sequencer_context
   assign beat_capture = beat_end && frame_beat.desc.kind == SYM_FULL_PILOT
                      && frame_beat.desc.index == NSYM_W'(ctx.set.two_fp);
 
-  assign done_hit = sym_done_valid && sym_done_desc.ctx == INDEX && live
+  // Symbols framed past nsym still drain after the record is written
+  assign done_hit = sym_done_valid && sym_done_desc.ctx == INDEX && ctx.active
                  && sym_done_desc.kind != SYM_FULL_PILOT;
-  assign lost_hit = overflow_valid && overflow_ctx == INDEX && live;
+  assign lost_hit = overflow_valid && overflow_ctx == INDEX && ctx.active;
 
   // A late result of a freed context can only meet a new packet before its
   // header is framed, so results are taken only once the header is framed.
@@ -152,6 +158,11 @@ module ks_sequencer_context
   assign inv_last = inv_valid && inv_wr.last && inv_wr.ctx == INDEX && ctx.active;
   assign est_failed = inv_last && inv_wr.est.failed;
 
+  // The demapper commits to a packet's last data symbol when it starts to read
+  // it, so a symbol sent in full means the stream ended with tlast
+  assign last_sent = done_hit && live && sym_done_sent && sym_done_desc.kind == SYM_DATA
+                  && ctx.hdr_done && ctx.hdr_ok && sym_done_desc.index == ctx.nsym;
+
   // ---------------------------------------------------------------------------
   // Aborts
   // ---------------------------------------------------------------------------
@@ -160,7 +171,7 @@ module ks_sequencer_context
   logic     capture_lost;
   outcome_e abort_outcome;
 
-  assign can_abort = live && !ctx.aborted;
+  assign can_abort = live && !ctx.aborted && !ended_q;
 
   // The framer drops the first window of a start that it cannot replay, so a
   // packet with one full-pilot symbol then frames its header without a
@@ -199,11 +210,17 @@ module ks_sequencer_context
   logic channel_done;
   logic header_settled;
   logic finished;
+  logic drained;
 
   assign channel_done = ctx.chan_ready || (ctx.framing_done && !capture_framed && !est_busy);
   assign header_settled = ctx.hdr_done || (ctx.aborted && !hdr_sent);
-  assign finished       = live && ctx.framing_done && outstanding == '0 && channel_done
-                       && header_settled && !abort_now;
+  assign finished       = live && ctx.framing_done && (outstanding == '0 || ended_q)
+                       && channel_done && header_settled && !abort_now;
+
+  // The context stays allocated after its record until the symbols framed
+  // past nsym have drained, because the units still read its state for them
+  assign drained = outstanding == '0;
+  assign free    = (release_ctx || recorded_q) && drained;
 
   // ---------------------------------------------------------------------------
   // Progress
@@ -219,7 +236,9 @@ module ks_sequencer_context
       capture_framed <= 1'b0;
       outstanding    <= '0;
       delivered_q    <= '0;
+      ended_q        <= 1'b0;
       complete_q     <= 1'b0;
+      recorded_q     <= 1'b0;
     end else if (allocate) begin
       ctx            <= '0;
       ctx.active     <= 1'b1;
@@ -233,10 +252,14 @@ module ks_sequencer_context
       capture_framed <= 1'b0;
       outstanding    <= '0;
       delivered_q    <= '0;
+      ended_q        <= 1'b0;
       complete_q     <= 1'b0;
-    end else if (release_ctx) begin
+      recorded_q     <= 1'b0;
+    end else if (free) begin
       ctx        <= '0;
+      ended_q    <= 1'b0;
       complete_q <= 1'b0;
+      recorded_q <= 1'b0;
     end else if (ctx.active) begin
       // Framing
       if (framing_end) ctx.framing_done <= 1'b1;
@@ -249,7 +272,7 @@ module ks_sequencer_context
                    - outstanding_t'(done_hit) - outstanding_t'(lost_hit);
 
       if (done_hit && sym_done_desc.kind == SYM_HEADER && sym_done_sent) hdr_sent <= 1'b1;
-      if (done_hit && sym_done_desc.kind == SYM_DATA && sym_done_sent
+      if (done_hit && live && sym_done_desc.kind == SYM_DATA && sym_done_sent
           && delivered_q != NSYM_MAX) begin
         delivered_q <= delivered_q + 1'b1;
       end
@@ -276,7 +299,9 @@ module ks_sequencer_context
         outcome_q   <= abort_outcome;
       end
 
+      if (last_sent) ended_q <= 1'b1;
       if (finished) complete_q <= 1'b1;
+      if (release_ctx) recorded_q <= 1'b1;
     end
   end
 
@@ -417,8 +442,9 @@ module ks_sequencer_context
   assign header_pending = ctx.active && !ctx.hdr_done && !ctx.aborted;
   assign header_passed  = header_hit && header_ok && !ctx.aborted && !abort_now;
   assign chan_wait      = ctx.active && !ctx.chan_ready && !(ctx.framing_done && !capture_framed);
+  assign ended          = ended_q;
   assign complete       = complete_q;
-  assign outcome        = ctx.aborted ? outcome_q : OUT_OK;
+  assign outcome        = ctx.aborted && !ended_q ? outcome_q : OUT_OK;
   assign flags          = view.hdr_ok ? flags_q : '0;
   assign delivered      = delivered_q;
   assign evm_sum        = tally.evm;
@@ -429,14 +455,14 @@ module ks_sequencer_context
   // ---------------------------------------------------------------------------
   // verilog_format: off
   logic [$bits({ctx, outcome_q, flags_q, fallback_q, hdr_framed, hdr_sent, capture_framed,
-                outstanding, delivered_q, complete_q, tally, header_tally, snapshot,
-                snapshot_valid, tentative_last, held_valid, held_kind, held_index,
+                outstanding, delivered_q, ended_q, complete_q, recorded_q, tally, header_tally,
+                snapshot, snapshot_valid, tentative_last, held_valid, held_kind, held_index,
                 held_evm})-1:0] state_now;
 
   assign state_now = {ctx, outcome_q, flags_q, fallback_q, hdr_framed, hdr_sent, capture_framed,
-                      outstanding, delivered_q, complete_q, tally, header_tally, snapshot,
-                      snapshot_valid, tentative_last, held_valid, held_kind, held_index,
-                      held_evm};
+                      outstanding, delivered_q, ended_q, complete_q, recorded_q, tally,
+                      header_tally, snapshot, snapshot_valid, tentative_last, held_valid,
+                      held_kind, held_index, held_evm};
   // verilog_format: on
 
 `ifdef FORMAL
@@ -471,7 +497,13 @@ module ks_sequencer_context
     allocate |-> !ctx.active);
 
   a_release_when_complete : assert property (@(posedge clk) disable iff (!rst_n)
-    release_ctx |-> complete_q);
+    release_ctx |-> complete_q && !recorded_q);
+
+  a_free_after_record : assert property (@(posedge clk) disable iff (!rst_n)
+    recorded_q |-> ctx.active && complete_q && ended_q);
+
+  a_ended_passed : assert property (@(posedge clk) disable iff (!rst_n)
+    ended_q |-> ctx.active && ctx.hdr_done && ctx.hdr_ok);
 
   a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n)
     (done_hit || lost_hit) |-> outstanding != '0 || beat_header || beat_data);
@@ -480,10 +512,10 @@ module ks_sequencer_context
     outstanding != '1);
 
   a_complete_is_final : assert property (@(posedge clk) disable iff (!rst_n)
-    complete_q && !release_ctx |=> complete_q && $stable(outcome) && $stable(delivered));
+    complete_q && !free |=> complete_q && $stable(outcome) && $stable(delivered));
 
   a_complete_when_settled : assert property (@(posedge clk) disable iff (!rst_n)
-    complete_q |-> ctx.active && ctx.framing_done && outstanding == '0);
+    complete_q |-> ctx.active && ctx.framing_done && (outstanding == '0 || ended_q));
 
   a_held_alone : assert property (@(posedge clk) disable iff (!rst_n)
     held_valid |-> !quality_hit);
