@@ -211,6 +211,12 @@ with one abort beat (``count`` 0, ``abort`` 1, ``tlast`` 1, LLRs zero). A
 packet whose header did not pass, or whose estimate failed, sends no beat at
 all. The abort beat may follow a partial symbol.
 
+Once the receiver has begun to send a packet's last data symbol, the packet
+is no longer aborted. Its stream ends with ``tlast`` on that symbol's last
+beat, and its record has outcome ok, even when reception is disabled, a
+timeout expires or a symbol framed past ``nsym`` overflows before the record
+is written. The record does not wait for the symbols framed past ``nsym``.
+
 4. Packet format
 ================
 
@@ -740,7 +746,8 @@ Each error case and its action is listed below.
        64 with ``C`` = 8 and 47 with ``C`` = 16, 47 at 128, 27 at 256 and 15
        at 512, in both builds.
    * - Output stalled, or no progress, for ``timeout`` cycles
-     - As for overflow, record with timeout.
+     - As for overflow, record with timeout. A packet whose last data
+       symbol has begun to leave is not aborted (Section 3.2).
    * - New confirmation or power step while the header is pending
      - Framing ends and acquisition restarts, and the new packet's framing
        opens with its first full-pilot symbol (see the next row for an
@@ -758,7 +765,9 @@ Each error case and its action is listed below.
    * - Both contexts busy, or the estimator busy, at a confirmation
      - Record with dropped, packet not processed.
    * - Reception disabled
-     - Packets in flight aborted with disabled, datapath flushed.
+     - Packets in flight aborted with disabled, datapath flushed. A packet
+       whose last data symbol has begun to leave is not aborted
+       (Section 3.2).
    * - No status entry free at a detection
      - Not confirmed, missed counter incremented, no record.
 

@@ -197,7 +197,8 @@ fields are cleared at allocation and at release.
    * - Field
      - Meaning
    * - ``active``
-     - Allocated, until its record is written
+     - Allocated, until its record is written and its symbols have drained
+       (Section 4.5)
    * - ``tag``, ``set``
      - Tag and packet settings taken at confirmation
    * - ``framing_done``
@@ -271,14 +272,26 @@ wait as well, because the interpolator reads ``hdr_done``.
 A context completes when all of the following hold:
 
 * its framing has ended,
-* every framed header and data symbol has been consumed or lost,
+* every framed header and data symbol has been consumed or lost, or the
+  packet has ended (below),
 * its channel writes are done, or its capture was never framed and
   ``est_busy`` is low,
 * its header result has been taken, or it is aborted and its header was not
   sent to the decoder (``sym_done_sent`` of the header symbol).
 
-Its record is then written when its turn in the record order comes, and the
-context is freed in the same cycle.
+Its record is then written when its turn in the record order comes. The
+context is freed in the same cycle if no framed symbol is still in flight,
+and otherwise once the last of them has been consumed or lost. Until then it
+stays active, because the units still read its state for those symbols, and
+it takes no abort and no further part in the record.
+
+A packet has ended when its data symbol ``nsym`` is consumed with
+``sym_done_sent`` while its valid header result is taken. The demapper
+commits to a packet's last data symbol when it starts to read it, and
+neither drops it nor sends an abort beat after that point, so the stream has
+then ended with ``tlast``. At ``N`` = 64 several data symbols past ``nsym``
+are framed before the header result and still drain for some hundreds of
+cycles, which no longer holds back the record.
 
 5. Framer control
 =================
@@ -310,7 +323,12 @@ short of the header's ``nsym``, aborts the packet as truncated.
 
 The causes are listed below in the order that decides the outcome when two
 meet in one cycle. The first abort of a packet sets its outcome, and an
-abort of the packet being framed also stops the framer.
+abort of the packet being framed also stops the framer. A packet that has
+ended (Section 4.5) is not aborted, and its outcome is ok even when an
+abort came after the demapper had started its last data symbol. Such an
+abort (an overflow of a symbol past ``nsym``, a timeout or a disable) still
+shows as ``aborted`` to the units, which then drop the remaining symbols
+sooner.
 
 .. list-table:: Aborts
    :header-rows: 1
@@ -343,7 +361,7 @@ abort of the packet being framed also stops the framer.
 -----------
 
 One timer serves both contexts. It counts while some context is active, not
-aborted and not complete, and either ``out_stalled`` is high or nothing
+aborted, not ended and not complete, and either ``out_stalled`` is high or nothing
 progressed in the cycle. Progress is any of ``frame_valid``,
 ``sym_done_valid``, ``hdr_valid``, ``quality_valid``, ``coef_valid``,
 ``inv_valid`` and ``overflow_valid``. Other cycles reload it. After
@@ -369,7 +387,7 @@ zero.
    * - ``tag``
      - The confirmation's tag
    * - ``outcome``
-     - The first abort, ok otherwise
+     - The first abort, ok otherwise or when the packet has ended
    * - ``flags``, ``nsym``
      - The header result when it was valid and the outcome is not estimate
        failed, zero otherwise
@@ -553,6 +571,13 @@ Both run the same scenarios, listed below.
    * - Disabled
      - Disable in mid-packet, a detection while disabled, and disable after
        and before the start reaches the framer
+   * - After the last symbol
+     - A header decoded 60 cycles after its symbol, so that data symbols past
+       ``nsym`` are framed, and those symbols held in the equalizer after
+       symbol ``nsym`` has been sent. A disable, or a 40-cycle timeout, after
+       the last data symbol is sent must leave the record ok, the record
+       must leave within 300 cycles while the symbols are held, and the
+       context must stay active until they drain, through a further disable
    * - Lost first window
      - The framer leaves out the first window, with one full-pilot symbol
        (dropped) and with two (ok, all data symbols delivered)
