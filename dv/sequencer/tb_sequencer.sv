@@ -783,6 +783,7 @@ module tb_sequencer;
   logic    m_ready;
   bit      offer;
   int      dm_count;
+  bit      dm_last;
   longint  last_due;
 
   always @(posedge clk or negedge rst_n) begin
@@ -802,6 +803,7 @@ module tb_sequencer;
     if (!rst_n) begin
       offer    = 1'b0;
       dm_count = 0;
+      dm_last  = 1'b0;
       last_due = 0;
       results.delete();
       m_valid        <= 1'b0;
@@ -851,10 +853,13 @@ module tb_sequencer;
               s.pkt.header_sent = 1'b1;
             end
           end
-        end else if (cs.aborted || (cs.hdr_done && (!cs.hdr_ok || s.index > int'(cs.nsym)))) begin
+        end else if (!dm_last && (cs.aborted
+                                  || (cs.hdr_done && (!cs.hdr_ok || s.index > int'(cs.nsym))))) begin
           // Dropped at a beat boundary
           if (!offer) finish = 1'b1;
         end else if (cs.hdr_done) begin
+          // As in the demapper, the last symbol is sent in full once started
+          if (s.index == int'(cs.nsym)) dm_last = 1'b1;
           if (dm_count == OUT_BEATS && !offer) begin
             finish = 1'b1;
             sent   = 1'b1;
@@ -877,6 +882,7 @@ module tb_sequencer;
         sym_done_desc.index <= NSYM_W'(s.index);
         sym_done_sent       <= sent;
         dm_count = 0;
+        dm_last  = 1'b0;
       end
       m_valid <= offer;
 
@@ -1471,6 +1477,32 @@ module tb_sequencer;
     end
   endtask
 
+  // A timeout or a disable while the output port stalls on the last data
+  // symbol, which the demapper sends in full once it has started it
+  task automatic scenario_last_started();
+    packet p;
+    for (int cause = 0; cause < 2; cause++) begin
+      if (cause == 0) set_timeout(40);
+      p          = new_packet();
+      p.hdr_nsym = 3;
+      detect(p);
+      while (!(dm_last && m_valid && demap_queue[0].pkt == p)) step();
+      sink_mode = 2;
+      if (cause == 1) begin
+        step(10);
+        rx_enable = 1'b0;
+        step(5);
+        rx_enable = 1'b1;
+      end
+      step(200);
+      if (!ctx_state[p.ctx].aborted) fail($sformatf("packet %0d: not aborted during the stall", p.id));
+      sink_mode = 0;
+      settle();
+      if (p.delivered != p.hdr_nsym) fail($sformatf("packet %0d: last symbol not sent", p.id));
+      if (cause == 0) set_timeout(0);
+    end
+  endtask
+
   // Estimate results alone, in either context, against a header result, an
   // overflow and a disable
   task automatic scenario_estimate();
@@ -1835,6 +1867,7 @@ module tb_sequencer;
     scenario_dropped();
     scenario_disabled();
     scenario_after_last();
+    scenario_last_started();
     scenario_estimate();
     scenario_lost_first();
     scenario_missed();
