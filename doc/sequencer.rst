@@ -504,9 +504,9 @@ The latencies are listed below in ``clk`` cycles.
    * - Detection to a dropped or disabled record at the FIFO output
      - 3
 
-Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,684
-cells, of which 2,054 are registers and one is the clock gate
-(``sg13g2_slgcp_1``), in 175,341 um2, and meets 96 MHz with 0.13 ns of
+Synthesis alone at the slow corner (``make synth-sequencer``) gives 10,664
+cells, of which 2,066 are registers and one is the clock gate
+(``sg13g2_slgcp_1``), in 175,743 um2, and meets 96 MHz with 0.05 ns of
 slack by the layout estimate. The critical paths run from the input ports
 under the unit constraints' 30 % input budget.
 
@@ -517,8 +517,9 @@ under the unit constraints' 30 % input budget.
 from ``design.rst`` Section 3: a framer that obeys start, stop and
 ``nsym``, an estimator, an equalizer that waits for the channel, a demapper
 that holds data symbols until the header and drops those of an aborted
-packet, a header decoder with a per-packet latency, and an LLR sink and a
-status sink with random or stalled ready. Every record is compared with the
+packet (except a last data symbol that it has started), a header decoder
+with a per-packet latency, and an LLR sink and a status sink with random or
+stalled ready. Every record is compared with the
 testbench's own expectation, field by field. The tests are listed below.
 
 .. list-table:: Tests
@@ -578,6 +579,11 @@ Both run the same scenarios, listed below.
        the last data symbol is sent must leave the record ok, the record
        must leave within 300 cycles while the symbols are held, and the
        context must stay active until they drain, through a further disable
+   * - Last symbol started
+     - The output port stalled for 200 cycles on the last data symbol, with
+       a 40-cycle timeout or a disable during the stall. The packet is
+       aborted while the symbol is held, and its record must be ok once the
+       symbol has been sent in full
    * - Lost first window
      - The framer leaves out the first window, with one full-pilot symbol
        (dropped) and with two (ok, all data symbols delivered)
