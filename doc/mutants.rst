@@ -364,21 +364,21 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M28
      - ``sequencer``
-     - ``ks_sequencer.sv:406``
+     - ``ks_sequencer.sv:410``
      - ``start_pending    <= 1'b0;``
      - ``start_pending    <= 1'b1;``
      - ``sequencer``
      - killed
    * - M29
      - ``sequencer``
-     - ``ks_sequencer.sv:435``
+     - ``ks_sequencer.sv:439``
      - ``if (frame_stop && stop_for_owner) owner_stop_seen <= 1'b1;``
      - ``if (frame_stop || stop_for_owner) owner_stop_seen <= 1'b1;``
      - ``sequencer``
      - waived
    * - M30
      - ``sequencer``
-     - ``ks_sequencer_context.sv:364``
+     - ``ks_sequencer_context.sv:389``
      - ``held_valid <= quality_hit && header_hit;``
      - ``held_valid <= quality_hit || header_hit;``
      - ``sequencer``
