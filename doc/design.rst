@@ -258,5 +258,7 @@ The sequencer allocates a context at a detection when a status entry can be
 reserved, a context is free and the estimator is idle. A context's packet is
 complete when framing has ended, every framed header and data symbol has been
 consumed (``sym_done``) or lost (``overflow``), and its channel writes are
-done. The record is then written and the context freed. ``ctx_state`` carries
+done, or once its last data symbol has been sent in full. The record is then
+written. The context is freed when the data symbols framed past ``nsym`` have
+drained as well. ``ctx_state`` carries
 each context's settings and progress to the units.
