@@ -848,7 +848,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        packet follows the decoy by far less than the minimum gap and can find
        the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
 
-Two unit tests check the same rules at the ports of the synchronizer and
+Four unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.
 
 .. list-table:: Unit tests of the synchronizer and the register block
@@ -876,6 +876,20 @@ of the register block. They are listed below.
        false alarm for the first packet, both outcomes over the sweep, and a
        second packet with the default window found once with a right start
        and no other detection.
+   * - ``test-sync_equal_taps``
+     - no-buffer
+     - ``tb_sync`` with ``+equal_taps``. 40 packets at ``N`` = 64, ``C`` =
+       16, ``b`` = 6, ``L`` = 10, 30 dB and no CFO, on 4 to 8 equal taps of
+       amplitude ``1/sqrt(Lc)`` whose phases add on a random subcarrier.
+       Every packet found once with a start within the loss bound of
+       ``sync.rst`` Section 11.
+   * - ``test-sync_weak_first``
+     - no-buffer
+     - ``tb_sync`` with ``+weak_first``. 30 packets at ``N`` = 512, ``C`` =
+       ``L`` = 64, ``b`` = 0, 36 dB, with a first path 3, 6 and 10 dB under
+       a later path 3 to 12 samples after it and seven Rayleigh taps falling
+       3 dB each behind the later path, and a CFO within 0.005 cycles per
+       sample. Every packet found once with a start within the loss bound.
    * - ``test-regs``
      - both
      - ``tb_regs``. Reset values, access types, unmapped and locked

@@ -680,7 +680,8 @@ module tb_sync;
   // A channel given by complex taps, with the channel length and back-off of
   // the packet settings
   task automatic tap_channel(string name, int n, int prefix, int backoff, int length,
-                             int delays[], real tap_re[], real tap_im[], real snr_db);
+                             int delays[], real tap_re[], real tap_im[], real snr_db,
+                             bit with_cfo = 1'b1);
     stream_model stream;
     packet_model packet;
     longint      base;
@@ -692,7 +693,8 @@ module tb_sync;
     set_symbol(n, prefix);
     static_set.backoff = BACKOFF_W'(backoff);
     stream.silence(LEAD + $urandom_range(63));
-    place_packet_taps(stream, packet, snr_db, uniform_range(-1.0e5, 1.0e5), delays, tap_re, tap_im);
+    place_packet_taps(stream, packet, snr_db, with_cfo ? uniform_range(-1.0e5, 1.0e5) : 0.0,
+                      delays, tap_re, tap_im);
     stream.silence(GAP);
     stream.digitize();
     base = sent;
@@ -718,6 +720,30 @@ module tb_sync;
     end
     tap_channel($sformatf("%0d equal taps in phase on subcarrier %0d, N %0d", taps, peak, n), n,
                 prefix, backoff, prefix - backoff, delays, tap_re, tap_im, 30.0);
+  endtask
+
+  // Equal taps in phase on subcarrier k0 with b = 6 and L = 10 at N = 64,
+  // C = 16, 30 dB and no CFO
+  task automatic equal_tap_cases();
+    for (int k = 0; k < 40; k++) begin
+      int  taps;
+      int  peak;
+      int  delays[];
+      real tap_re[];
+      real tap_im[];
+      taps   = 4 + k % 5;
+      peak   = $urandom_range(63, 1);
+      delays = new[taps];
+      tap_re = new[taps];
+      tap_im = new[taps];
+      for (int t = 0; t < taps; t++) begin
+        delays[t] = t;
+        tap_re[t] = $cos(2.0 * PI * peak * t / 64.0) / $sqrt(real'(taps));
+        tap_im[t] = $sin(2.0 * PI * peak * t / 64.0) / $sqrt(real'(taps));
+      end
+      tap_channel($sformatf("%0d equal taps in phase on subcarrier %0d, N 64, b 6, L 10", taps,
+                            peak), 64, 16, 6, 10, delays, tap_re, tap_im, 30.0, 1'b0);
+    end
   endtask
 
   // Exponential power profile with Rayleigh taps, e^(-k / decay) on tap k
@@ -944,29 +970,38 @@ module tb_sync;
     return $sqrt(-power * $ln(draw));
   endfunction
 
+  // A first path under a later one, then seven Rayleigh taps falling 3 dB
+  // each behind the later path, at N = 512, C = L = 64, b = 0 and 36 dB
+  task automatic first_path_with_tail(real under_db, int ahead);
+    int    delays[];
+    real   gains [];
+    string name;
+    delays    = new[9];
+    gains     = new[9];
+    delays[0] = 0;
+    gains[0]  = $pow(10.0, -under_db / 20.0);
+    for (int t = 1; t < 9; t++) begin
+      delays[t] = ahead + t - 1;
+      gains[t]  = t == 1 ? 1.0 : rayleigh($pow(10.0, -0.3 * real'(t - 1)));
+    end
+    name = $sformatf("first path %.0f dB under one %0d later with a tail", under_db, ahead);
+    window_channel(name, 512, 64, 0, 64, delays, gains, 36.0, uniform_range(-1.92e6, 1.92e6));
+  endtask
+
+  // Weak first paths with a tail, every depth at every distance
+  task automatic weak_first_cases();
+    for (int k = 0; k < 30; k++) first_path_with_tail(k % 3 == 0 ? 3.0 : k % 3 == 1 ? 6.0 : 10.0,
+                                                     3 + k / 3);
+  endtask
+
   // Dispersive channels of the timing rule, each in a window of L = C taps
   task automatic dispersive_cases();
     int  delays[];
     real gains [];
 
-    // A first path under a later one, then seven Rayleigh taps falling 3 dB
-    // each behind the later path, at N = 512 and 36 dB
+    // A first path under a later one with a tail, at N = 512
     for (int k = 0; k < 24; k++) begin
-      int    ahead;
-      real   under_db;
-      string name;
-      ahead    = 3 + (k * 7) % 10;
-      under_db = k < 8 ? 3.0 : k < 16 ? 6.0 : 10.0;
-      delays   = new[9];
-      gains    = new[9];
-      delays[0] = 0;
-      gains[0]  = $pow(10.0, -under_db / 20.0);
-      for (int t = 1; t < 9; t++) begin
-        delays[t] = ahead + t - 1;
-        gains[t]  = t == 1 ? 1.0 : rayleigh($pow(10.0, -0.3 * real'(t - 1)));
-      end
-      name = $sformatf("first path %.0f dB under one %0d later with a tail", under_db, ahead);
-      window_channel(name, 512, 64, 0, 64, delays, gains, 36.0, uniform_range(-1.92e6, 1.92e6));
+      first_path_with_tail(k < 8 ? 3.0 : k < 16 ? 6.0 : 10.0, 3 + (k * 7) % 10);
     end
 
     // Exponential Rayleigh profiles of 19 taps, the first tap near a tenth
@@ -1068,6 +1103,16 @@ module tb_sync;
     // The dispersive cases run on their own
     if ($test$plusargs("dispersive")) begin
       dispersive_cases();
+      report();
+    end
+
+    // Equal taps in phase and weak first paths, each on their own
+    if ($test$plusargs("equal_taps")) begin
+      equal_tap_cases();
+      report();
+    end
+    if ($test$plusargs("weak_first")) begin
+      weak_first_cases();
       report();
     end
 
