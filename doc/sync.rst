@@ -306,6 +306,22 @@ a packet ends as a false alarm. Without the scale gates, 55 of the 660
 bursts and fading DC offsets with noise only behind them (Section 11) were
 confirmed over the same 11 seeds, and with them none.
 
+Equal taps that add on one subcarrier are also missed for a second reason.
+The narrow band of the body leaves a lag-16 autocorrelation that can stay
+above the trigger threshold for several beats after the training, so the
+fall comes late and the spread span opens after the correlation peak. On
+such channels at ``N`` = 64 with ``b`` = 6 and ``L`` = 10 (``make
+test-sync_equal_taps``) the fall came 12 to 36 samples after the clean flag
+dropped in one seed, and 52 samples after it for a missed packet whose peak
+lay 8 samples ahead of the span. The other missed packets looked at peaked
+inside the span with a spread metric of 25 to 34 ``P_q``, under the
+threshold of 35.8 ``P_q``. A sum of ``|X|^2 - 2 P_q`` over the lags, the same with
+``1.5 P_q``, and the non-coherent sum ``|X1|^2 + |X2|^2`` of the halves
+were computed over the spans of 160 such packets. None separated the missed
+packets from the confirmed ones better than ``S``, and the halves gave the
+lowest metric because these channels do not turn the phase across the
+body. Opening the span earlier was measured in Section 6.2.
+
 5.1 Timing correlation
 ----------------------
 
@@ -413,9 +429,11 @@ packets per size at 30 dB.
      - ``1.6 P_T``
      - 9 packets
 
-No sidelobe reached ``12 P_T``. A sidelobe of ``8 P_T`` therefore lies more
-than 12 dB under a clean peak from ``N`` = 128 on, where the far-path limit
-keeps it out.
+No sidelobe reached ``12 P_T``. Against a clean peak the far-path limit of
+15 dB (Section 6) lies at ``5 P_T`` at ``N`` = 128 and near ``8 P_T`` from
+``N`` = 256 on, so there the path floor decides which sidelobes count. Over
+21 seeds no start of ``make test-sync`` moved when the limit was raised from
+12 to 15 dB (Section 6.2).
 
 6. Timing
 =========
@@ -455,7 +473,7 @@ check window keeps the channel, or the peak when none does.
    * - At least a quarter (within 6 dB)
      - Path
      - Up to ``min(L, 15)``
-   * - At least a sixteenth (within 12 dB)
+   * - At least a thirty-second (within 15 dB)
      - Far path
      - Up to ``min(L, 15, C - 1)``
 
@@ -557,11 +575,11 @@ depths below against a clean later path, in the mean.
      - 6 dB
      - 6 dB
      - 6 dB
-   * - Far path within 12 dB
-     - ``|X_T|^2 >= 8 P_T``, a sixteenth of the peak
+   * - Far path within 15 dB
+     - ``|X_T|^2 >= 8 P_T``, a thirty-second of the peak
      - 10 dB
-     - 12 dB
-     - 12 dB
+     - 13 dB
+     - 15 dB
    * - Energy start
      - Excess over 1/16 of the window
      - 8 dB
@@ -569,12 +587,16 @@ depths below against a clean later path, in the mean.
      - 10.4 dB
 
 The spread about these means is wide. In ``make test-sync_dispersive`` over
-21 seeds (88 packets per depth) first paths 3, 6 and 10 dB under a later
-path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 22
-packets, against 24, 81 and 69 on the 64-sample correlation. The first paths
-of the 22 read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
+21 seeds (168 packets per depth) first paths 3, 6 and 10 dB under a later
+path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 18
+packets, against 0, 1 and 22 with the far-path limit at 12 dB. ``make
+test-sync_weak_first`` holds the same channels at every distance from 3 to
+12 samples, and over 21 seeds (210 packets per depth) starts 0, 2 and 21 of
+them late, against 0, 2 and 29 with the limit at 12 dB. The first paths
+missed at 12 dB read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
 ``198 P_T``, 11 to 19 dB under the peak, because the sidelobes of the later
-path and its tail took them down.
+path and its tail took them down. Those still missed lie under the path
+floor of ``8 P_T``, because a lower floor finds most of them (Section 6.2).
 
 At ``N`` = 64 the timing correlation is the 64-sample correlation, so a first
 path 5 to 7 dB under a later one 9 to 14 samples after it can still be
@@ -616,7 +638,7 @@ random numbers), for the timing correlation with the far-path floor of the
      - 64-sample, former testbench
      - 64-sample
      - Timing correlation, far path ``16 P_T`` from ``N`` = 128
-     - Timing correlation, as built
+     - Timing correlation, far path within 12 dB
    * - ``make test-sync``
      - 9 (8)
      - 12 (10)
@@ -731,12 +753,101 @@ covers, a lean past ``S`` still starts the profile of decay 9 over 21 taps at
 ``N`` = 128 9 samples early, because the last taps of those channels stay
 under ``8 P_T``. The lean therefore never passes ``S``.
 
-The 35 failures of the built rule in ``make test-sync_dispersive`` are 22
+The 35 failures of the rule with the far path within 12 dB in ``make
+test-sync_dispersive`` were 22
 first paths 10 dB under and one 6 dB under (Section 6.1), 8, 1 and 1
 exponential profiles at ``N`` = 128, 256 and 512, started 1 to 3 samples
 late against peaks of ``18 P_T`` to ``56 P_T``, and 2 of the 31,500 flat
 packets at ``N`` = 64, started 35 and 46 samples early, as two such packets
 were on the 64-sample correlation.
+
+The far-path limit, the far-path floor, the share of the energy start and
+the opening of the spread span were then measured against the channels of
+``make test-sync_weak_first`` and ``make test-sync_equal_taps``. The table
+below gives the packets that fail the timing check or are never confirmed
+over the committed seeds and seeds 1 to 20. A dash marks a run that was not
+made.
+
+.. list-table:: Rules measured on weak first paths and equal taps, failures over 21 seeds
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Setting
+     - ``sync``
+     - ``sync_first_path``
+     - ``sync_dispersive``
+     - ``sync_weak_first``
+     - ``sync_spread``
+     - ``sync_equal_taps``
+   * - Far path within 12 dB
+     - 6
+     - 2
+     - 33
+     - 31
+     - 25
+     - 10
+   * - Far path within 15 dB (built)
+     - 6
+     - 1
+     - 29
+     - 23
+     - 25
+     - 10
+   * - Far path within 18 dB
+     - 6
+     - 1
+     - \-
+     - 23
+     - 25
+     - \-
+   * - Within 15 dB, far-path floor ``6 P_T``
+     - 10
+     - 1
+     - \-
+     - 10
+     - 23
+     - 10
+   * - Within 15 dB, far-path floor ``4 P_T``
+     - 15
+     - 1
+     - \-
+     - 2
+     - 24
+     - 12
+   * - Energy start at 31/32
+     - \-
+     - 2
+     - \-
+     - 31
+     - \-
+     - \-
+   * - Spread span from ``C - 8`` after the fall
+     - 14
+     - \-
+     - \-
+     - \-
+     - 21
+     - 18
+   * - Spread span from ``C - 16`` after the fall
+     - 19
+     - \-
+     - \-
+     - \-
+     - 25
+     - 18
+
+``make test-sync_random_state`` gave 6 failures with both far-path limits.
+The 15 dB limit changed no start in ``make test-sync``, ``make
+test-sync_spread`` and ``make test-sync_equal_taps``, and the 18 dB limit
+gave the same starts as 15 dB, because the path floor then decides. A floor
+of ``6 P_T`` or ``4 P_T`` finds most first paths 10 dB under, but it starts
+echoes 3 dB under at 48 samples (``N`` = 128, 20 dB), an echo 6 dB under at
+60 samples (``N`` = 256, 45 dB), two equal paths 20 apart at ``N`` = 128
+and back-to-back packets at ``N`` = 64 and 18 dB 5 to 13 samples early on a
+sidelobe, so the floor stays at ``8 P_T``. An earlier spread span confirmed
+one more equal-tap packet and started 9 of them and 8 more packets of
+``make test-sync`` early from ``C - 8``, and more from ``C - 16``, because
+the span then holds the correlation of the prefix.
 
 Ten further rules were measured on the 64-sample correlation before the
 timing correlation was built: excess floors of ``4 P_q``, flags counted only
@@ -1204,6 +1315,13 @@ instances that no valid stage is left when the gate closes.
        with zeros on two subcarriers at ``N`` = 64, 30 dB. An exponential
        profile of decay 20 with Rayleigh taps over 86 taps at ``N`` = 512,
        ``C`` = 128, ``b`` = 0, 39.5 dB
+   * - Equal taps in a short window (``make test-sync_equal_taps``)
+     - 40 packets on four to eight equal taps whose phases add on a random
+       subcarrier, at ``N`` = 64 with ``C`` = 16, ``b`` = 6 and ``L`` = 10,
+       30 dB and no CFO
+   * - Weak first path with a tail (``make test-sync_weak_first``)
+     - The first-path channels of ``make test-sync_dispersive``, 30 packets
+       with each depth at every distance from 3 to 12 samples
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 312 samples, and the coarse
@@ -1229,37 +1347,39 @@ as built.
    * - Test
      - Failures
    * - ``make test-sync``
-     - Two equal paths 75 apart at ``N`` = 512 start on the later path
-       (60 samples late)
+     - None
    * - ``make test-sync_random_state``
      - None
    * - ``make test-sync_first_path``
      - None
    * - ``make test-sync_dispersive``
      - First paths 10 dB under a later one 5, 7 and 12 samples after it,
-       started 4, 6 and 11 samples late
+       started 4, 6 and 11 samples late, and a 19-tap profile at ``N`` =
+       512 started 4 samples late
    * - ``make test-sync_spread``
-     - The profile of decay 3 over 12 taps at ``N`` = 64 and 38 dB has a
-       coarse CFO error of 8.6 kHz against a bound of 4.9 kHz
+     - One packet on the 86-tap profile is never confirmed, and another
+       has a coarse CFO error of 11 kHz against a bound of 4.6 kHz
    * - ``make test-sync_cancel``
      - None
+   * - ``make test-sync_equal_taps``
+     - Eight equal taps on subcarrier 52 are never confirmed
+   * - ``make test-sync_weak_first``
+     - A first path 10 dB under one 12 later is started 11 samples late
 
-The two failures of ``make test-sync`` and ``make test-sync_spread`` come
-with the 64-sample correlation as well, on the present testbench. Over the
-21 seeds the 11 timing failures of ``make test-sync`` are two equal paths 75
-apart at ``N`` = 512 in five seeds (the later path's training holds the
-gates of Section 5 shut over the first path's body), two equal paths 50
-apart at ``N`` = 256 in one (36 samples late), a first path 7 dB under a
-later one at ``N`` = 64 in two seeds (12 and 14 late), the echo 3 dB under
-at 100 samples at ``N`` = 512 in one (85 samples late, on the echo), a sweep
-packet at ``N`` = 256 (25 early) and one back-to-back packet at ``N`` = 64
-(7 early). Three more
-errors are coarse CFO errors of the echo 3 dB under at 48 samples at 20 dB.
-``make test-sync_random_state``, whose committed seed differs, fails on the
-same kinds of packets with seeds 1 to 20. In ``make test-sync_spread`` 2 of
-the 13 are packets on the 86-tap Rayleigh profile and 11 lie on six to eight
-equal taps, 10 of them at ``N`` = 64. Over the same seeds 6 spread packets are never confirmed and 7 miss
-the CFO bound. ``make test-sample_side`` passes with all 21 seeds.
+Over the 21 seeds the 6 timing failures of ``make test-sync`` are two equal
+paths 75 apart at ``N`` = 512 in three seeds (the later path's training
+holds the gates of Section 5 shut over the first path's body), two equal
+paths 50 apart at ``N`` = 256 in one (36 samples late), a first path 7 dB
+under a later one 14 samples after it at ``N`` = 64 in one (14 late) and a
+packet behind a truncated training at ``N`` = 128 (28 early). One more error
+is a coarse CFO error of the echo 6 dB under at 96 samples. ``make
+test-sync_random_state`` fails on the same packets. In ``make
+test-sync_spread`` 14 packets are never confirmed, 7 on the 86-tap profile
+and 7 on eight equal taps at ``N`` = 256, 11 are started wrong, 4 on the
+86-tap profile and 7 on seven or eight equal taps, and 7 miss the CFO
+bound. In ``make test-sync_equal_taps`` 9 of the 840 packets are never
+confirmed, 8 of them on eight taps, and one on four taps is started 20
+samples early. ``make test-sample_side`` passes with its committed seed.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
 the following table.
@@ -1281,9 +1401,9 @@ the following table.
      - 21 of 21
      - None
    * - 10 dB under one 13 later, ``C`` = 64
-     - 19 of 21
-     - Start 10 samples late, where ``S`` limits the lean to 3 lags (5 of
-       21 passed on the 64-sample correlation)
+     - 20 of 21
+     - Start 10 samples late, where ``S`` limits the lean to 3 lags (19 of
+       21 passed with the far-path limit at 12 dB)
    * - 10 dB under one 5 later, ``C`` = 128
      - 21 of 21
      - None, the later path lies within the back-off

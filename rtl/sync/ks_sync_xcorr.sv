@@ -600,10 +600,9 @@ module ks_sync_xcorr
   // Only detection lags of at least 4 P enter the spread sum, which keeps
   // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
   // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
-  // timing. The far path, which may lie 12 dB under the peak, has a floor of
-  // its own. It equals the path floor at every N, because against the
-  // timing correlation's higher peak the 12 dB limit keeps the sidelobes out,
-  // where the 64-sample correlation needed 16 P from N = 128 on.
+  // timing. The far path, which may lie 15 dB under the peak, has a floor of
+  // its own. It equals the path floor at every N. A floor of 6 or 4 P_T
+  // takes sidelobes of clean two-path channels for first paths.
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
