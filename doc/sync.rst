@@ -388,9 +388,10 @@ below.
        metric from its first 64 samples
 
 Each timing lag carries two path flags and an excess. A lag is a path when
-``|X_T|^2 >= 8 P_T``, and a far path under the same condition. Its excess is
+``|X_T|^2 >= 8 P_T``, and a far path under the same condition up to ``N`` =
+256 and when ``|X_T|^2 >= 4 P_T`` at ``N`` = 512. Its excess is
 ``E = max(|X_T|^2 - 8 P_T, 0)``. The far path differs from a path only in
-the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
+its floor at ``N`` = 512 and in the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
 far path from ``N`` = 128 on, which the higher peak of the timing
 correlation makes unnecessary.
 
@@ -431,9 +432,11 @@ packets per size at 30 dB.
 
 No sidelobe reached ``12 P_T``. Against a clean peak the far-path limit of
 15 dB (Section 6) lies at ``5 P_T`` at ``N`` = 128 and near ``8 P_T`` from
-``N`` = 256 on, so there the path floor decides which sidelobes count. Over
-21 seeds no start of ``make test-sync`` moved when the limit was raised from
-12 to 15 dB (Section 6.2).
+``N`` = 256 on, so a lower floor matters only under a weak peak. A floor of
+``4 P_T`` or ``6 P_T`` took sidelobes of clean two-path channels for first
+paths at ``N`` = 64 to 256 and none at ``N`` = 512, where it is used. Over
+21 seeds no start of ``make test-sync`` moved with the 15 dB limit and the
+floor of ``N`` = 512 (Section 6.2).
 
 6. Timing
 =========
@@ -576,7 +579,8 @@ depths below against a clean later path, in the mean.
      - 6 dB
      - 6 dB
    * - Far path within 15 dB
-     - ``|X_T|^2 >= 8 P_T``, a thirty-second of the peak
+     - ``|X_T|^2 >= 8 P_T`` (``4 P_T`` at ``N`` = 512), a thirty-second of
+       the peak
      - 10 dB
      - 13 dB
      - 15 dB
@@ -588,15 +592,15 @@ depths below against a clean later path, in the mean.
 
 The spread about these means is wide. In ``make test-sync_dispersive`` over
 21 seeds (168 packets per depth) first paths 3, 6 and 10 dB under a later
-path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 18
-packets, against 0, 1 and 22 with the far-path limit at 12 dB. ``make
-test-sync_weak_first`` holds the same channels at every distance from 3 to
-12 samples, and over 21 seeds (210 packets per depth) starts 0, 2 and 21 of
-them late, against 0, 2 and 29 with the limit at 12 dB. The first paths
-missed at 12 dB read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
+path with a Rayleigh tail at ``N`` = 512 were started late in 0, 0 and 5
+packets, against 0, 1 and 22 with the far-path limit at 12 dB and a floor of
+``8 P_T``. ``make test-sync_weak_first`` holds the same channels at every
+distance from 3 to 12 samples, and over 21 seeds (210 packets per depth)
+starts 0, 0 and 2 of them late, against 0, 2 and 29 before. The first paths
+missed before read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
 ``198 P_T``, 11 to 19 dB under the peak, because the sidelobes of the later
-path and its tail took them down. Those still missed lie under the path
-floor of ``8 P_T``, because a lower floor finds most of them (Section 6.2).
+path and its tail took them down. The five still missed lie 7 to 12 samples
+before the later path and were started 6 to 12 samples late.
 
 At ``N`` = 64 the timing correlation is the 64-sample correlation, so a first
 path 5 to 7 dB under a later one 9 to 14 samples after it can still be
@@ -628,7 +632,8 @@ following table gives the packets that fail the timing check, for the
 64-sample correlation as it was built before (on the testbench of that
 time, and on the present testbench, whose full-pilot tables draw different
 random numbers), for the timing correlation with the far-path floor of the
-64-sample correlation, and as built.
+64-sample correlation, and with the floor of ``8 P_T`` and the far-path
+limit of 12 dB. The rules built since are measured further below.
 
 .. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
    :header-rows: 1
@@ -698,31 +703,31 @@ at ``N`` = 64 a tap 10 dB under the peak stays under ``8 P_T``.
      - 2
      - 55
      - 16
-   * - Far path ``8 P_T`` (built)
+   * - Far path ``8 P_T``
      - 11
      - 10
      - 2
      - 35
      - 16
-   * - As built, lean past ``S`` by 4 lags
+   * - Far path ``8 P_T``, lean past ``S`` by 4 lags
      - 56
      - 55
      - 0
      - 19
      - 15
-   * - As built, lean past ``S`` by 8 lags
+   * - Far path ``8 P_T``, lean past ``S`` by 8 lags
      - 56
      - 55
      - 0
      - 5
      - 15
-   * - As built, lean past ``S`` by 15 lags
+   * - Far path ``8 P_T``, lean past ``S`` by 15 lags
      - 56
      - 55
      - 0
      - 3
      - 14
-   * - As built, lean past ``S`` by 4 lags when the energy history covers
+   * - Far path ``8 P_T``, lean past ``S`` by 4 lags when the energy history covers
        ``L`` lags after the peak
      - 14
      - 13
@@ -786,11 +791,18 @@ made.
      - 31
      - 25
      - 10
-   * - Far path within 15 dB (built)
+   * - Far path within 15 dB
      - 6
      - 1
      - 29
      - 23
+     - 25
+     - 10
+   * - Within 15 dB, far-path floor ``4 P_T`` at ``N`` = 512 (built)
+     - 6
+     - 1
+     - 15
+     - 2
      - 25
      - 10
    * - Far path within 18 dB
@@ -836,15 +848,18 @@ made.
      - 25
      - 18
 
-``make test-sync_random_state`` gave 6 failures with both far-path limits.
+``make test-sync_random_state`` gave 6 failures with each far-path limit.
 The 15 dB limit changed no start in ``make test-sync``, ``make
 test-sync_spread`` and ``make test-sync_equal_taps``, and the 18 dB limit
 gave the same starts as 15 dB, because the path floor then decides. A floor
-of ``6 P_T`` or ``4 P_T`` finds most first paths 10 dB under, but it starts
-echoes 3 dB under at 48 samples (``N`` = 128, 20 dB), an echo 6 dB under at
-60 samples (``N`` = 256, 45 dB), two equal paths 20 apart at ``N`` = 128
-and back-to-back packets at ``N`` = 64 and 18 dB 5 to 13 samples early on a
-sidelobe, so the floor stays at ``8 P_T``. An earlier spread span confirmed
+of ``6 P_T`` or ``4 P_T`` at every ``N`` finds most first paths 10 dB under,
+but it starts echoes 3 dB under at 48 samples (``N`` = 128, 20 dB), an echo
+6 dB under at 60 samples (``N`` = 256, 45 dB), two equal paths 20 apart at
+``N`` = 128 and back-to-back packets at ``N`` = 64 and 18 dB 5 to 13
+samples early on a sidelobe. None of those starts lay at ``N`` = 512, so
+the floor of ``4 P_T`` is used there only, where it changed no start of
+``make test-sync`` and ``make test-sync_spread``. Its sidelobe margin at
+``N`` = 512 rests on these tests alone. An earlier spread span confirmed
 one more equal-tap packet and started 9 of them and 8 more packets of
 ``make test-sync`` early from ``C - 8``, and more from ``C - 16``, because
 the span then holds the correlation of the prefix.
@@ -1142,10 +1157,11 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 220,606
-cells, of which 16,955 are registers, and an area of 2.77 mm2. It meets
-96 MHz with 0.24 ns of slack by the layout estimate, on a path of the window
-energies. The reference selection by symbol size adds about 2,100 cells and
+Synthesis alone at the slow corner (``make synth-sync``) gives 220,254
+cells, of which 16,995 are registers, and an area of 2.76 mm2. It meets
+96 MHz with 0.08 ns of slack by the layout estimate, on a path from the
+static settings to the early lean. The far-path floor of ``N`` = 512 adds 40
+registers, because the far-path flags no longer equal the path flags. The reference selection by symbol size adds about 2,100 cells and
 no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
 were 138,154 cells, 13,048 registers and 1.81 mm2.
@@ -1353,9 +1369,9 @@ as built.
    * - ``make test-sync_first_path``
      - None
    * - ``make test-sync_dispersive``
-     - First paths 10 dB under a later one 5, 7 and 12 samples after it,
-       started 4, 6 and 11 samples late, and a 19-tap profile at ``N`` =
-       512 started 4 samples late
+     - A first path 10 dB under a later one 7 samples after it, started 6
+       samples late, and a 19-tap profile at ``N`` = 512 started 4 samples
+       late
    * - ``make test-sync_spread``
      - One packet on the 86-tap profile is never confirmed, and another
        has a coarse CFO error of 11 kHz against a bound of 4.6 kHz

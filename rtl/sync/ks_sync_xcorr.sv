@@ -68,6 +68,7 @@ module ks_sync_xcorr
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
   localparam int FAR_SHIFT = 3;
+  localparam int FAR_SHIFT_512 = 2;
   localparam int FLOOR_SHIFT = 2;
   localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 11;
@@ -601,8 +602,10 @@ module ks_sync_xcorr
   // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
   // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
   // timing. The far path, which may lie 15 dB under the peak, has a floor of
-  // its own. It equals the path floor at every N. A floor of 6 or 4 P_T
-  // takes sidelobes of clean two-path channels for first paths.
+  // its own. It equals the path floor up to N = 256, where 4 or 6 P_T took
+  // sidelobes of clean two-path channels for first paths. At N = 512 it is
+  // 4 P_T, because there a first path 10 dB under a later one often reads
+  // under 8 P_T.
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
@@ -619,10 +622,14 @@ module ks_sync_xcorr
   spread_t                         beat_spread;
   timing_power_t [ LANES-1:0]      excess;
   timing_power_t                   path_floor;
+  timing_power_t                   far_floor;
+  timing_power_t                   far_floor_512;
   logic signed   [TIME_W-1:0]      since_open;
 
   assign since_open = $signed(stamp_square_q - spread_from);
-  assign path_floor = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
+  assign path_floor    = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
+  assign far_floor     = timing_power_t'(timing_window_square_q) << FAR_SHIFT;
+  assign far_floor_512 = timing_power_t'(timing_window_square_q) << FAR_SHIFT_512;
 
   always_comb begin
     beat_spread = '0;
@@ -656,8 +663,7 @@ module ks_sync_xcorr
           above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
           path_q[l] <= timing_square_q[l]
                        >= timing_power_t'(timing_window_square_q) << PATH_SHIFT;
-          far_path_q[l] <= timing_square_q[l]
-                           >= timing_power_t'(timing_window_square_q) << FAR_SHIFT;
+          far_path_q[l] <= timing_square_q[l] >= (log2n == 4'd9 ? far_floor_512 : far_floor);
         end
         // Noise far under the step gives levels of +-1 only, the floor of
         // the window power. A body at the step's scale lies several times
