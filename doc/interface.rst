@@ -157,16 +157,34 @@ high 12 bits, both two's complement. ``s_axis_tready`` is high whenever the
 block is out of reset, because the ADC cannot be held. A low ``s_axis_tvalid``
 pauses the sample side. Samples are never dropped once accepted.
 
-A pause is meant to change no result, so the rules of the block count
-samples, not cycles. One exception is known. The coarse derotation of the synchronizer's quantized
-cross-correlation advances its phase with each accepted sample but takes the
-coarse CFO word in the cycle in which its angle is ready. A pause while that
-angle is computed therefore rotates every later derotated sample of the
-search by a constant phase, which moves some samples to another of the eight
-levels of Section 5 of *Kinsale-OFDM receiver: synchronizer*. The fine CFO
-estimate then changes within its own quantization noise, by a few ``1e-6``
-cycles per sample, and an LLR can change by one. Every other record field is
-unchanged.
+A pause changes no result as long as the front-end loops hold their
+settings, because the rules of the block count samples, not cycles. The
+synchronizer derotates each sample by the phase of its own time stamp, a new
+derotation step takes effect from a fixed sample after the event that set it,
+and the coarse CFO blocks, the SNR class and the level step of the
+cross-correlation are taken by time stamp. Two dependences on cycles remain,
+and neither was seen to change a result in the unit tests. They are listed
+in the following table.
+
+.. list-table:: Results that a pause can still change
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Effect
+   * - Crossing gates of the synchronizer
+     - A crossing is gated by the autocorrelation state of the beat that is
+       newest when the crossing reaches the peak logic, which lies 0 to 3
+       beats after the crossing beat with pauses and 3 beats after it
+       without. A fall or rise of the autocorrelation within 12 samples of a
+       crossing can therefore count a crossing in one case and not in the
+       other, which moves ``det.start``, ``det.metric`` and, through the
+       fine CFO, ``det.cfo``.
+   * - Gain change of the AGC
+     - A block of the coarse CFO sum, and the largest level step, are
+       checked against the ``settle_stamp`` of the cycle in which they are
+       formed. A gain change taken up to 8 beats ahead of such a block can be
+       seen or not, which changes the coarse CFO sum.
 
 3.2 LLR output
 --------------
@@ -465,7 +483,10 @@ and whose header has passed is a false alarm. Such a packet ends at
 confirmation inside a packet whose header is still pending ends that packet's
 framing (Section 8). The CFO is estimated from the
 lag-16 autocorrelation summed over at least 512 settled short-training
-samples and refined by the cross-correlation. The acquisition range is
+samples and refined by the cross-correlation. When a restarted search ends
+its plateau, the coarse CFO is taken again from the last 512 settled samples
+that end at least 76 samples before the end of the plateau, so a training
+joined to a burst gets a CFO from its own samples. The acquisition range is
 ``|CFO| <= 5 MHz``.
 
 The symbol timing is taken on a longer correlation ``X_T`` of the same

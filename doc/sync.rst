@@ -185,23 +185,70 @@ dropped, because it can hold samples past the training, and the angle is
 taken from the blocks before it. The plateau ends after eight consecutive
 beats below half the threshold.
 
+Blocks are chosen by their time stamps. A block counts when its newest beat
+lies more than 16 samples after the trigger beat, and after a plateau end
+when it lies at most 12 samples after the beat that ended the plateau. The
+block stage runs four cycles ahead of the metric of the same beat, so with
+a pause fewer blocks are in flight when the trigger or the plateau end is
+seen, and these limits give the same blocks as an unbroken input. The SNR
+class of Section 7 is the clean flag of the beat of the last summed block.
+
 A restart (Section 8) starts a new sum in the same way, two blocks after the
 new stamp. The coarse word of the blocks before the restart stays in use
 until the new angle is taken. A plateau that ends before the first block of
 the new sum therefore keeps that word, while after a trigger it would give
 zero.
 
+A restart can fall late in a training that has joined the plateau of a burst
+just ahead of it, and its own sum then holds too few blocks or none. The
+last ten blocks since the trigger are therefore kept. When the plateau of a
+restarted search ends, the angle is taken again from the eight blocks that
+end at least 76 samples before the beat that ended the plateau. The plateau
+ends about 61 to 70 samples after the last training sample at 35 dB, so these
+blocks lie inside the training for a burst of any length. The late angle
+replaces the coarse word for ``det.cfo`` and for the fine CFO at once, but
+not the derotation step, because the body is already being correlated when
+it is ready. It is not taken when any of the eight blocks is unsettled or
+when fewer than ten blocks were seen since the trigger. An angle still in
+the CORDIC at the plateau end sets the step first, and the late angle
+follows it. The late angle is ready 18 cycles after the plateau end, or 36
+when another angle is still in the CORDIC.
+
 5. Cross-correlation
 ====================
 
 During a search every sample is derotated by the upper 16 bits of the coarse
-word (zero until the coarse word is done), with a 16-bit phase accumulator
-and a quarter-wave table of 64 eight-bit entries addressed by the top eight
-phase bits. Each derotated component is then quantized to one of the eight
+word, the step, with a quarter-wave table of 64 eight-bit entries addressed
+by the top eight bits of a 16-bit phase. The phase of lane ``l`` of a beat
+with stamp ``t`` is ``(t + l) * step`` modulo ``2^16``, so it depends on the
+sample alone. The product is registered, and the table is read in the stage
+of the derotation products. A new step takes effect from a sample stamp,
+not from the cycle of its event, as listed below. Each limit is the first
+beat that an unbroken input brings to the input register after the event, so
+no input with pauses can reach it before the step is ready.
+
+.. list-table:: Start of a derotation step
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event
+     - First stamp derotated with the new step
+   * - Trigger (step zero)
+     - Trigger beat plus 36 samples
+   * - Coarse angle after eight blocks
+     - Newest beat of the last block plus 96 samples
+   * - Coarse angle after a plateau end
+     - Beat of the plateau end plus 112 samples
+
+The coarse word given to the fine CFO changes together with the step, except
+for the late angle of Section 4. Each derotated component is then quantized to one of the eight
 levels ``2m + 1`` (``m`` from -4 to 3) in units of ``2^s``. The step follows
 the training power, ``s = (floor(log2 P) + 7) / 2`` rounded down, taken at the
 trigger and at every plateau beat, which puts it between 0.35 and 0.7 of the
-RMS of a component.
+RMS of a component. The power is that of the metric's own beat. A beat is
+quantized with the step of the metric seven beats older, taken by stamp from
+a history of eight steps, because the quantizer runs six stages ahead of the
+metric.
 
 The levels of the newest 196 samples are kept. For each beat the unit
 correlates four lags, one per lane, against the reference signs ``c_k`` in
@@ -646,9 +693,10 @@ random numbers), for the timing correlation with the far-path floor of the
 The last column is taken with the delay by symbol size of Section 5.1. With
 a delay of 32 beats at every size the same floor gave 11 (8), 10 (7), 2 (2),
 35 (16) and 16 (13). The rules are the same. In the cases looked at, the
-packets differ because the phase accumulator of the derotation runs on for
-the beats of a longer refinement, so the packets behind it see other
-levels.
+packets differed because the phase accumulator of the derotation then ran on
+for the beats of a longer refinement, so the packets behind it saw other
+levels. The counts of this section were taken with that accumulator, before
+the phase was taken from the stamp (Section 5).
 
 The far-path floor and the lean were varied on the same tests, with the
 results below. A lean past ``S`` applies from ``N`` = 128 on only, because
@@ -751,7 +799,7 @@ the first paths of those channels read 3 to 9 ``P_q`` against sidelobes near
 
 The fine word is the derotation step plus the phase advance between the
 halves of the peak lag (Section 5.1), ``angle(X2 conj(X1)) * 2^11``, taken by a 10-stage CORDIC. When the
-clean flag was low at the last summed block and the advance is within an
+clean flag was low at the beat of the last summed block and the advance is within an
 eighth of a turn, ``det.cfo`` is the coarse word plus the difference of the
 two words shifted right by six bits, a weight of 1/64. Otherwise ``det.cfo``
 is the coarse word.
@@ -923,7 +971,8 @@ trigger on that beat, within the running search:
 * the beat becomes the trigger stamp, from which the search window, the step
   mask, the 256 samples of the dip and the 1,152 samples of the next restart
   are counted,
-* a new coarse sum starts (Section 4),
+* a new coarse sum starts, and the plateau end of the search takes the late
+  angle (Section 4),
 * the fall of Section 5 is cleared, and the next fall counts as that of a
   plateau of 768 samples or more, because the start of the training can lie
   before the new stamp, and
@@ -943,18 +992,13 @@ samples at the packet's power and 35 dB, at gaps of 0 to 300 samples, at
 From 40 samples of gap on, a burst of 260 samples or more gives a false alarm
 and the packet is found with its own CFO. A shorter burst ends within the
 256 samples in which no dip counts, and at gaps of 40 to 150 samples some of
-those packets are missed. Below 40 samples the packet keeps its own CFO
-behind a burst of 820 to 1,260 samples, where the first restart falls
-between about 100 samples ahead of the training and 350 samples into it.
-Behind a burst of 340 to 780 samples the restart falls late in the training,
-and about a third of the packets get a coarse word from too few blocks, or
-from the joined plateau when the new sum takes no block. Behind a burst of
-300 samples or less nearly all do. Behind a burst longer than 1,260 samples
-the restarts come every 1,152 samples, and the packet keeps its own CFO only
-when one of them falls near the start of its training, as for bursts of
-1,980 to 2,420 samples. Otherwise the new sum starts in the burst and reaches
-into the training. Below 40 samples of gap every packet is found, but the
-failing ones have a coarse CFO between those of the burst and the packet.
+those packets are missed. Below 40 samples of gap every packet is found. The first restart can then
+fall anywhere from ahead of the training to its last samples, and the new sum
+can take blocks of the burst or too few blocks of the training. The late
+angle of Section 4 gives the packet a coarse CFO from the end of its own
+training in every such case. In ``make test-sync_burst`` every packet behind
+bursts of 120 to 2,000 samples at gaps of 5 to 40 samples was found within
+the CFO bounds of a packet alone.
 
 The step mask covers the power rise of the packet that caused the trigger.
 A step is also ignored after a fall that follows a plateau of 768 samples or
@@ -1031,10 +1075,11 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 220,606
-cells, of which 16,955 are registers, and an area of 2.77 mm2. It meets
-96 MHz with 0.24 ns of slack by the layout estimate, on a path of the window
-energies. The reference selection by symbol size adds about 2,100 cells and
+Synthesis alone at the slow corner (``make synth-sync``) gives 228,944
+cells, of which 17,879 are registers, and an area of 2.87 mm2. It meets
+96 MHz with 0.29 ns of slack by the layout estimate, on a path of the window
+energies. The block history of the late angle (Section 4) adds about 700 of
+the registers. The reference selection by symbol size adds about 2,100 cells and
 no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
 were 138,154 cells, 13,048 registers and 1.81 mm2.
@@ -1229,23 +1274,24 @@ as built.
    * - Test
      - Failures
    * - ``make test-sync``
-     - Two equal paths 75 apart at ``N`` = 512 start on the later path
-       (60 samples late)
+     - The 10 dB sweep packet at ``N`` = 256 with ``C`` = 64 on two paths 3
+       samples apart starts 18 samples early
    * - ``make test-sync_random_state``
      - None
    * - ``make test-sync_first_path``
      - None
    * - ``make test-sync_dispersive``
-     - First paths 10 dB under a later one 5, 7 and 12 samples after it,
-       started 4, 6 and 11 samples late
+     - None
    * - ``make test-sync_spread``
-     - The profile of decay 3 over 12 taps at ``N`` = 64 and 38 dB has a
-       coarse CFO error of 8.6 kHz against a bound of 4.9 kHz
+     - Eight equal taps in phase on one subcarrier at ``N`` = 64 and the
+       86-tap Rayleigh profile at ``N`` = 512 start 3 samples late
    * - ``make test-sync_cancel``
      - None
 
-The two failures of ``make test-sync`` and ``make test-sync_spread`` come
-with the 64-sample correlation as well, on the present testbench. Over the
+The failures of ``make test-sync`` and ``make test-sync_spread`` with the
+committed seeds changed when the derotation phase was taken from the time
+stamp, because the quantized levels changed while the rules did not. The
+counts over seeds below were taken before that change. Over the
 21 seeds the 11 timing failures of ``make test-sync`` are two equal paths 75
 apart at ``N`` = 512 in five seeds (the later path's training holds the
 gates of Section 5 shut over the first path's body), two equal paths 50

@@ -848,7 +848,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        packet follows the decoy by far less than the minimum gap and can find
        the estimator busy. ``CNT_PACKETS`` counts every decoy and packet.
 
-Two unit tests check the same rules at the ports of the synchronizer and
+Four unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.
 
 .. list-table:: Unit tests of the synchronizer and the register block
@@ -876,6 +876,30 @@ of the register block. They are listed below.
        false alarm for the first packet, both outcomes over the sweep, and a
        second packet with the default window found once with a right start
        and no other detection.
+   * - ``test-sync_pause``
+     - no-buffer
+     - ``tb_sync`` with ``+pause``. 12 streams of four packets 3,072 to
+       5,000 samples apart at ``N`` = 64, 128 and 256 with ``C`` = ``N``/4
+       or ``N``/8, ``b`` = 5, 10 to 30 dB, two or three taps within half
+       the prefix and a CFO within 0.01 cycles per sample. In every second
+       stream a pattern burst of 860 to 940 samples at the packet's power
+       lies 5 to 30 samples ahead of the third packet. Each stream is fed
+       after a reset once unbroken and once with a pause of 1 to 40 cycles
+       after one beat in four. Every packet found in the unbroken run, and
+       the same triggers, restarts, false alarms and detections in both,
+       with equal ``det.start``, ``det.cfo``, ``det.metric`` and coarse word.
+   * - ``test-sync_burst``
+     - no-buffer
+     - ``tb_sync`` with ``+burst``. At ``N`` = 64, 128 and 256, ten packets
+       each behind a burst repeating a random 16-sample pattern at the
+       packet's power and 35 dB, four of 260 to 340 samples and one each of
+       120, 500, 700, 1,000, 1,500 and 2,000 samples, 5 to 40 samples of
+       noise ahead of the packet, ``C`` = ``N``/4 and ``N``/8, the settings
+       of the pattern cases of ``sync.rst`` Section 11. The packet CFO is
+       0.3 to 1 MHz and that of the burst the opposite. Every packet found
+       once with its timing, coarse CFO and final CFO within the bounds of
+       ``sync.rst`` Section 11 for a packet alone, and a false alarm for
+       each burst 40 samples ahead.
    * - ``test-regs``
      - both
      - ``tb_regs``. Reset values, access types, unmapped and locked

@@ -170,6 +170,27 @@ module tb_sync;
   end
 
   // ---------------------------------------------------------------------------
+  // Result log of the pause cases
+  // ---------------------------------------------------------------------------
+  bit    log_results;
+  string result_log [$];
+
+  always @(posedge clk) begin
+    if (rst_n && log_results) begin
+      if (det_valid) begin
+        result_log.push_back($sformatf("detection start %0d cfo %0d metric %0d coarse %0d",
+                                       det.start, $signed(det.cfo), det.metric,
+                                       $signed(u_dut.coarse_cfo)));
+      end
+      if (false_alarm) result_log.push_back("false alarm");
+      if (u_dut.restart && u_dut.rx_enable) begin
+        result_log.push_back($sformatf("restart at %0d", u_dut.auto_stamp));
+      end
+      if (u_dut.trigger) result_log.push_back($sformatf("trigger at %0d", u_dut.auto_stamp));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   // Beats are numbered from reset, so the front-end time stamp of stream
@@ -864,6 +885,27 @@ module tb_sync;
     end
   endtask
 
+  // Bursts of any length shortly ahead of a packet, with a CFO opposite to
+  // that of the packet, so that a coarse sum reaching into the burst fails
+  // the bound of a packet alone
+  task automatic burst_cases();
+    int  lengths[6] = '{120, 500, 700, 1000, 1500, 2000};
+    int  n;
+    int  prefix;
+    real cfo_hz;
+    for (int size = 0; size < 3; size++) begin
+      n = 64 << size;
+      for (int k = 0; k < 10; k++) begin
+        int length;
+        length = k < 4 ? $urandom_range(340, 260) : lengths[k-4];
+        prefix = k % 2 == 0 ? n / 4 : n / 8;
+        cfo_hz = uniform_range(0.3e6, 1.0e6);
+        if (k % 2 == 1) cfo_hz = -cfo_hz;
+        pattern_then_packet(n, prefix, length, $urandom_range(40, 5), cfo_hz, -cfo_hz);
+      end
+    end
+  endtask
+
   // A long false plateau with only noise behind it, from a burst that repeats
   // a 16-sample pattern or from a DC offset that falls away, at 35 dB. The
   // level step stays at the plateau's scale, so the noise behind it is
@@ -1074,6 +1116,18 @@ module tb_sync;
     // Crossings cut short by a dropped enable or a closing search window
     if ($test$plusargs("cancel")) begin
       cancel_cases();
+      report();
+    end
+
+    // Short false bursts right ahead of a packet
+    if ($test$plusargs("burst")) begin
+      burst_cases();
+      report();
+    end
+
+    // Input pauses against the unbroken stream
+    if ($test$plusargs("pause")) begin
+      for (int round = 0; round < 12; round++) pause_round(round);
       report();
     end
 
@@ -1896,6 +1950,117 @@ module tb_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Input pauses
+  // ---------------------------------------------------------------------------
+  // The same samples are fed after a reset once unbroken and once with pauses
+  // of 1 to 40 cycles, and every result must match exactly
+  task automatic play_paused(stream_model stream);
+    chan_len = CHAN_LEN_W'(1);
+    foreach (stream.placed[p]) begin
+      if (stream.placed[p].real_packet && stream.placed[p].span > int'(chan_len)) begin
+        chan_len = CHAN_LEN_W'(stream.placed[p].span);
+      end
+    end
+    for (int i = 0; i < stream.adc_i.size(); i += LANES) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        in_data[l*2*ADC_W+:ADC_W]       = ADC_W'(stream.adc_i[i+l]);
+        in_data[l*2*ADC_W+ADC_W+:ADC_W] = ADC_W'(stream.adc_q[i+l]);
+      end
+      sent += LANES;
+      if ($urandom_range(3) == 0) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+        repeat ($urandom_range(40, 1) - 1) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic pause_round(int round);
+    stream_model stream;
+    packet_model packet;
+    string       unbroken [$];
+    int          n;
+    int          prefix;
+    int          found;
+    int          delays   [];
+    real         gains    [];
+    n      = 64 << (round % 3);
+    prefix = $urandom_range(1) ? n / 4 : n / 8;
+    stream = new(NOISE_RMS);
+    packet = new(n, prefix, round % 2 == 1, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(LEAD);
+    for (int k = 0; k < 4; k++) begin
+      int  taps;
+      real snr_db;
+      taps   = $urandom_range(3, 2);
+      delays = new[taps];
+      gains  = new[taps];
+      delays[0] = 0;
+      gains[0]  = 1.0;
+      for (int t = 1; t < taps; t++) begin
+        delays[t] = delays[t-1] + $urandom_range(prefix / 2, 1);
+        gains[t]  = uniform_range(0.3, 0.8);
+      end
+      snr_db = real'($urandom_range(30, 10));
+      // A pattern burst right ahead of one packet takes the search through a restart
+      if (k == 2 && round % 2 == 0) begin
+        stream.pattern($urandom_range(940, 860), snr_db);
+        stream.silence($urandom_range(30, 5));
+      end
+      place_packet(stream, packet, snr_db, uniform_range(-0.01, 0.01) * SAMPLE_RATE, delays,
+                   gains);
+      stream.silence($urandom_range(5000, 3072));
+    end
+    stream.digitize();
+    static_set.backoff = BACKOFF_W'(5);
+    for (int run = 0; run < 2; run++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      @(negedge clk) rst_n = 1'b1;
+      set_symbol(n, prefix);
+      sent = 0;
+      result_log.delete();
+      log_results = 1'b1;
+      if (run == 0) play(stream);
+      else play_paused(stream);
+      flush();
+      log_results = 1'b0;
+      if (run == 0) begin
+        unbroken = result_log;
+        found = 0;
+        foreach (unbroken[e]) if (unbroken[e].substr(0, 8) == "detection") found++;
+        if (found != 4) begin
+          $error("pause %0d: %0d detections of 4 packets without pauses", round, found);
+          errors++;
+        end
+      end
+    end
+    detections.delete();
+    static_set.backoff = '0;
+    if (result_log.size() != unbroken.size()) begin
+      $error("pause %0d: %0d results with pauses, %0d without", round, result_log.size(),
+             unbroken.size());
+      errors++;
+    end
+    for (int e = 0; e < unbroken.size() && e < result_log.size(); e++) begin
+      if (result_log[e] != unbroken[e]) begin
+        $error("pause %0d (N %0d, C %0d): %s with pauses, %s without", round, n, prefix,
+               result_log[e], unbroken[e]);
+        errors++;
+      end
+    end
+    $display("pause %0d: N %0d, C %0d, %0d results compared", round, n, prefix, unbroken.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Back-to-back packets at the minimum gap
   // ---------------------------------------------------------------------------
   task automatic back_to_back();
@@ -2148,7 +2313,7 @@ module tb_sync;
                                   u_open.u_auto.valid_square_q, u_open.u_auto.valid_sum_q}));
 
   a_open_coarse_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    !open_corr_active |=> $stable({u_open.u_coarse.blocks_q, u_open.u_coarse.cfo_q,
+    !open_corr_active |=> $stable({u_open.u_coarse.blocks_q,
                                   u_open.u_coarse.previous_im_q, u_open.u_coarse.previous_re_q,
                                   u_open.u_coarse.scaled_im_q, u_open.u_coarse.scaled_re_q,
                                   u_open.u_coarse.scaled_valid_q, u_open.u_coarse.state_q,
@@ -2158,7 +2323,7 @@ module tb_sync;
   a_open_xcorr_stable : assert property (@(posedge clk) disable iff (!rst_n)
     !open_corr_active |=> $stable({u_open.u_xcorr.above_q, u_open.u_xcorr.beat_power_q,
                                   u_open.u_xcorr.beat_spread_q, u_open.u_xcorr.corr_im_q,
-                                  u_open.u_xcorr.corr_re_q, u_open.u_xcorr.cosine_q,
+                                  u_open.u_xcorr.corr_re_q,
                                   u_open.u_xcorr.data_i_q, u_open.u_xcorr.data_q_q,
                                   u_open.u_xcorr.excess_q, u_open.u_xcorr.far_path_q,
                                   u_open.u_xcorr.group_a_q, u_open.u_xcorr.group_b_q,
@@ -2177,7 +2342,7 @@ module tb_sync;
                                   u_open.u_xcorr.phase_q, u_open.u_xcorr.power_im_q,
                                   u_open.u_xcorr.power_q, u_open.u_xcorr.power_re_q,
                                   u_open.u_xcorr.q_cos_q, u_open.u_xcorr.q_sin_q,
-                                  u_open.u_xcorr.sine_q, u_open.u_xcorr.spread_history_q,
+                                  u_open.u_xcorr.spread_history_q,
                                   u_open.u_xcorr.spread_open_q, u_open.u_xcorr.spread_sum_q,
                                   u_open.u_xcorr.square_q, u_open.u_xcorr.stamp_group_q,
                                   u_open.u_xcorr.stamp_half_q, u_open.u_xcorr.stamp_level_q,

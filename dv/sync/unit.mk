@@ -3,7 +3,7 @@
 # Synchronizer unit tests
 # =============================================================================
 
-TESTS += sync sync_random_state sync_first_path sync_spread sync_dispersive sync_cancel
+TESTS += sync sync_random_state sync_first_path sync_spread sync_dispersive sync_cancel sync_pause sync_burst
 
 test-sync:              ; @$(call run_sim,sync,dv/sync/sync.f,tb_sync,21)
 test-sync_random_state: ; @$(call run_sim,sync_random_state,dv/sync/sync.f,tb_sync,22,$(call random_state,22,ks_sync))
@@ -11,3 +11,5 @@ test-sync_first_path:   ; @$(call run_sim,sync_first_path,dv/sync/sync.f,tb_sync
 test-sync_spread:       ; @$(call run_sim,sync_spread,dv/sync/sync.f,tb_sync,24,+spread)
 test-sync_dispersive:   ; @$(call run_sim,sync_dispersive,dv/sync/sync.f,tb_sync,24,+dispersive)
 test-sync_cancel:       ; @$(call run_sim,sync_cancel,dv/sync/sync.f,tb_sync,25,+cancel)
+test-sync_pause:        ; @$(call run_sim,sync_pause,dv/sync/sync.f,tb_sync,26,+pause)
+test-sync_burst:        ; @$(call run_sim,sync_burst,dv/sync/sync.f,tb_sync,27,+burst)

@@ -203,8 +203,12 @@ module ks_sync
   // ---------------------------------------------------------------------------
   logic                      trigger;
   logic                      plateau_cut;
-  logic                      coarse_done;
   logic signed [PHASE_W-1:0] coarse_cfo;
+  logic signed [PHASE_W-1:0] angle_cfo;
+  logic                      angle_valid;
+  logic                      angle_late;
+  stamp_t                    angle_from;
+  logic                      block_summed;
   logic        [       15:0] step_q;
 
   // A block is summed only when its oldest sample, 76 samples before the
@@ -230,31 +234,100 @@ module ks_sync
     .start      (acquire),
     .keep       (restart),
     .cut        (plateau_cut),
+    .event_stamp(auto_stamp),
     .block_valid(block_valid),
+    .block_stamp(block_stamp_q[BLOCK_DELAY-1]),
     .settled    (block_settled),
     .block_re   (block_re),
     .block_im   (block_im),
     .busy       (coarse_busy),
-    .done       (coarse_done),
-    .cfo        (coarse_cfo)
+    .summed     (block_summed),
+    .angle_valid(angle_valid),
+    .angle_late (angle_late),
+    .angle_from (angle_from),
+    .cfo        (angle_cfo)
   );
 
-  // The SNR class at the last block of the coarse sum sets the weight of the
-  // fine word. Later beats can sit on the falling edge of the plateau.
+  // The SNR class of the last summed block sets the weight of the fine word.
+  // It is read from the metric of that block's beat, which comes four cycles
+  // after the block, so that no later beat of the falling edge counts.
+  stamp_t class_stamp_q;
+  logic   class_wait_q;
+
   always_ff @(posedge clk_corr or negedge rst_n) begin
-    if (!rst_n) low_snr_q <= 1'b0;
-    else if (acquire) low_snr_q <= !auto_clean;
-    else if (state_q == SEARCH && block_valid && !coarse_done && !plateau_end_q) begin
-      low_snr_q <= !auto_clean;
+    if (!rst_n) begin
+      low_snr_q     <= 1'b0;
+      class_stamp_q <= '0;
+      class_wait_q  <= 1'b0;
+    end else if (acquire) begin
+      low_snr_q    <= !auto_clean;
+      class_wait_q <= 1'b0;
+    end else begin
+      if (auto_valid && class_wait_q && auto_stamp == class_stamp_q) begin
+        low_snr_q    <= !auto_clean;
+        class_wait_q <= 1'b0;
+      end
+      if (block_summed) begin
+        class_stamp_q <= block_stamp_q[BLOCK_DELAY-1];
+        class_wait_q  <= 1'b1;
+      end
     end
   end
 
-  // The cross-correlation derotates with the upper half of the coarse word
+  // ---------------------------------------------------------------------------
+  // Derotation step
+  // ---------------------------------------------------------------------------
+  // A new step takes effect at a sample stamp, never at the cycle of its
+  // event. A trigger clears the step from nine beats after its own beat, the
+  // first beat that can still be in front of the input register, and a
+  // coarse angle applies 128 samples after the block or cut that decided it.
+  // The coarse word given to the fine CFO changes with the step, except for
+  // the late angle of a restarted search, which replaces the word at once and
+  // leaves the step.
+  localparam int CLEAR_DELAY = 36;
+
+  logic                      next_pending_q;
+  stamp_t                    next_from_q;
+  logic        [       15:0] next_step_q;
+  logic signed [PHASE_W-1:0] next_cfo_q;
+  logic signed [PHASE_W-1:0] applied_cfo_q;
+  logic                      step_due;
+
+  assign step_due = take && next_pending_q && elapsed_t'(in_beat.time_stamp - next_from_q) >= 0;
+
   always_ff @(posedge clk_corr or negedge rst_n) begin
-    if (!rst_n) step_q <= '0;
-    else if (trigger) step_q <= '0;
-    else if (coarse_done) step_q <= coarse_cfo[PHASE_W-1-:16];
+    if (!rst_n) begin
+      next_pending_q <= 1'b0;
+      next_from_q    <= '0;
+      next_step_q    <= '0;
+      next_cfo_q     <= '0;
+      step_q         <= '0;
+      applied_cfo_q  <= '0;
+    end else begin
+      if (step_due) begin
+        step_q        <= next_step_q;
+        applied_cfo_q <= next_cfo_q;
+      end
+      if (trigger) begin
+        next_pending_q <= 1'b1;
+        next_from_q    <= auto_stamp + stamp_t'(CLEAR_DELAY);
+        next_step_q    <= '0;
+        next_cfo_q     <= '0;
+      end else if (angle_valid && angle_late) begin
+        applied_cfo_q <= angle_cfo;
+        next_cfo_q    <= angle_cfo;
+      end else if (angle_valid) begin
+        next_pending_q <= 1'b1;
+        next_from_q    <= angle_from;
+        next_step_q    <= angle_cfo[PHASE_W-1-:16];
+        next_cfo_q     <= angle_cfo;
+      end else if (step_due) begin
+        next_pending_q <= 1'b0;
+      end
+    end
   end
+
+  assign coarse_cfo = applied_cfo_q;
 
   // ---------------------------------------------------------------------------
   // Cross-correlation
@@ -297,6 +370,35 @@ module ks_sync
     end
   end
 
+  // A beat is quantized with the step of the metric seven beats older, taken
+  // from a history by stamp, because the quantizer runs six stages ahead of
+  // the metric and a pause would otherwise hand it a newer step
+  localparam int SCALE_LAG = 7;
+  localparam int SCALE_DEPTH = 8;
+
+  logic   [SCALE_DEPTH-1:0][4:0] scale_history_q;
+  stamp_t                        scale_stamp_q;
+  stamp_t                        level_stamp;
+  elapsed_t                      scale_back;
+  logic   [             4:0]     level_scale;
+
+  assign level_stamp = block_stamp_q[1];
+  assign scale_back  = elapsed_t'(scale_stamp_q - level_stamp + TIME_W'(4 * SCALE_LAG)) >>> 2;
+  assign level_scale = scale_back < 0 ? scale_history_q[0]
+                     : scale_back >= elapsed_t'(SCALE_DEPTH) ? scale_history_q[SCALE_DEPTH-1]
+                     : scale_history_q[scale_back[$clog2(SCALE_DEPTH)-1:0]];
+
+  always_ff @(posedge clk_corr or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_history_q <= '0;
+      scale_stamp_q   <= '0;
+    end else if (auto_valid) begin
+      scale_history_q <= {scale_history_q[SCALE_DEPTH-2:0],
+                          acquire || (state_q == SEARCH && auto_above) ? next_scale : scale_q};
+      scale_stamp_q   <= auto_stamp;
+    end
+  end
+
   // A plateau that fades, such as a DC offset that the DC loop removes, pulls
   // the step down with it, and the noise behind it then reaches the level
   // power of a body. The largest step of the search is kept to catch that.
@@ -328,7 +430,7 @@ module ks_sync
     .in_q         (sample_q_q),
     .in_stamp     (stamp_q),
     .step         (step_q),
-    .scale        (scale_q),
+    .scale        (level_scale),
     .sync_ref        (sync_ref),
     .log2n           (static_set.log2n),
     .xcorr_thresh    (sync_set.xcorr_thresh),

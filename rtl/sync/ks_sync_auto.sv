@@ -276,11 +276,13 @@ module ks_sync_auto
   norm_power_t              thresh_power_q;
   norm_power_t              power_pass_q;
   logic        [TIME_W-1:0] stamp_square_q;
+  logic        [       4:0] log_square_q;
   logic                     valid_square_q;
   square_t                  magnitude_q;
   square_t                  limit_q;
   square_t                  power_square_q;
   logic        [TIME_W-1:0] stamp_limit_q;
+  logic        [       4:0] log_limit_q;
   logic                     valid_limit_q;
 
   assign thresh_product = auto_thresh * norm_power_q;
@@ -292,11 +294,13 @@ module ks_sync_auto
       thresh_power_q <= '0;
       power_pass_q   <= '0;
       stamp_square_q <= '0;
+      log_square_q   <= '0;
       valid_square_q <= 1'b0;
       magnitude_q    <= '0;
       limit_q        <= '0;
       power_square_q <= '0;
       stamp_limit_q  <= '0;
+      log_limit_q    <= '0;
       valid_limit_q  <= 1'b0;
     end else begin
       valid_square_q <= valid_norm_q;
@@ -307,12 +311,14 @@ module ks_sync_auto
         thresh_power_q <= norm_power_t'(thresh_product >> NORM_W);
         power_pass_q <= norm_power_q;
         stamp_square_q <= stamp_norm_q;
+        log_square_q <= log_power_q;
       end
       if (valid_square_q) begin
         magnitude_q    <= square_re_q + square_im_q;
         limit_q        <= thresh_power_q * power_pass_q;
         power_square_q <= power_pass_q * power_pass_q;
         stamp_limit_q  <= stamp_square_q;
+        log_limit_q    <= log_square_q;
       end
     end
   end
@@ -327,6 +333,7 @@ module ks_sync_auto
   logic              above_half_q;
   logic              clean_q;
   logic [TIME_W-1:0] stamp_out_q;
+  logic [       4:0] log_out_q;
   logic              valid_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,6 +342,7 @@ module ks_sync_auto
       above_half_q <= 1'b0;
       clean_q      <= 1'b0;
       stamp_out_q  <= '0;
+      log_out_q    <= '0;
       valid_out_q  <= 1'b0;
     end else begin
       valid_out_q <= valid_limit_q;
@@ -344,6 +352,7 @@ module ks_sync_auto
         clean_q      <= (compare_t'(magnitude_q) << 4)
                       > (compare_t'(power_square_q) << 1) + compare_t'(power_square_q);
         stamp_out_q <= stamp_limit_q;
+        log_out_q   <= log_limit_q;
       end
     end
   end
@@ -352,7 +361,7 @@ module ks_sync_auto
   assign out_stamp      = stamp_out_q;
   assign out_above      = above_q;
   assign out_above_half = above_half_q;
-  assign out_log_power  = log_power_q;
+  assign out_log_power  = log_out_q;
   assign out_clean      = clean_q;
 
   // Every sixteenth window is a whole block of 64 samples

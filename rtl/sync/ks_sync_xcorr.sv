@@ -113,14 +113,17 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Coarse derotation phase
   // ---------------------------------------------------------------------------
-  phase_t             phase_q;
-  phase_t [LANES-1:0] lane_phase;
+  // The phase of every sample is its stamp times the step, so it depends only
+  // on the sample and never on the cycle in which the step was loaded
+  phase_t [LANES-1:0] phase;
+  phase_t [LANES-1:0] phase_q;
   trig_t  [LANES-1:0] cosine;
   trig_t  [LANES-1:0] sine;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase_q <= '0;
-    else if (in_valid) phase_q <= phase_q + (step << 2);
+  always_comb begin
+    phase_t base;
+    base = phase_t'(in_stamp) * step;
+    for (int l = 0; l < LANES; l++) phase[l] = base + phase_t'(l) * step;
   end
 
   always_comb begin
@@ -128,11 +131,10 @@ module ks_sync_xcorr
       logic  [5:0] position;
       trig_t       near;
       trig_t       far;
-      lane_phase[l] = phase_q + phase_t'(l) * step;
-      position      = lane_phase[l][DEROTATION_W-3-:6];
-      near          = trig_t'(SINE[position]);
-      far           = trig_t'(SINE[~position]);
-      case (lane_phase[l][DEROTATION_W-1-:2])
+      position = phase_q[l][DEROTATION_W-3-:6];
+      near     = trig_t'(SINE[position]);
+      far      = trig_t'(SINE[~position]);
+      case (phase_q[l][DEROTATION_W-1-:2])
         2'd0: begin
           cosine[l] = far;
           sine[l]   = near;
@@ -158,8 +160,6 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   logic signed [ LANES-1:0][IN_W-1:0] data_i_q;
   logic signed [ LANES-1:0][IN_W-1:0] data_q_q;
-  trig_t       [ LANES-1:0]           cosine_q;
-  trig_t       [ LANES-1:0]           sine_q;
   logic        [TIME_W-1:0]           stamp_trig_q;
   logic                               valid_trig_q;
   product_t    [ LANES-1:0]           i_cos_q;
@@ -179,8 +179,7 @@ module ks_sync_xcorr
     if (!rst_n) begin
       data_i_q        <= '0;
       data_q_q        <= '0;
-      cosine_q        <= '0;
-      sine_q          <= '0;
+      phase_q         <= '0;
       stamp_trig_q    <= '0;
       valid_trig_q    <= 1'b0;
       i_cos_q         <= '0;
@@ -195,16 +194,15 @@ module ks_sync_xcorr
       if (in_valid) begin
         data_i_q     <= in_i;
         data_q_q     <= in_q;
-        cosine_q     <= cosine;
-        sine_q       <= sine;
+        phase_q      <= phase;
         stamp_trig_q <= in_stamp;
       end
       if (valid_trig_q) begin
         for (int l = 0; l < LANES; l++) begin
-          i_cos_q[l] <= multiply(data_i_q[l], cosine_q[l]);
-          q_sin_q[l] <= multiply(data_q_q[l], sine_q[l]);
-          q_cos_q[l] <= multiply(data_q_q[l], cosine_q[l]);
-          i_sin_q[l] <= multiply(data_i_q[l], sine_q[l]);
+          i_cos_q[l] <= multiply(data_i_q[l], cosine[l]);
+          q_sin_q[l] <= multiply(data_q_q[l], sine[l]);
+          q_cos_q[l] <= multiply(data_q_q[l], cosine[l]);
+          i_sin_q[l] <= multiply(data_i_q[l], sine[l]);
         end
         stamp_product_q <= stamp_trig_q;
       end
