@@ -879,9 +879,7 @@ simulator exits cleanly with the pass line. The tests are listed below.
        cycles after runs of 1 to 64 cycles, so that both passes take the
        same samples from the reset on. Both passes get the checks of
        Section 4. Every record field and every beat of the two passes must
-       match, except the differences that ``interface.rst`` Section 3.1
-       allows: the CFO word within ``10^-5`` cycles per sample and each LLR
-       within one.
+       match exactly.
    * - ``test-top-disable-after-last``, ``test-top-disable-after-last-buf``
      - both
      - ``N`` = 64, ``C`` = 16, ``b`` = 2, 4 pilots, flat, 30 dB, packets of

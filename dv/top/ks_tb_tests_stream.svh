@@ -20,11 +20,9 @@ localparam int  PAUSE_GAP_LONGEST     = 5000;
 localparam int  PAUSE_LEAD            = 8192;
 localparam real PAUSE_CFO_MAX         = 0.01;
 
-// What a pause may change. The CFO word may move by this many cycles per
-// sample and an LLR by this many steps, and every other field and beat must
-// match exactly. Set both to zero to compare everything exactly.
-localparam real PAUSE_CFO_SLACK       = 1.0e-5;
-localparam int  PAUSE_LLR_SLACK       = 1;
+// What a pause may change: nothing, with the front-end loops off
+localparam real PAUSE_CFO_SLACK       = 0.0;
+localparam int  PAUSE_LLR_SLACK       = 0;
 
 // Disables after the last beat, in cycles
 localparam int  LATE_DISABLE_DELAYS[5] = '{5, 60, 120, 185, 240};
