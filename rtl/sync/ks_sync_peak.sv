@@ -55,7 +55,7 @@ module ks_sync_peak
   localparam int LIMIT = 1 << 13;
   localparam int WEIGHT_SHIFT = 6;
   localparam int CLOSE_SHIFT = 2;
-  localparam int FAR_SHIFT = 5;
+  localparam int FAR_SHIFT = 4;
   localparam int LOOK_BACK = 15;
   localparam int CANDIDATES = LOOK_BACK + 1;
   localparam int EXTRA_BEATS = 7;
@@ -313,7 +313,7 @@ module ks_sync_peak
   // Paths near the peak
   // ---------------------------------------------------------------------------
   // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
-  // it is a path and one within 15 dB when it is a far path no more than
+  // it is a path and one within 12 dB when it is a far path no more than
   // reach lags before the peak, so that a sidelobe of the correlation does
   // not pass for a first path. A start more than L lags before the peak
   // would leave the peak outside the projection window, so neither a path

@@ -68,7 +68,6 @@ module ks_sync_xcorr
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
   localparam int FAR_SHIFT = 3;
-  localparam int FAR_SHIFT_512 = 2;
   localparam int FLOOR_SHIFT = 2;
   localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 11;
@@ -599,11 +598,10 @@ module ks_sync_xcorr
   // Only detection lags of at least 4 P enter the spread sum, which keeps
   // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
   // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
-  // timing. The far path, which may lie 15 dB under the peak, has a floor of
-  // its own. It equals the path floor up to N = 256, where 4 or 6 P_T took
-  // sidelobes of clean two-path channels for first paths. At N = 512 it is
-  // 4 P_T, because there a first path 10 dB under a later one often reads
-  // under 8 P_T.
+  // timing. The far path, which may lie 12 dB under the peak, has a floor of
+  // its own. It equals the path floor at every N, because against the
+  // timing correlation's higher peak the 12 dB limit keeps the sidelobes out,
+  // where the 64-sample correlation needed 16 P from N = 128 on.
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
@@ -620,14 +618,10 @@ module ks_sync_xcorr
   spread_t                         beat_spread;
   timing_power_t [ LANES-1:0]      excess;
   timing_power_t                   path_floor;
-  timing_power_t                   far_floor;
-  timing_power_t                   far_floor_512;
   logic signed   [TIME_W-1:0]      since_open;
 
   assign since_open = $signed(stamp_square_q - spread_from);
-  assign path_floor    = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
-  assign far_floor     = timing_power_t'(timing_window_square_q) << FAR_SHIFT;
-  assign far_floor_512 = timing_power_t'(timing_window_square_q) << FAR_SHIFT_512;
+  assign path_floor = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
 
   always_comb begin
     beat_spread = '0;
@@ -661,7 +655,8 @@ module ks_sync_xcorr
           above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
           path_q[l] <= timing_square_q[l]
                        >= timing_power_t'(timing_window_square_q) << PATH_SHIFT;
-          far_path_q[l] <= timing_square_q[l] >= (log2n == 4'd9 ? far_floor_512 : far_floor);
+          far_path_q[l] <= timing_square_q[l]
+                           >= timing_power_t'(timing_window_square_q) << FAR_SHIFT;
         end
         // Noise far under the step gives levels of +-1 only, the floor of
         // the window power. A body at the step's scale lies several times
