@@ -505,12 +505,11 @@ comes no later than the beat with time stamp ``det.start + 187 + (M - 64)``
 timing is first taken among the last ``min(L, 15)`` lags up to
 the peak of ``|X_T|^2``, with ``L`` = 0 counted as 1. The energy of a window
 is the sum, over its lags, of ``|X_T|^2`` above ``8 P_T``. The first path is
-the earliest of those lags whose correlation energy is within 15 dB of the
+the earliest of those lags whose correlation energy is within 12 dB of the
 peak and stands clear of the reference's sidelobes, so that a strong late
 path does not move the window past the first path. A lag needs
-``|X_T|^2 >= 8 P_T``, and one 6 to 15 dB under the peak must also lie at
-most ``C - 1`` lags before the peak, where ``4 P_T`` is enough at ``N`` =
-512. Either counts only when its window,
+``|X_T|^2 >= 8 P_T``, and one 6 to 12 dB under the peak must also lie at
+most ``C - 1`` lags before the peak. Either counts only when its window,
 from ``b`` samples before it to ``L`` samples after it inclusive and cut 15
 samples after the peak, holds at least 15/16 of the largest such energy.
 The peak is the first path when no lag counts. The energy start is the

@@ -435,10 +435,9 @@ below.
        metric from its first 64 samples
 
 Each timing lag carries two path flags and an excess. A lag is a path when
-``|X_T|^2 >= 8 P_T``, and a far path under the same condition up to ``N`` =
-256 and when ``|X_T|^2 >= 4 P_T`` at ``N`` = 512. Its excess is
+``|X_T|^2 >= 8 P_T``, and a far path under the same condition. Its excess is
 ``E = max(|X_T|^2 - 8 P_T, 0)``. The far path differs from a path only in
-its floor at ``N`` = 512 and in the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
+the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
 far path from ``N`` = 128 on, which the higher peak of the timing
 correlation makes unnecessary.
 
@@ -477,13 +476,10 @@ packets per size at 30 dB.
      - ``1.6 P_T``
      - 9 packets
 
-No sidelobe reached ``12 P_T``. Against a clean peak the far-path limit of
-15 dB (Section 6) lies at ``5 P_T`` at ``N`` = 128 and near ``8 P_T`` from
-``N`` = 256 on, so a lower floor matters only under a weak peak. A floor of
-``4 P_T`` or ``6 P_T`` took sidelobes of clean two-path channels for first
-paths at ``N`` = 64 to 256 and none at ``N`` = 512, where it is used. Over
-21 seeds no start of ``make test-sync`` moved with the 15 dB limit and the
-floor of ``N`` = 512 (Section 6.2).
+No sidelobe reached ``12 P_T``. A sidelobe of ``8 P_T`` therefore lies more
+than 12 dB under a clean peak from ``N`` = 128 on, where the far-path limit
+keeps it out. A wider limit and a lower floor were measured and rejected
+(Section 6.2).
 
 6. Timing
 =========
@@ -523,7 +519,7 @@ check window keeps the channel, or the peak when none does.
    * - At least a quarter (within 6 dB)
      - Path
      - Up to ``min(L, 15)``
-   * - At least a thirty-second (within 15 dB)
+   * - At least a sixteenth (within 12 dB)
      - Far path
      - Up to ``min(L, 15, C - 1)``
 
@@ -625,12 +621,11 @@ depths below against a clean later path, in the mean.
      - 6 dB
      - 6 dB
      - 6 dB
-   * - Far path within 15 dB
-     - ``|X_T|^2 >= 8 P_T`` (``4 P_T`` at ``N`` = 512), a thirty-second of
-       the peak
+   * - Far path within 12 dB
+     - ``|X_T|^2 >= 8 P_T``, a sixteenth of the peak
      - 10 dB
-     - 13 dB
-     - 15 dB
+     - 12 dB
+     - 12 dB
    * - Energy start
      - Excess over 1/16 of the window
      - 8 dB
@@ -639,15 +634,12 @@ depths below against a clean later path, in the mean.
 
 The spread about these means is wide. In ``make test-sync_dispersive`` over
 21 seeds (168 packets per depth) first paths 3, 6 and 10 dB under a later
-path with a Rayleigh tail at ``N`` = 512 were started late in 0, 0 and 5
-packets, against 0, 1 and 22 with the far-path limit at 12 dB and a floor of
-``8 P_T``. ``make test-sync_weak_first`` holds the same channels at every
+path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 22
+packets. ``make test-sync_weak_first`` holds the same channels at every
 distance from 3 to 12 samples, and over 21 seeds (210 packets per depth)
-starts 0, 0 and 2 of them late, against 0, 2 and 29 before. The first paths
-missed before read ``2 P_T`` to ``10 P_T`` against peaks of ``85 P_T`` to
-``198 P_T``, 11 to 19 dB under the peak, because the sidelobes of the later
-path and its tail took them down. The five still missed lie 7 to 12 samples
-before the later path and were started 6 to 12 samples late.
+starts 0, 2 and 29 of them late. The first paths missed read ``2 P_T`` to
+``10 P_T`` against peaks of ``85 P_T`` to ``198 P_T``, 11 to 19 dB under the
+peak, because the sidelobes of the later path and its tail took them down.
 
 At ``N`` = 64 the timing correlation is the 64-sample correlation, so a first
 path 5 to 7 dB under a later one 9 to 14 samples after it can still be
@@ -679,8 +671,7 @@ following table gives the packets that fail the timing check, for the
 64-sample correlation as it was built before (on the testbench of that
 time, and on the present testbench, whose full-pilot tables draw different
 random numbers), for the timing correlation with the far-path floor of the
-64-sample correlation, and with the floor of ``8 P_T`` and the far-path
-limit of 12 dB. The rules built since are measured further below.
+64-sample correlation, and as built.
 
 .. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
    :header-rows: 1
@@ -690,7 +681,7 @@ limit of 12 dB. The rules built since are measured further below.
      - 64-sample, former testbench
      - 64-sample
      - Timing correlation, far path ``16 P_T`` from ``N`` = 128
-     - Timing correlation, far path within 12 dB
+     - Timing correlation, as built
    * - ``make test-sync``
      - 9 (8)
      - 12 (10)
@@ -751,7 +742,7 @@ at ``N`` = 64 a tap 10 dB under the peak stays under ``8 P_T``.
      - 2
      - 55
      - 16
-   * - Far path ``8 P_T``
+   * - Far path ``8 P_T`` (built)
      - 11
      - 10
      - 2
@@ -846,7 +837,7 @@ made.
      - 23
      - 25
      - 10
-   * - Within 15 dB, far-path floor ``4 P_T`` at ``N`` = 512 (built)
+   * - Within 15 dB, far-path floor ``4 P_T`` at ``N`` = 512
      - 6
      - 1
      - 15
@@ -904,10 +895,13 @@ of ``6 P_T`` or ``4 P_T`` at every ``N`` finds most first paths 10 dB under,
 but it starts echoes 3 dB under at 48 samples (``N`` = 128, 20 dB), an echo
 6 dB under at 60 samples (``N`` = 256, 45 dB), two equal paths 20 apart at
 ``N`` = 128 and back-to-back packets at ``N`` = 64 and 18 dB 5 to 13
-samples early on a sidelobe. None of those starts lay at ``N`` = 512, so
-the floor of ``4 P_T`` is used there only, where it changed no start of
-``make test-sync`` and ``make test-sync_spread``. Its sidelobe margin at
-``N`` = 512 rests on these tests alone. An earlier spread span confirmed
+samples early on a sidelobe. None of those starts lay at ``N`` = 512, but
+the limit of 15 dB with the floor of ``4 P_T`` at ``N`` = 512 alone took a
+sidelobe 15 lags ahead of an echo 6 dB under at 47 samples for a first path
+in ``make test-top-backoff`` (``N`` = 512, ``C`` = 64, ``b`` = 16, 45 dB) and
+started it 15 samples early with a timing loss of 0.011. The limit of 15 dB
+alone did the same, and the floor alone gave back none of the first paths,
+so the far path keeps its limit of 12 dB and the floor of ``8 P_T``. An earlier spread span confirmed
 one more equal-tap packet and started 9 of them and 8 more packets of
 ``make test-sync`` early from ``C - 8``, and more from ``C - 16``, because
 the span then holds the correlation of the prefix.
@@ -1466,9 +1460,9 @@ the following table.
      - 21 of 21
      - None
    * - 10 dB under one 13 later, ``C`` = 64
-     - 20 of 21
-     - Start 10 samples late, where ``S`` limits the lean to 3 lags (19 of
-       21 passed with the far-path limit at 12 dB)
+     - 19 of 21
+     - Start 10 samples late, where ``S`` limits the lean to 3 lags (5 of
+       21 passed on the 64-sample correlation)
    * - 10 dB under one 5 later, ``C`` = 128
      - 21 of 21
      - None, the later path lies within the back-off
