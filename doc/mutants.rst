@@ -217,14 +217,14 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - killed
    * - M05
      - ``sync``
-     - ``ks_sync.sv:580``
+     - ``ks_sync.sv:682``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
      - ``sync``
      - killed
    * - M06
      - ``sync``
-     - ``ks_sync.sv:536``
+     - ``ks_sync.sv:638``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
      - ``sync``
