@@ -1195,11 +1195,11 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 220,254
-cells, of which 16,995 are registers, and an area of 2.76 mm2. It meets
-96 MHz with 0.08 ns of slack by the layout estimate, on a path from the
-static settings to the early lean. The far-path floor of ``N`` = 512 adds 40
-registers, because the far-path flags no longer equal the path flags. The reference selection by symbol size adds about 2,100 cells and
+Synthesis alone at the slow corner (``make synth-sync``) gives 228,944
+cells, of which 17,879 are registers, and an area of 2.87 mm2. It meets
+96 MHz with 0.29 ns of slack by the layout estimate, on a path of the early
+lean's energy checks. The block history of the late angle (Section 4) adds
+about 700 registers. The reference selection by symbol size adds about 2,100 cells and
 no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
 were 138,154 cells, 13,048 registers and 1.81 mm2.
@@ -1406,39 +1406,49 @@ as built.
    * - Test
      - Failures
    * - ``make test-sync``
-     - None
+     - The 10 dB sweep packet at ``N`` = 256 with ``C`` = 64 on two paths 3
+       samples apart starts 18 samples early
    * - ``make test-sync_random_state``
      - None
    * - ``make test-sync_first_path``
      - None
    * - ``make test-sync_dispersive``
-     - A first path 10 dB under a later one 7 samples after it, started 6
-       samples late, and a 19-tap profile at ``N`` = 512 started 4 samples
-       late
+     - First paths 10 dB under a later one 3 to 5 samples after it, started
+       2 to 5 samples late, and three 19-tap profiles at ``N`` = 128, 256
+       and 512 started 1 sample late
    * - ``make test-sync_spread``
-     - One packet on the 86-tap profile is never confirmed, and another
-       has a coarse CFO error of 11 kHz against a bound of 4.6 kHz
+     - Eight equal taps at ``N`` = 64 and two packets on the 86-tap profile
+       start 3 or 4 samples late
    * - ``make test-sync_cancel``
      - None
    * - ``make test-sync_equal_taps``
-     - Eight equal taps on subcarrier 52 are never confirmed
+     - A packet on eight taps is found 24 samples early
    * - ``make test-sync_weak_first``
-     - A first path 10 dB under one 12 later is started 11 samples late
+     - First paths 10 dB under one 3 and 12 samples later are started 3 and
+       11 samples late
+   * - ``make test-sync_pause``
+     - None
+   * - ``make test-sync_burst``
+     - None
 
-Over the 21 seeds the 6 timing failures of ``make test-sync`` are two equal
-paths 75 apart at ``N`` = 512 in three seeds (the later path's training
-holds the gates of Section 5 shut over the first path's body), two equal
-paths 50 apart at ``N`` = 256 in one (36 samples late), a first path 7 dB
-under a later one 14 samples after it at ``N`` = 64 in one (14 late) and a
-packet behind a truncated training at ``N`` = 128 (28 early). One more error
-is a coarse CFO error of the echo 6 dB under at 96 samples. ``make
-test-sync_random_state`` fails on the same packets. In ``make
-test-sync_spread`` 14 packets are never confirmed, 7 on the 86-tap profile
-and 7 on eight equal taps at ``N`` = 256, 11 are started wrong, 4 on the
-86-tap profile and 7 on seven or eight equal taps, and 7 miss the CFO
-bound. In ``make test-sync_equal_taps`` 9 of the 840 packets are never
-confirmed, 8 of them on eight taps, and one on four taps is started 20
-samples early. ``make test-sample_side`` passes with its committed seed.
+The committed seeds draw other quantized levels since the derotation phase
+is taken from the time stamp (Section 5), while the timing rules are
+unchanged, so some packets that passed before fail and others pass. The
+counts over seeds below were taken before that change. Over the 21 seeds the
+6 timing failures of ``make test-sync`` are two equal paths 75 apart at
+``N`` = 512 in three seeds (the later path's training holds the gates of
+Section 5 shut over the first path's body), two equal paths 50 apart at
+``N`` = 256 in one (36 samples late), a first path 7 dB under a later one 14
+samples after it at ``N`` = 64 in one (14 late) and a packet behind a
+truncated training at ``N`` = 128 (28 early). One more error is a coarse CFO
+error of the echo 6 dB under at 96 samples. ``make test-sync_random_state``
+fails on the same packets. In ``make test-sync_spread`` 14 packets are never
+confirmed, 7 on the 86-tap profile and 7 on eight equal taps at ``N`` = 256,
+11 are started wrong, 4 on the 86-tap profile and 7 on seven or eight equal
+taps, and 7 miss the CFO bound. In ``make test-sync_equal_taps`` 9 of the
+840 packets are never confirmed, 8 of them on eight taps, and one on four
+taps is started 20 samples early. ``make test-sample_side`` passes with its
+committed seed.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
 the following table.

@@ -932,7 +932,7 @@ SINR. A packet without a record is judged at the nearest record, and fails
 when there is none. Each packet's start error, loss and SINR cost are
 printed.
 
-Four unit tests check the same rules at the ports of the synchronizer and
+Six unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.
 
 .. list-table:: Unit tests of the synchronizer and the register block
