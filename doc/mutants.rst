@@ -213,21 +213,21 @@ under ``rtl/<unit>/`` and the test as the name after ``make test-``.
      - ``ks_sync.sv:150``
      - ``valid_q    <= 1'b0;``
      - ``valid_q    <= 1'b1;``
-     - ``sync``
+     - ``sync_random_state``
      - killed
    * - M05
      - ``sync``
      - ``ks_sync.sv:682``
      - ``if (xcorr_valid && xcorr_warm_q != XWARM_W'(XCORR_WARM)) begin``
      - ``if (xcorr_valid && xcorr_warm_q == XWARM_W'(XCORR_WARM)) begin``
-     - ``sync``
+     - ``sync_random_state``
      - killed
    * - M06
      - ``sync``
      - ``ks_sync.sv:638``
      - ``holdoff_end_q <= peak_det.start + TIME_W'(symbol_len);``
      - ``holdoff_end_q <= peak_det.start - TIME_W'(symbol_len);``
-     - ``sync``
+     - ``sync_random_state``
      - killed
    * - M07
      - ``derot_framer``
