@@ -925,12 +925,53 @@ simulator exits cleanly with the pass line. The tests are listed below.
        within 0.005 cycles per sample, three data symbols) in three runs of
        six packets, each run with its own tables. Every packet ok and the
        SINR bound below.
+   * - ``test-top-confirm-equal-taps-thresh``
+     - no-buffer
+     - The packets of ``test-top-confirm-equal-taps``. Every packet
+       confirmed with a record, ``CNT_PACKETS`` counting all 24, and the
+       SINR bound below.
+   * - ``test-top-timing-weak-first-512-thresh``
+     - no-buffer
+     - The channels of ``test-top-timing-weak-first-512`` in six runs of six
+       packets. The last packet of each run has its first path 10 dB under
+       a path 8 samples after it. Every packet ok and the SINR bound below.
+   * - ``test-top-confirm-exp-128``
+     - no-buffer
+     - ``N`` = 128, ``C`` = 32, ``b`` = 3, ``L`` = 29, 16 pilots, QPSK with
+       ``Q`` of 0, 2 and 4, two data symbols. Eight packets on 17 Rayleigh
+       taps whose mean power falls by 12.4 dB from the first tap to the
+       last, at 38.6 dB and a CFO of -1.5e-3 cycles per sample, and eight on
+       29 taps falling by 19.9 dB at 39.9 dB with no CFO. Every packet
+       confirmed and ok, and the SINR bound below.
+   * - ``test-top-timing-exp-long``
+     - no-buffer
+     - ``N`` = 512, ``C`` = 64, ``b`` = 7, ``L`` = 57, 16 pilots, BPSK,
+       ``Q`` = 0, 38.6 dB, no CFO. Eight packets on 55 Rayleigh taps falling
+       by 14.5 dB, each profile drawn again until its first tap is the
+       strongest. Every packet ok and the SINR bound below.
+   * - ``test-top-timing-weak-first-64``
+     - no-buffer
+     - ``N`` = 64, ``C`` = 8, ``b`` = 0, ``L`` = 8, 6 pilots, QPSK,
+       ``Q`` = 2, 37.8 dB, no CFO. Twelve packets on five Rayleigh taps
+       falling by 12.2 dB, with the first tap set 14 dB under the strongest.
+       Every packet ok and the SINR bound below.
+   * - ``test-top-timing-equal-taps-7``
+     - no-buffer
+     - ``N`` = 64, ``C`` = 16, 6 pilots, QPSK, ``Q`` = 0, two data symbols,
+       30 dB, no CFO. Four runs of six packets on seven equal taps in phase
+       on a data subcarrier at ``b`` = 1, ``L`` = 15, then four runs on eight
+       such taps at ``b`` = 6, ``L`` = 10, each run with its own tables.
+       Every packet ok and the SINR bound below.
 
-The five tests above also hold every packet to a timing loss of at most
+The eleven tests above also hold every packet to a timing loss of at most
 0.12 times its noise-to-signal power ratio, which costs at most 0.5 dB of
 SINR. A packet without a record is judged at the nearest record, and fails
 when there is none. Each packet's start error, loss and SINR cost are
-printed.
+printed. The last six run at the synchronizer settings of
+``test-top-false-trigger-close`` with a search window of 2,048 samples and
+``ENERGY_THRESH`` at four times the noise power, and with noise of 9.5 LSB
+rms, which puts a 30 dB packet at 300 LSB rms. The first five run at the
+testbench's default settings with noise of 2 LSB rms.
 
 Six unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.

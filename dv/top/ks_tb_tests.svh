@@ -45,6 +45,7 @@ class ks_tb_tests;
         ks_tb_window_tests window;
         ks_tb_stream_tests stream;
         ks_tb_prefix_tests prefix;
+        ks_tb_prefix_case_tests prefix_cases;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -82,6 +83,10 @@ class ks_tb_tests;
         if (!known) begin
           prefix = new(env);
           prefix.run_prefix(name, known);
+        end
+        if (!known) begin
+          prefix_cases = new(env);
+          prefix_cases.run_prefix_cases(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

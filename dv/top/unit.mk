@@ -147,6 +147,16 @@ TOP_RUNS += \
   top-timing-weak-first-512:top_nobuf:timing_weak_first_512:163 \
   top-timing-equal-taps:top_nobuf:timing_equal_taps:6
 
+# The channel cases within the prefix at the synchronizer settings of the
+# close false-trigger test and a noise floor of 9.5 LSB rms
+TOP_RUNS += \
+  top-confirm-equal-taps-thresh:top_nobuf:confirm_equal_taps_thresh:180 \
+  top-timing-weak-first-512-thresh:top_nobuf:timing_weak_first_512_thresh:181 \
+  top-confirm-exp-128:top_nobuf:confirm_exp_128:182 \
+  top-timing-exp-long:top_nobuf:timing_exp_long:183 \
+  top-timing-weak-first-64:top_nobuf:timing_weak_first_64:184 \
+  top-timing-equal-taps-7:top_nobuf:timing_equal_taps_7:185
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
