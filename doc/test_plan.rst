@@ -244,7 +244,7 @@ its LLR stream have arrived. The checks are listed below.
        bound reaches ``10^-3`` below 21 dB SNR. A start of zero loss keeps
        the channel within the prefix and within one of the estimator's
        candidate windows, so ``e`` has no further bound. The timing,
-       window, multipath, reference-tail, false-trigger and short-burst tests print the
+       window, multipath, reference-tail, false-trigger and burst tests print the
        loss and the bound of every packet, and those other than the window
        tests also apply the bound to the nearest record of a packet that
        matched none.
@@ -868,6 +868,29 @@ simulator exits cleanly with the pass line. The tests are listed below.
        start within the timing bound. Because the reference takes the
        record's CFO, no nonzero LLR of an ok packet may also have the sign
        opposite to its coded bit. The CFO error of each packet is printed.
+   * - ``test-top-burst-long``, ``test-top-burst-long-buf``
+     - both
+     - A burst repeating one random 16-sample pattern of constant modulus
+       at the packet's power and with a CFO of its own, 5 to 40 samples of
+       noise, then a packet on a flat channel, ``Q`` = 0, with 6 pilots
+       and ``g`` = 2 at ``N`` = 64, and ``N/16`` pilots and ``g = N/32``
+       above. The noise is 9.5 LSB RMS and the packet 30 dB above it
+       (300 LSB RMS).
+       ``AUTO_THRESH`` 0x8000, ``XCORR_THRESH`` 0x4000, ``STEP_THRESH``
+       0x0A00, ``SEARCH_WINDOW`` 0x800, ``ENERGY_THRESH`` four times the
+       noise power, energy gate and loops off. The six fixed cases, listed
+       after this table, run in four rounds, each with the burst starting
+       in every lane of a beat, because whether a packet gets its own CFO
+       and start depends on the lane and the noise. Then eight random
+       packets behind bursts of 100 to 140, 260 to 340 (two), 480 to 520,
+       680 to 720, 980 to 1,020, 1,480 to 1,520 and 1,980 to 2,020 samples,
+       at ``N`` = 64, 128 or 256 with either prefix, any modulation, one or
+       two full-pilot symbols and 1 to 4 data symbols, a packet CFO of 0.3
+       to 1 MHz in magnitude and a burst CFO of the opposite sign or drawn
+       within 2 MHz. Every packet ok with the checks of Section 4, a start
+       within the timing bound and no other record, ``CNT_PACKETS``
+       counting each packet once and ``CNT_DROPS`` zero. The start error
+       and CFO error of each packet are printed.
    * - ``test-top-pause-exact``, ``test-top-pause-exact-buf``
      - both
      - ``N`` = 64, ``C`` = 16, ``b`` = 5, 4 pilots, ``L`` = 11, 30 dB, two-
@@ -931,6 +954,97 @@ The five tests above also hold every packet to a timing loss of at most
 SINR. A packet without a record is judged at the nearest record, and fails
 when there is none. Each packet's start error, loss and SINR cost are
 printed.
+
+The fixed cases of ``test-top-burst-long`` are listed below. The noise lies
+between the burst and the packet.
+
+.. list-table:: Long-burst cases
+   :header-rows: 1
+
+   * - Case
+     - ``N``
+     - ``C``
+     - ``b``
+     - ``L``
+     - Full-pilot symbols
+     - Modulation
+     - Data symbols
+     - Burst (samples)
+     - Burst CFO (kHz)
+     - Noise (samples)
+     - Packet CFO (kHz)
+   * - 1
+     - 64
+     - 8
+     - 1
+     - 5
+     - 2
+     - QPSK
+     - 4
+     - 684
+     - -528.6
+     - 5
+     - 528.6
+   * - 2
+     - 64
+     - 8
+     - 1
+     - 7
+     - 1
+     - 256-QAM
+     - 1
+     - 1,497
+     - -565
+     - 11
+     - 565
+   * - 3
+     - 64
+     - 8
+     - 1
+     - 7
+     - 1
+     - 256-QAM
+     - 2
+     - 1,993
+     - -409
+     - 24
+     - 699
+   * - 4
+     - 128
+     - 16
+     - 2
+     - 14
+     - 1
+     - BPSK
+     - 2
+     - 1,994
+     - 866
+     - 12
+     - 362
+   * - 5
+     - 128
+     - 16
+     - 7
+     - 9
+     - 2
+     - 64-QAM
+     - 2
+     - 715
+     - -1,841
+     - 22
+     - 855
+   * - 6
+     - 64
+     - 16
+     - 9
+     - 7
+     - 1
+     - 256-QAM
+     - 2
+     - 700
+     - -1,924
+     - 24
+     - -735
 
 Six unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.

@@ -17,6 +17,7 @@ package ks_tb_pkg;
   typedef class ks_tb_window_tests;
   typedef class ks_tb_stream_tests;
   typedef class ks_tb_prefix_tests;
+  typedef class ks_tb_burst_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -33,5 +34,6 @@ package ks_tb_pkg;
   `include "ks_tb_tests_window.svh"
   `include "ks_tb_tests_stream.svh"
   `include "ks_tb_tests_prefix.svh"
+  `include "ks_tb_tests_burst.svh"
 
 endpackage

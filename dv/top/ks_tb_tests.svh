@@ -45,6 +45,7 @@ class ks_tb_tests;
         ks_tb_window_tests window;
         ks_tb_stream_tests stream;
         ks_tb_prefix_tests prefix;
+        ks_tb_burst_tests burst;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -82,6 +83,10 @@ class ks_tb_tests;
         if (!known) begin
           prefix = new(env);
           prefix.run_prefix(name, known);
+        end
+        if (!known) begin
+          burst = new(env);
+          burst.run_burst(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end

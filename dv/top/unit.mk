@@ -147,6 +147,11 @@ TOP_RUNS += \
   top-timing-weak-first-512:top_nobuf:timing_weak_first_512:163 \
   top-timing-equal-taps:top_nobuf:timing_equal_taps:6
 
+# Packets right behind long pattern bursts with a CFO of their own
+TOP_RUNS += \
+  top-burst-long:top_nobuf:burst_long:180 \
+  top-burst-long-buf:top_buf:burst_long:181
+
 top_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_RUNS))))
 top_top   = $(if $(filter loopback,$(call top_field,$(1),2)),tb_loopback,$(if \
               $(filter gating_%,$(call top_field,$(1),2)),tb_gating,tb_top))
