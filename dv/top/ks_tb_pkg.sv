@@ -18,6 +18,7 @@ package ks_tb_pkg;
   typedef class ks_tb_stream_tests;
   typedef class ks_tb_prefix_tests;
   typedef class ks_tb_prefix_case_tests;
+  typedef class ks_tb_burst_tests;
 
   `include "ks_tb_regs.svh"
   `include "ks_tb_agents.svh"
@@ -35,5 +36,6 @@ package ks_tb_pkg;
   `include "ks_tb_tests_stream.svh"
   `include "ks_tb_tests_prefix.svh"
   `include "ks_tb_tests_prefix_cases.svh"
+  `include "ks_tb_tests_burst.svh"
 
 endpackage

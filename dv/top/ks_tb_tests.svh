@@ -46,6 +46,7 @@ class ks_tb_tests;
         ks_tb_stream_tests stream;
         ks_tb_prefix_tests prefix;
         ks_tb_prefix_case_tests prefix_cases;
+        ks_tb_burst_tests burst;
         bit known;
         corner.run_corner(name, known);
         if (!known) begin
@@ -87,6 +88,10 @@ class ks_tb_tests;
         if (!known) begin
           prefix_cases = new(env);
           prefix_cases.run_prefix_cases(name, known);
+        end
+        if (!known) begin
+          burst = new(env);
+          burst.run_burst(name, known);
         end
         if (!known) $fatal(1, "unknown test %s", name);
       end
