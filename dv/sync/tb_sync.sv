@@ -34,6 +34,8 @@ module tb_sync;
   localparam int CANCEL_CYCLES = 1000;
   localparam int CANCEL_SILENCE = 5000;
   localparam int DRAIN_CYCLES = 31;
+  // Random draws of ten long-burst packets
+  localparam int LONG_BURST_DRAWS = 64;
 
   logic                            clk;
   logic                            rst_n;
@@ -948,6 +950,82 @@ module tb_sync;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Long bursts right ahead of a packet
+  // ---------------------------------------------------------------------------
+  // Burst and training form one plateau that restarts the search, at 30 dB
+  // with the burst at the packet's power and a CFO of its own
+  task automatic burst_then_packet(string name, int n, int prefix, int backoff, int length,
+                                   bit two_fp, int nsym, int burst_len, int distance,
+                                   real burst_cfo_hz, real cfo_hz);
+    stream_model stream;
+    packet_model packet;
+    longint      base;
+    int          alarms;
+    sync_set_t   saved;
+    saved                  = sync_set;
+    sync_set.auto_thresh   = 16'h8000;
+    sync_set.xcorr_thresh  = 16'h4000;
+    sync_set.step_thresh   = 16'h0a00;
+    sync_set.energy_thresh = 16'(int'(4.0 * NOISE_RMS * NOISE_RMS));
+    stream                 = new(NOISE_RMS);
+    packet                 = new(n, prefix, two_fp, nsym);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    set_symbol(n, prefix);
+    static_set.backoff = BACKOFF_W'(backoff);
+    stream.silence(LEAD);
+    stream.pattern(burst_len, 30.0, burst_cfo_hz);
+    stream.silence(distance);
+    place_packet(stream, packet, 30.0, cfo_hz, flat_delays, flat_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    base   = sent;
+    alarms = false_alarms;
+    play(stream, 1'b0, length);
+    flush();
+    check($sformatf("%s: burst of %0d at %.0f kHz, %0d later a packet at %.0f kHz, N %0d, C %0d",
+                    name, burst_len, burst_cfo_hz / 1.0e3, distance, cfo_hz / 1.0e3, n, prefix),
+          stream, base, -1, alarms);
+    static_set.backoff = '0;
+    sync_set = saved;
+  endtask
+
+  task automatic long_burst_cases();
+    int  ranges[10][2] = '{
+      '{100, 140}, '{260, 340}, '{260, 340}, '{260, 340}, '{260, 340},
+      '{480, 520}, '{680, 720}, '{980, 1020}, '{1480, 1520}, '{1980, 2020}
+    };
+    int  n;
+    int  prefix;
+    real cfo_hz;
+    real burst_cfo_hz;
+
+    // Cases seen with the burst's CFO in the search
+    burst_then_packet("late angle after the fine word", 64, 8, 1, 5, 1'b1, 4, 684, 5, -528.6e3,
+                      528.6e3);
+    burst_then_packet("two restarts", 64, 8, 0, 0, 1'b0, 1, 1497, 11, -565.0e3, 565.0e3);
+    burst_then_packet("step inside the body", 64, 8, 0, 0, 1'b0, 2, 1993, 24, -409.0e3, 699.0e3);
+    burst_then_packet("step late in the body", 128, 16, 0, 0, 1'b0, 2, 1994, 12, 866.0e3, 362.0e3);
+    burst_then_packet("start past the prefix", 128, 16, 7, 9, 1'b1, 2, 715, 22, -1.841e6, 855.0e3);
+    burst_then_packet("sum past the training", 64, 16, 9, 7, 1'b0, 2, 700, 24, -1.924e6, -735.0e3);
+
+    // Random draws of ten bursts from 100 to 2,020 samples
+    for (int draw = 0; draw < LONG_BURST_DRAWS; draw++) begin
+      for (int k = 0; k < 10; k++) begin
+        n      = 64 << $urandom_range(2);
+        prefix = $urandom_range(1) ? n / 4 : n / 8;
+        cfo_hz = uniform_range(0.3e6, 1.0e6);
+        if ($urandom_range(1)) cfo_hz = -cfo_hz;
+        burst_cfo_hz = $urandom_range(1) ? -cfo_hz : uniform_range(-2.0e6, 2.0e6);
+        burst_then_packet($sformatf("draw %0d", draw), n, prefix, 0, 0, 1'b0,
+                          $urandom_range(4, 1), $urandom_range(ranges[k][1], ranges[k][0]),
+                          $urandom_range(40, 5), burst_cfo_hz, cfo_hz);
+      end
+    end
+  endtask
+
   // A long false plateau with only noise behind it, from a burst that repeats
   // a 16-sample pattern or from a DC offset that falls away, at 35 dB. The
   // level step stays at the plateau's scale, so the noise behind it is
@@ -1183,6 +1261,12 @@ module tb_sync;
     // Short false bursts right ahead of a packet
     if ($test$plusargs("burst")) begin
       burst_cases();
+      report();
+    end
+
+    // Long bursts right ahead of a packet
+    if ($test$plusargs("long_burst")) begin
+      long_burst_cases();
       report();
     end
 
