@@ -90,6 +90,9 @@ module ks_sync
   logic                    restart;
   logic                    acquire;
   logic                    restarted_q;
+  stamp_t                  fall_stamp_q;
+  logic                    long_plateau_q;
+  logic     [   RUN_W-1:0] rise_run_q;
   logic                    own_body;
   elapsed_t                since_trigger;
   logic     [SYMBOL_W-1:0] symbol_len;
@@ -206,10 +209,18 @@ module ks_sync
   logic signed [PHASE_W-1:0] coarse_cfo;
   logic signed [PHASE_W-1:0] angle_cfo;
   logic                      angle_valid;
-  logic                      angle_late;
+  logic                      angle_track;
   stamp_t                    angle_from;
   logic                      block_summed;
+  logic                      word_ready;
+  logic                      word_found;
+  logic                      word_clean;
+  logic signed [PHASE_W-1:0] word_cfo;
+  logic                      coarse_ready;
+  logic                      open_q;
+  logic                      open_now;
   logic        [       15:0] step_q;
+  logic        [       15:0] offset_q;
 
   // A block is summed only when its oldest sample, 76 samples before the
   // stamp of its newest beat, was taken after the settle of the last gain
@@ -228,13 +239,28 @@ module ks_sync
   assign block_settled = elapsed_t'(block_stamp_q[BLOCK_DELAY-1] - settle_stamp)
                          >= elapsed_t'(BLOCK_SPAN);
 
+  // Tracking is open from an acquisition until the autocorrelation falls,
+  // and again after a rise of eight beats, the rise that moves the fall
+  assign open_now = acquire
+                  || auto_above && (open_q || rise_run_q == RUN_W'(NEW_PLATEAU - 1));
+
+  always_ff @(posedge clk_corr or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else if (auto_valid) open_q <= open_now;
+  end
+
   ks_sync_coarse u_coarse (
     .clk        (clk_corr),
     .rst_n      (rst_n),
     .start      (acquire),
     .keep       (restart),
     .cut        (plateau_cut),
+    .event_valid(auto_valid),
     .event_stamp(auto_stamp),
+    .event_open (open_now),
+    .event_clean(auto_clean),
+    .fallen     (long_plateau_q),
+    .fall_stamp (fall_stamp_q),
     .block_valid(block_valid),
     .block_stamp(block_stamp_q[BLOCK_DELAY-1]),
     .settled    (block_settled),
@@ -243,16 +269,22 @@ module ks_sync
     .busy       (coarse_busy),
     .summed     (block_summed),
     .angle_valid(angle_valid),
-    .angle_late (angle_late),
+    .angle_track(angle_track),
     .angle_from (angle_from),
-    .cfo        (angle_cfo)
+    .cfo        (angle_cfo),
+    .word_ready (word_ready),
+    .word_found (word_found),
+    .word_clean (word_clean),
+    .word       (word_cfo)
   );
 
   // The SNR class of the last summed block sets the weight of the fine word.
   // It is read from the metric of that block's beat, which comes four cycles
-  // after the block, so that no later beat of the falling edge counts.
+  // after the block, so that no later beat of the falling edge counts. A
+  // restarted search takes the class of the block of its word.
   stamp_t class_stamp_q;
   logic   class_wait_q;
+  logic   low_snr;
 
   always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,60 +306,81 @@ module ks_sync
     end
   end
 
+  assign low_snr = restarted_q && word_found ? !word_clean : low_snr_q;
+
   // ---------------------------------------------------------------------------
   // Derotation step
   // ---------------------------------------------------------------------------
   // A new step takes effect at a sample stamp, never at the cycle of its
   // event. A trigger clears the step from nine beats after its own beat, the
   // first beat that can still be in front of the input register, and a
-  // coarse angle applies 128 samples after the block or cut that decided it.
-  // The coarse word given to the fine CFO changes with the step, except for
-  // the late angle of a restarted search, which replaces the word at once and
-  // leaves the step.
+  // coarse angle applies 96 or 100 samples after the block or cut that
+  // decided it. The derotation phase of stamp t is t * step + offset. The
+  // trigger clears the offset, and a tracking step moves it so that the phase
+  // runs on without a jump at the stamp where the step changes. A restarted
+  // search hands det.cfo and the fine CFO its own word once the plateau has
+  // ended.
   localparam int CLEAR_DELAY = 36;
+  localparam int QUEUE = 2;
 
-  logic                      next_pending_q;
-  stamp_t                    next_from_q;
-  logic        [       15:0] next_step_q;
-  logic signed [PHASE_W-1:0] next_cfo_q;
-  logic signed [PHASE_W-1:0] applied_cfo_q;
-  logic                      step_due;
+  typedef struct packed {
+    stamp_t                    from;
+    logic [15:0]               step;
+    logic signed [PHASE_W-1:0] cfo;
+    logic                      track;
+    logic                      clear;
+  } step_entry_t;
 
-  assign step_due = take && next_pending_q && elapsed_t'(in_beat.time_stamp - next_from_q) >= 0;
+  step_entry_t [QUEUE-1:0]         queue_q;
+  logic        [$clog2(QUEUE+1)-1:0] queue_count_q;
+  logic signed [PHASE_W-1:0]       applied_cfo_q;
+  logic                            step_due;
+
+  assign step_due = take && queue_count_q != '0
+                  && elapsed_t'(in_beat.time_stamp - queue_q[0].from) >= 0;
 
   always_ff @(posedge clk_corr or negedge rst_n) begin
     if (!rst_n) begin
-      next_pending_q <= 1'b0;
-      next_from_q    <= '0;
-      next_step_q    <= '0;
-      next_cfo_q     <= '0;
-      step_q         <= '0;
-      applied_cfo_q  <= '0;
+      queue_q       <= '0;
+      queue_count_q <= '0;
+      step_q        <= '0;
+      offset_q      <= '0;
+      applied_cfo_q <= '0;
     end else begin
+      step_entry_t [QUEUE-1:0] entries;
+      int                      count;
+      entries = queue_q;
+      count   = int'(queue_count_q);
       if (step_due) begin
-        step_q        <= next_step_q;
-        applied_cfo_q <= next_cfo_q;
+        step_q        <= entries[0].step;
+        applied_cfo_q <= entries[0].cfo;
+        if (entries[0].clear) offset_q <= '0;
+        else if (entries[0].track) offset_q <= offset_q + 16'(entries[0].from) * (step_q - entries[0].step);
+        for (int k = 0; k < QUEUE - 1; k++) entries[k] = entries[k+1];
+        count = count - 1;
       end
       if (trigger) begin
-        next_pending_q <= 1'b1;
-        next_from_q    <= auto_stamp + stamp_t'(CLEAR_DELAY);
-        next_step_q    <= '0;
-        next_cfo_q     <= '0;
-      end else if (angle_valid && angle_late) begin
-        applied_cfo_q <= angle_cfo;
-        next_cfo_q    <= angle_cfo;
-      end else if (angle_valid) begin
-        next_pending_q <= 1'b1;
-        next_from_q    <= angle_from;
-        next_step_q    <= angle_cfo[PHASE_W-1-:16];
-        next_cfo_q     <= angle_cfo;
-      end else if (step_due) begin
-        next_pending_q <= 1'b0;
+        entries[0].from  = auto_stamp + stamp_t'(CLEAR_DELAY);
+        entries[0].step  = '0;
+        entries[0].cfo   = '0;
+        entries[0].track = 1'b0;
+        entries[0].clear = 1'b1;
+        count            = 1;
+      end else if (angle_valid && count < QUEUE) begin
+        entries[count].from  = angle_from;
+        entries[count].step  = angle_cfo[PHASE_W-1-:16];
+        entries[count].cfo   = angle_cfo;
+        entries[count].track = angle_track;
+        entries[count].clear = 1'b0;
+        count                = count + 1;
       end
+      queue_q       <= entries;
+      queue_count_q <= ($clog2(QUEUE+1))'(count);
     end
   end
 
-  assign coarse_cfo = applied_cfo_q;
+  assign coarse_ready = !restarted_q || word_ready;
+  assign coarse_cfo   = restarted_q && word_ready ? word_cfo : applied_cfo_q;
 
   // ---------------------------------------------------------------------------
   // Cross-correlation
@@ -352,9 +405,6 @@ module ks_sync
   logic        [      4:0]       top_scale_q;
   logic                          scale_held;
   logic                          below_q;
-  stamp_t                        fall_stamp_q;
-  logic                          long_plateau_q;
-  logic        [RUN_W-1:0]       rise_run_q;
   stamp_t                        spread_from;
 
   // The level step of the cross-correlation follows the training power, about
@@ -430,6 +480,7 @@ module ks_sync
     .in_q         (sample_q_q),
     .in_stamp     (stamp_q),
     .step         (step_q),
+    .offset       (offset_q),
     .scale        (level_scale),
     .sync_ref        (sync_ref),
     .log2n           (static_set.log2n),
@@ -540,8 +591,9 @@ module ks_sync
     .in_second_re(second_re),
     .in_second_im(second_im),
     .coarse_cfo  (coarse_cfo),
+    .coarse_ready(coarse_ready),
     .step        (step_q),
-    .low_snr     (low_snr_q),
+    .low_snr     (low_snr),
     .backoff     (static_set.backoff),
     .chan_len    (chan_len),
     .prefix      (CHAN_LEN_W'(prefix_len)),
@@ -760,8 +812,21 @@ module ks_sync
   a_corr_closed_stable : assert property (@(posedge clk) disable iff (!rst_n)
     !corr_active |=> $stable({valid_q, sample_i_q, sample_q_q, stamp_q, block_stamp_q, low_snr_q,
                               step_q, scale_q, top_scale_q, below_q, fall_stamp_q, long_plateau_q,
-                              rise_run_q, restarted_q, rise_stamp_q, peak_rise_q,
+                              rise_run_q, restarted_q, rise_stamp_q, peak_rise_q, open_q,
+                              offset_q, queue_q, queue_count_q, applied_cfo_q,
                               trigger_stamp_q, plateau_stamp_q, holdoff_end_q}));
+
+  // Steps are decided no faster than one a block and apply within 96 samples,
+  // so two pending steps suffice, and they apply in the order of their stamps
+  a_step_queue : assert property (@(posedge clk) disable iff (!rst_n)
+    angle_valid && !trigger && !step_due |-> queue_count_q != ($clog2(QUEUE+1))'(QUEUE));
+
+  a_step_order : assert property (@(posedge clk) disable iff (!rst_n)
+    queue_count_q == ($clog2(QUEUE+1))'(QUEUE) |-> elapsed_t'(queue_q[1].from - queue_q[0].from) > 0);
+
+  // A restarted search confirms only with its own word
+  a_word_before_detection : assert property (@(posedge clk) disable iff (!rst_n)
+    det_valid && restarted_q |-> word_ready);
 
   a_corr_closed_drained : assert property (@(posedge clk) disable iff (!rst_n)
     !corr_active |-> !valid_q && !auto_valid && !xcorr_valid && !block_valid);

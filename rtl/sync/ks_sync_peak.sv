@@ -22,6 +22,7 @@ module ks_sync_peak
   input  logic signed [     LANES-1:0][ 9:0] in_second_re,
   input  logic signed [     LANES-1:0][ 9:0] in_second_im,
   input  logic signed [   PHASE_W-1:0]       coarse_cfo,
+  input  logic                               coarse_ready,
   input  logic        [          15:0]       step,
   input  logic                               low_snr,
   input  logic        [ BACKOFF_W-1:0]       backoff,
@@ -607,9 +608,12 @@ module ks_sync_peak
   logic             found_q;
   logic             angle_done_q;
   word_t            cfo_q;
+  logic             blended_q;
+  word_t            fine_q;
+  logic             trusted_q;
   sync_det_t        det_q;
   word_t            applied;
-  word_t            difference;
+  word_t            fine;
   logic             trusted;
 
   // The metric is |X|^2 / 32 of the 64-sample correlation of the peak lag,
@@ -626,9 +630,13 @@ module ks_sync_peak
     metric    = metric_t'(re_square + im_square);
   end
 
-  assign applied    = word_t'({step, 16'h0000});
-  assign difference = applied - coarse_cfo + (word_t'(angle_z) <<< HALF_SHIFT);
-  assign trusted    = angle_z < coord_t'(LIMIT) && angle_z > -coord_t'(LIMIT);
+  assign applied = word_t'({step, 16'h0000});
+  assign fine    = applied + (word_t'(angle_z) <<< HALF_SHIFT);
+  assign trusted = angle_z < coord_t'(LIMIT) && angle_z > -coord_t'(LIMIT);
+
+  function automatic word_t blend(word_t coarse, word_t fine_word, logic use_fine);
+    return use_fine ? coarse + ((fine_word - coarse) >>> WEIGHT_SHIFT) : coarse;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -640,6 +648,9 @@ module ks_sync_peak
       found_q         <= 1'b0;
       angle_done_q    <= 1'b0;
       cfo_q           <= '0;
+      blended_q       <= 1'b0;
+      fine_q          <= '0;
+      trusted_q       <= 1'b0;
       det_q           <= '0;
     end else begin
       advance_valid_q <= 1'b0;
@@ -666,16 +677,21 @@ module ks_sync_peak
             state_q <= SETTLE;
           end
 
+          // A restarted search can end its plateau after the fine angle, so
+          // the fine word is kept and blended once the coarse word is ready
           SETTLE: begin
             if (angle_valid) begin
               angle_done_q <= 1'b1;
-              cfo_q <= low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT) : coarse_cfo;
+              cfo_q        <= blend(coarse_cfo, fine, low_snr && trusted);
+              blended_q    <= coarse_ready;
+              fine_q       <= fine;
+              trusted_q    <= trusted;
             end
-            if (start_valid_q && (angle_done_q || angle_valid)) begin
+            if (start_valid_q && (angle_done_q || angle_valid) && coarse_ready) begin
               det_q.start <= window_start_q;
-              det_q.cfo    <= angle_done_q ? cfo_q
-                            : low_snr && trusted ? coarse_cfo + (difference >>> WEIGHT_SHIFT)
-                            : coarse_cfo;
+              det_q.cfo    <= !angle_done_q ? blend(coarse_cfo, fine, low_snr && trusted)
+                            : blended_q ? cfo_q
+                            : blend(coarse_cfo, fine_q, low_snr && trusted_q);
               det_q.metric <= metric_q;
               found_q <= 1'b1;
               angle_done_q <= 1'b0;

@@ -14,6 +14,7 @@ module ks_sync_xcorr
   input  logic signed [ LANES-1:0][IN_W-1:0] in_q,
   input  logic        [TIME_W-1:0]           in_stamp,
   input  logic        [      15:0]           step,
+  input  logic        [      15:0]           offset,
   input  logic        [       4:0]           scale,
   input  sync_ref_t                          sync_ref,
   input  logic        [       3:0]           log2n,
@@ -113,8 +114,9 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Coarse derotation phase
   // ---------------------------------------------------------------------------
-  // The phase of every sample is its stamp times the step, so it depends only
-  // on the sample and never on the cycle in which the step was loaded
+  // The phase of every sample is its stamp times the step plus the offset, so
+  // it depends only on the sample and never on the cycle in which the step
+  // was loaded
   phase_t [LANES-1:0] phase;
   phase_t [LANES-1:0] phase_q;
   trig_t  [LANES-1:0] cosine;
@@ -122,7 +124,7 @@ module ks_sync_xcorr
 
   always_comb begin
     phase_t base;
-    base = phase_t'(in_stamp) * step;
+    base = phase_t'(in_stamp) * step + offset;
     for (int l = 0; l < LANES; l++) phase[l] = base + phase_t'(l) * step;
   end
 
