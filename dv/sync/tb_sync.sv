@@ -992,6 +992,64 @@ module tb_sync;
     sync_set = saved;
   endtask
 
+  // The same long-burst stream after a reset, once unbroken and once with
+  // pauses, must give the same results
+  task automatic burst_paused(int n, int prefix, int burst_len, int distance, real burst_cfo_hz,
+                              real cfo_hz);
+    stream_model stream;
+    packet_model packet;
+    string       unbroken[$];
+    sync_set_t   saved;
+    saved                  = sync_set;
+    sync_set.auto_thresh   = 16'h8000;
+    sync_set.xcorr_thresh  = 16'h4000;
+    sync_set.step_thresh   = 16'h0a00;
+    sync_set.energy_thresh = 16'(int'(4.0 * NOISE_RMS * NOISE_RMS));
+    stream                 = new(NOISE_RMS);
+    packet                 = new(n, prefix, 1'b0, 2);
+    packet.build();
+    sync_ref = sync_ref_t'(0);
+    for (int i = 0; i < REF_LEN; i++) sync_ref[i] = packet.sync_ref[i];
+    stream.silence(LEAD);
+    stream.pattern(burst_len, 30.0, burst_cfo_hz);
+    stream.silence(distance);
+    place_packet(stream, packet, 30.0, cfo_hz, flat_delays, flat_gains);
+    stream.silence(GAP);
+    stream.digitize();
+    for (int run = 0; run < 2; run++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      @(negedge clk) rst_n = 1'b1;
+      set_symbol(n, prefix);
+      sent = 0;
+      result_log.delete();
+      log_results = 1'b1;
+      if (run == 0) play(stream);
+      else play_paused(stream);
+      flush();
+      log_results = 1'b0;
+      if (run == 0) unbroken = result_log;
+    end
+    detections.delete();
+    channel_delays.delete();
+    channel_power.delete();
+    if (result_log.size() != unbroken.size()) begin
+      $error("burst of %0d with pauses: %0d results, %0d without", burst_len, result_log.size(),
+             unbroken.size());
+      errors++;
+    end
+    for (int e = 0; e < unbroken.size() && e < result_log.size(); e++) begin
+      if (result_log[e] != unbroken[e]) begin
+        $error("burst of %0d (N %0d, C %0d): %s with pauses, %s without", burst_len, n, prefix,
+               result_log[e], unbroken[e]);
+        errors++;
+      end
+    end
+    $display("burst of %0d with pauses: %0d results compared", burst_len, unbroken.size());
+    sync_set = saved;
+  endtask
+
   task automatic long_burst_cases();
     int  ranges[10][2] = '{
       '{100, 140}, '{260, 340}, '{260, 340}, '{260, 340}, '{260, 340},
@@ -1010,6 +1068,13 @@ module tb_sync;
     burst_then_packet("step late in the body", 128, 16, 0, 0, 1'b0, 2, 1994, 12, 866.0e3, 362.0e3);
     burst_then_packet("start past the prefix", 128, 16, 7, 9, 1'b1, 2, 715, 22, -1.841e6, 855.0e3);
     burst_then_packet("sum past the training", 64, 16, 9, 7, 1'b0, 2, 700, 24, -1.924e6, -735.0e3);
+
+    // Restarted searches with input pauses
+    burst_paused(64, 8, 684, 5, -528.6e3, 528.6e3);
+    burst_paused(64, 8, 1497, 11, -565.0e3, 565.0e3);
+    burst_paused(128, 16, 1994, 12, 866.0e3, 362.0e3);
+    burst_paused(256, 32, 1190, 24, -1.3e6, 1.3e6);
+    burst_paused(64, 16, 180, 5, -1.3e6, 1.3e6);
 
     // Random draws of ten bursts from 100 to 2,020 samples
     for (int draw = 0; draw < LONG_BURST_DRAWS; draw++) begin
