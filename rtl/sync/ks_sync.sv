@@ -217,6 +217,7 @@ module ks_sync
   logic                      word_clean;
   logic signed [PHASE_W-1:0] word_cfo;
   logic                      coarse_ready;
+  logic                      own_word;
   logic                      open_q;
   logic                      open_now;
   logic        [       15:0] step_q;
@@ -261,6 +262,7 @@ module ks_sync
     .event_clean(auto_clean),
     .fallen     (long_plateau_q),
     .fall_stamp (fall_stamp_q),
+    .own_word   (own_word),
     .block_valid(block_valid),
     .block_stamp(block_stamp_q[BLOCK_DELAY-1]),
     .settled    (block_settled),
@@ -306,7 +308,15 @@ module ks_sync
     end
   end
 
-  assign low_snr = restarted_q && word_found ? !word_clean : low_snr_q;
+  // A plateau that falls more than 1,100 samples after its trigger, longer
+  // than any training with its tail, began ahead of the training, so its first
+  // sum can hold samples of a burst and it takes the word of a restarted
+  // search as well
+  localparam int LATE_FALL = 1100;
+
+  assign own_word = restarted_q || long_plateau_q
+                  && elapsed_t'(fall_stamp_q - trigger_stamp_q) > elapsed_t'(LATE_FALL);
+  assign low_snr  = own_word && word_found ? !word_clean : low_snr_q;
 
   // ---------------------------------------------------------------------------
   // Derotation step
@@ -379,8 +389,8 @@ module ks_sync
     end
   end
 
-  assign coarse_ready = !restarted_q || word_ready;
-  assign coarse_cfo   = restarted_q && word_ready ? word_cfo : applied_cfo_q;
+  assign coarse_ready = !own_word || word_ready;
+  assign coarse_cfo   = own_word && word_ready ? word_cfo : applied_cfo_q;
 
   // ---------------------------------------------------------------------------
   // Cross-correlation
@@ -826,7 +836,7 @@ module ks_sync
 
   // A restarted search confirms only with its own word
   a_word_before_detection : assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && restarted_q |-> word_ready);
+    det_valid && own_word |-> word_ready);
 
   a_corr_closed_drained : assert property (@(posedge clk) disable iff (!rst_n)
     !corr_active |-> !valid_q && !auto_valid && !xcorr_valid && !block_valid);

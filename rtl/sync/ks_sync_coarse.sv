@@ -16,6 +16,7 @@ module ks_sync_coarse
   input  logic                      event_clean,
   input  logic                      fallen,
   input  logic        [ TIME_W-1:0] fall_stamp,
+  input  logic                      own_word,
   input  logic                      block_valid,
   input  logic        [ TIME_W-1:0] block_stamp,
   input  logic                      settled,
@@ -368,7 +369,7 @@ module ks_sync_coarse
         end
         count = count - 1;
       end
-      if (launch) begin
+      if (launch && count < FLIGHT) begin
         sums[count]   = sum_launch;
         tracks[count] = (shared || track_launch) && !trigger;
         opens[count]  = 1'b0;
@@ -430,7 +431,8 @@ module ks_sync_coarse
   logic   track_step;
   logic   kept_step;
   logic   [KEPT-1:0] rescan_hit;
-  logic   [$clog2(KEPT)-1:0] rescan_pick;
+  logic   [XY_W-1:0] rescan_angle;
+  stamp_t rescan_stamp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,11 +457,15 @@ module ks_sync_coarse
 
   always_comb begin
     rescan_hit  = '0;
-    rescan_pick = '0;
+    rescan_angle = '0;
+    rescan_stamp = '0;
     for (int k = KEPT - 1; k >= 0; k--) begin
       rescan_hit[k] = kept_valid_q[k] && kept_open_q[k]
                     && steps_from(kept_stamp_q[k], restart_stamp_q);
-      if (rescan_hit[k]) rescan_pick = ($clog2(KEPT))'(k);
+      if (rescan_hit[k]) begin
+        rescan_angle = kept_angle_q[k];
+        rescan_stamp = kept_stamp_q[k];
+      end
     end
   end
 
@@ -491,8 +497,10 @@ module ks_sync_coarse
   logic   [KEPT-1:0] fall_hit;
   logic   late_any;
   logic   fall_any;
-  logic   [$clog2(KEPT)-1:0] late_pick;
-  logic   [$clog2(KEPT)-1:0] fall_pick;
+  logic   [XY_W-1:0] late_angle;
+  logic   [XY_W-1:0] fall_angle;
+  logic   late_clean;
+  logic   fall_clean;
   logic   wait_over;
 
   always_comb begin
@@ -506,23 +514,31 @@ module ks_sync_coarse
     end
     late_hit  = '0;
     fall_hit  = '0;
-    late_pick = '0;
-    fall_pick = '0;
+    late_angle = '0;
+    fall_angle = '0;
+    late_clean = 1'b0;
+    fall_clean = 1'b0;
     for (int k = KEPT - 1; k >= 0; k--) begin
       late_hit[k] = kept_valid_q[k] && cut_chosen_q
                   && elapsed_t'(choice_cut_q - kept_stamp_q[k]) >= elapsed_t'(FALL_CLEAR)
                   && elapsed_t'(choice_cut_q - kept_stamp_q[k]) < elapsed_t'(FALL_CLEAR + BLOCK_LEN);
       fall_hit[k] = kept_valid_q[k] && elapsed_t'(kept_stamp_q[k] - choice_fall_q) <= 0;
-      if (late_hit[k]) late_pick = ($clog2(KEPT))'(k);
+      if (late_hit[k]) begin
+        late_angle = kept_angle_q[k];
+        late_clean = kept_clean_q[k];
+      end
     end
     for (int k = KEPT - 1; k >= 0; k--) begin
-      if (fall_hit[k]) fall_pick = ($clog2(KEPT))'(k);
+      if (fall_hit[k]) begin
+        fall_angle = kept_angle_q[k];
+        fall_clean = kept_clean_q[k];
+      end
     end
     late_any = |late_hit;
     fall_any = |fall_hit;
   end
 
-  assign wait_over = restarted_q && !word_ready_q && !choosing_q && event_valid && fallen
+  assign wait_over = own_word && !word_ready_q && !choosing_q && event_valid && fallen
                    && elapsed_t'(event_stamp - fall_stamp) >= elapsed_t'(LATE_WAIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -546,9 +562,9 @@ module ks_sync_coarse
         choosing_q   <= 1'b0;
         word_ready_q <= 1'b1;
         word_found_q <= late_any || fall_any;
-        word_clean_q <= late_any ? kept_clean_q[late_pick] : kept_clean_q[fall_pick];
-        word_angle_q <= late_any ? kept_angle_q[late_pick] : kept_angle_q[fall_pick];
-      end else if (restarted_q && cut && !word_ready_q && !choosing_q) begin
+        word_clean_q <= late_any ? late_clean : fall_clean;
+        word_angle_q <= late_any ? late_angle : fall_angle;
+      end else if (own_word && cut && !word_ready_q && !choosing_q) begin
         choosing_q    <= 1'b1;
         cut_chosen_q  <= 1'b1;
         choice_cut_q  <= event_stamp;
@@ -580,11 +596,11 @@ module ks_sync_coarse
 
   assign sum_angle   = state_q == ROTATE && cfo_valid && flight_sum[0] && !start;
   assign summed      = state_q == ACCUMULATE && !start && !finish_cut && take_block && settled;
-  assign angle       = PHASE_W'(signed'(kept_step ? kept_angle_q[rescan_pick] : cordic_z)) << LAG_SHIFT;
+  assign angle       = PHASE_W'(signed'(kept_step ? rescan_angle : cordic_z)) << LAG_SHIFT;
   assign angle_valid = sum_angle || track_step || kept_step;
   assign angle_track = !sum_angle;
   assign angle_from  = sum_angle ? decision_q
-                     : (kept_step ? kept_stamp_q[rescan_pick] : flight_stamp[0]) + stamp_t'(BLOCK_APPLY);
+                     : (kept_step ? rescan_stamp : flight_stamp[0]) + stamp_t'(BLOCK_APPLY);
   // A tracking angle and the choice of the word end within 20 cycles of the
   // block that starts them, inside the drain of the correlator clock, so they
   // do not hold the clock after a drop of reception
