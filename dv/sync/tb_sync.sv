@@ -1069,12 +1069,13 @@ module tb_sync;
     burst_then_packet("start past the prefix", 128, 16, 7, 9, 1'b1, 2, 715, 22, -1.841e6, 855.0e3);
     burst_then_packet("sum past the training", 64, 16, 9, 7, 1'b0, 2, 700, 24, -1.924e6, -735.0e3);
 
-    // Restarted searches with input pauses
+    // Restarted searches and a short burst with input pauses
     burst_paused(64, 8, 684, 5, -528.6e3, 528.6e3);
     burst_paused(64, 8, 1497, 11, -565.0e3, 565.0e3);
     burst_paused(128, 16, 1994, 12, 866.0e3, 362.0e3);
     burst_paused(256, 32, 1190, 24, -1.3e6, 1.3e6);
     burst_paused(64, 16, 180, 5, -1.3e6, 1.3e6);
+    burst_paused(128, 16, 130, 8, -1.4e6, 730.0e3);
 
     // Random draws of ten bursts from 100 to 2,020 samples
     for (int draw = 0; draw < LONG_BURST_DRAWS; draw++) begin
