@@ -244,27 +244,42 @@ module ks_sync_coarse
   logic signed [DEPTH-1:0][BLOCK_W-1:0] history_im_q;
   logic        [DEPTH-1:0]              history_settled_q;
   logic        [DEPTH_W-1:0]            history_count_q;
+  sum_t                                 history_sum_re_q;
+  sum_t                                 history_sum_im_q;
   stamp_t                               trigger_stamp_q;
   logic                                 entered;
+  logic                                 history_full;
 
   assign entered = block_valid && !trigger
                  && elapsed_t'(block_stamp - trigger_stamp_q) > elapsed_t'(START_REACH);
 
+  assign history_full = history_count_q == DEPTH_W'(DEPTH);
+
+  // The sum of the kept blocks runs along with them, so a tracking sum takes
+  // one addition
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_re_q      <= '0;
       history_im_q      <= '0;
       history_settled_q <= '0;
       history_count_q   <= '0;
+      history_sum_re_q  <= '0;
+      history_sum_im_q  <= '0;
       trigger_stamp_q   <= '0;
     end else if (trigger) begin
-      history_count_q <= '0;
-      trigger_stamp_q <= event_stamp;
+      history_count_q  <= '0;
+      history_sum_re_q <= '0;
+      history_sum_im_q <= '0;
+      trigger_stamp_q  <= event_stamp;
     end else if (entered) begin
       history_re_q      <= {history_re_q[DEPTH-2:0], block_re};
       history_im_q      <= {history_im_q[DEPTH-2:0], block_im};
       history_settled_q <= {history_settled_q[DEPTH-2:0], settled};
-      if (history_count_q != DEPTH_W'(DEPTH)) history_count_q <= history_count_q + 1'b1;
+      history_sum_re_q  <= history_sum_re_q + sum_t'(block_re)
+                         - (history_full ? sum_t'($signed(history_re_q[DEPTH-1])) : '0);
+      history_sum_im_q  <= history_sum_im_q + sum_t'(block_im)
+                         - (history_full ? sum_t'($signed(history_im_q[DEPTH-1])) : '0);
+      if (!history_full) history_count_q <= history_count_q + 1'b1;
     end
   end
 
@@ -297,18 +312,9 @@ module ks_sync_coarse
       track_due_q <= 1'b0;
       if (start) cut_seen_q <= 1'b0;
       else if (cut) cut_seen_q <= 1'b1;
-      if (entered && !cut && !cut_seen_q && history_count_q == DEPTH_W'(DEPTH)
-          && settled && &history_settled_q) begin
-        sum_t re;
-        sum_t im;
-        re = sum_t'(block_re);
-        im = sum_t'(block_im);
-        for (int b = 0; b < DEPTH; b++) begin
-          re = re + sum_t'($signed(history_re_q[b]));
-          im = im + sum_t'($signed(history_im_q[b]));
-        end
-        track_re_q    <= re;
-        track_im_q    <= im;
+      if (entered && !cut && !cut_seen_q && history_full && settled && &history_settled_q) begin
+        track_re_q    <= history_sum_re_q + sum_t'(block_re);
+        track_im_q    <= history_sum_im_q + sum_t'(block_im);
         track_stamp_q <= block_stamp;
         track_due_q   <= 1'b1;
       end
@@ -705,7 +711,7 @@ module ks_sync_coarse
 
   // The eight-block sum of a search is always the tracking sum of its block
   a_sum_shared : assert property (@(posedge clk) disable iff (!rst_n)
-    sum_launch && whole_q |-> shared);
+    sum_launch && whole_q |-> shared && sum_re_q == track_re_q && sum_im_q == track_im_q);
 
   a_one_step : assert property (@(posedge clk) disable iff (!rst_n)
     !(track_step && kept_step) && !(sum_angle && (track_step || kept_step)));
