@@ -489,11 +489,15 @@ and whose header has passed is a false alarm. Such a packet ends at
 confirmation inside a packet whose header is still pending ends that packet's
 framing (Section 8). The CFO is estimated from the
 lag-16 autocorrelation summed over at least 512 settled short-training
-samples and refined by the cross-correlation. When a restarted search ends
-its plateau, the coarse CFO is taken again from the last 512 settled samples
-that end at least 76 samples before the end of the plateau, so a training
-joined to a burst gets a CFO from its own samples. The acquisition range is
-``|CFO| <= 5 MHz``.
+samples and refined by the cross-correlation. After a restart the
+derotation follows the coarse CFO of the newest 512 settled samples, taken
+again every 64 samples, until the autocorrelation falls, with a phase that
+stays continuous where the CFO changes. ``det.cfo`` of a restarted search,
+and of a search whose plateau falls more than 1,100 samples after its
+trigger, takes the coarse CFO of the last 512 settled samples that end at
+least 76 samples before the end of the plateau, so a training joined to a
+burst gets a CFO from its own samples, and ``det_valid`` waits for it. The
+acquisition range is ``|CFO| <= 5 MHz``.
 
 The symbol timing is taken on a longer correlation ``X_T`` of the same
 lags, over the first ``M = min(N, 192)`` samples of the full-pilot body, with

@@ -193,26 +193,56 @@ a pause fewer blocks are in flight when the trigger or the plateau end is
 seen, and these limits give the same blocks as an unbroken input. The SNR
 class of Section 7 is the clean flag of the beat of the last summed block.
 
-A restart (Section 8) starts a new sum in the same way, two blocks after the
-new stamp. The coarse word of the blocks before the restart stays in use
-until the new angle is taken. A plateau that ends before the first block of
-the new sum therefore keeps that word, while after a trigger it would give
-zero.
+From the trigger to the plateau end, every block that completes eight
+settled blocks also gives a tracking angle, the angle of the sum of those
+eight newest blocks. The last seven blocks since the trigger are kept for
+this sum, across restarts. The scaling and the CORDIC take one angle per
+cycle, so each tracking angle is ready 18 cycles after its block however
+closely the blocks follow. The eight-block sum after the trigger is the
+tracking sum of its own block and shares its CORDIC run.
 
-A restart can fall late in a training that has joined the plateau of a burst
-just ahead of it, and its own sum then holds too few blocks or none. The
-last ten blocks since the trigger are therefore kept. When the plateau of a
-restarted search ends, the angle is taken again from the eight blocks that
-end at least 76 samples before the beat that ended the plateau. The plateau
-ends about 61 to 70 samples after the last training sample at 35 dB, so these
-blocks lie inside the training for a burst of any length. The late angle
-replaces the coarse word for ``det.cfo`` and for the fine CFO at once, but
-not the derotation step, because the body is already being correlated when
-it is ready. It is not taken when any of the eight blocks is unsettled or
-when fewer than ten blocks were seen since the trigger. An angle still in
-the CORDIC at the plateau end sets the step first, and the late angle
-follows it. The late angle is ready 18 cycles after the plateau end, or 36
-when another angle is still in the CORDIC.
+Tracking angles act only after a restart (Section 8). A restart starts no
+sum of its own. From the block whose newest beat lies less than 64 samples
+before the restart beat on, every tracking angle becomes the derotation step
+and the coarse word (Section 5), while tracking is open at the beat of its
+block. Tracking opens at the restart, closes at a fall of the
+autocorrelation below its threshold, and opens again after a rise of eight
+beats above it, the rise that moves the fall in Section 5. The step
+therefore follows the training from about 650 samples into it, wherever the
+restart falls, and holds the training's own CFO when the body arrives. The
+open flag of a block is taken from the metric of its own beat, so the same
+blocks are stepped with and without pauses.
+
+``det.cfo`` and the coarse word of the fine CFO of a restarted search are
+taken from its own word, chosen by stamps at the plateau end from the kept
+tracking angles in the order below. A search whose plateau falls more than
+1,100 samples after its trigger takes such a word as well, because no
+training with its multipath tail is that long, so its trigger came ahead of
+the training and its eight-block sum can hold samples of a burst. Its
+derotation step is that of the eight-block sum.
+
+.. list-table:: Word of a restarted search
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Order
+     - Tracking angle taken
+   * - 1
+     - The eight blocks that end at least 76 samples before the beat that
+       ended the plateau. The plateau ends about 61 to 70 samples after the
+       last training sample at 35 dB, so these blocks lie inside the
+       training for a burst of any length
+   * - 2
+     - The newest eight settled blocks whose newest beat lies at or before
+       the fall, when the blocks of order 1 are not all settled
+   * - 3
+     - None. The coarse word of the last step is kept
+
+A plateau that has not ended 96 samples after the fall is given the word of
+order 2 or 3. The SNR class of a search with such a word is the clean flag
+of the beat of the newest block of its word, and for order 3 it is that of
+Section 7. The word is never computed after the plateau end, and
+``det_valid`` waits for it (Section 9).
 
 5. Cross-correlation
 ====================
@@ -220,12 +250,20 @@ when another angle is still in the CORDIC.
 During a search every sample is derotated by the upper 16 bits of the coarse
 word, the step, with a quarter-wave table of 64 eight-bit entries addressed
 by the top eight bits of a 16-bit phase. The phase of lane ``l`` of a beat
-with stamp ``t`` is ``(t + l) * step`` modulo ``2^16``, so it depends on the
-sample alone. The product is registered, and the table is read in the stage
-of the derotation products. A new step takes effect from a sample stamp,
-not from the cycle of its event, as listed below. Each limit is the first
-beat that an unbroken input brings to the input register after the event, so
-no input with pauses can reach it before the step is ready.
+with stamp ``t`` is ``((t + l) * step + offset)`` modulo ``2^16``, so it
+depends on the sample alone. The offset is cleared with the step of a
+trigger and moved only by a step from a tracking angle (Section 4). Such a
+step, taking effect at stamp ``t0``, adds ``t0 * (old step - new step)`` to
+the offset, so the phase runs on without a jump and a step change inside the
+full-pilot body is only a change of frequency. A search that never restarts
+keeps an offset of zero. The products of the phase are taken at 16 bits. The
+derotation product is registered, and the table is read in the stage of the
+derotation products. A new step takes effect from a sample stamp, not from
+the cycle of its event, as listed below. Each limit is the first beat that an
+unbroken input brings to the input register after the event, so no input
+with pauses can reach it before the step is ready. Steps wait in a queue of
+two, because a tracking angle can be ready before the step of the block
+before it has applied.
 
 .. list-table:: Start of a derotation step
    :header-rows: 1
@@ -239,11 +277,16 @@ no input with pauses can reach it before the step is ready.
      - Newest beat of the last block plus 96 samples
    * - Coarse angle after a plateau end
      - Beat of the plateau end plus 112 samples
+   * - Tracking angle of a restarted search
+     - Newest beat of its block plus 96 samples
+   * - Tracking angle of the block taken before the restart
+     - Newest beat of its block plus 96 samples, at least the restart beat
+       plus 36 samples
 
 The coarse word given to the fine CFO changes together with the step, except
-for the late angle of Section 4. Each derotated component is then quantized to one of the eight
-levels ``2m + 1`` (``m`` from -4 to 3) in units of ``2^s``. The step follows
-the training power, ``s = (floor(log2 P) + 7) / 2`` rounded down, taken at the
+in a search that takes the word of Section 4. Each derotated component is
+then quantized to one of the eight levels ``2m + 1`` (``m`` from -4 to 3) in
+units of ``2^s``. The step follows the training power, ``s = (floor(log2 P) + 7) / 2`` rounded down, taken at the
 trigger and at every plateau beat, which puts it between 0.35 and 0.7 of the
 RMS of a component. The power is that of the metric's own beat. A beat is
 quantized with the step of the metric seven beats older, taken by stamp from
@@ -1091,8 +1134,8 @@ trigger on that beat, within the running search:
 * the beat becomes the trigger stamp, from which the search window, the step
   mask, the 256 samples of the dip and the 1,152 samples of the next restart
   are counted,
-* a new coarse sum starts, and the plateau end of the search takes the late
-  angle (Section 4),
+* the derotation step follows the tracking angles, and ``det.cfo`` takes the
+  word of a restarted search (Section 4),
 * the fall of Section 5 is cleared, and the next fall counts as that of a
   plateau of 768 samples or more, because the start of the training can lie
   before the new stamp, and
@@ -1113,12 +1156,13 @@ From 40 samples of gap on, a burst of 260 samples or more gives a false alarm
 and the packet is found with its own CFO. A shorter burst ends within the
 256 samples in which no dip counts, and at gaps of 40 to 150 samples some of
 those packets are missed. Below 40 samples of gap every packet is found. The first restart can then
-fall anywhere from ahead of the training to its last samples, and the new sum
-can take blocks of the burst or too few blocks of the training. The late
-angle of Section 4 gives the packet a coarse CFO from the end of its own
-training in every such case. In ``make test-sync_burst`` every packet behind
-bursts of 120 to 2,000 samples at gaps of 5 to 40 samples was found within
-the CFO bounds of a packet alone.
+fall anywhere from ahead of the training to its last samples. The tracking
+angles of Section 4 give the body of the packet its own step and the packet
+its own coarse CFO in every such case. In ``make test-sync_burst`` every
+packet behind bursts of 120 to 2,000 samples at gaps of 5 to 40 samples was
+found within the CFO bounds of a packet alone, and in ``make
+test-sync_burst_long`` every one of 646 packets behind bursts of 100 to
+2,020 samples at 30 dB (Section 11).
 
 The step mask covers the power rise of the packet that caused the trigger.
 A step is also ignored after a fall that follows a plateau of 768 samples or
@@ -1185,6 +1229,15 @@ register one.
      - 58
      - ``det.start + 315``
 
+A search that takes the word of Section 4 also holds ``det_valid`` for that
+word, which is chosen at the plateau end, or 96 samples after the fall when
+the plateau has not ended by then, once the tracking angles it can take have
+left the CORDIC. The plateau can end after the fine angle at ``N`` = 64, so
+the fine word is kept and blended with the word when it is ready. In the
+unit tests of Section 11 the latest ``det_valid`` of such a search came at
+``det.start + 174`` at ``N`` = 64, 240 at ``N`` = 128 and 304 at ``N`` =
+256, inside the bounds above.
+
 A packet of one full-pilot symbol, the header and one data symbol at
 ``N`` = 64 ends 240 samples after ``det.start``, so it is confirmed before
 its last sample and the sequencer takes its settings from ``PACKET`` in
@@ -1195,12 +1248,13 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 228,944
-cells, of which 17,879 are registers, and an area of 2.87 mm2. It meets
-96 MHz with 0.29 ns of slack by the layout estimate, on a path of the early
-lean's energy checks. The block history of the late angle (Section 4) adds
-about 700 registers. The reference selection by symbol size adds about 2,100 cells and
-no register. The timing correlation
+Synthesis alone at the slow corner (``make synth-sync``) gives 235,655
+cells, of which 18,291 are registers, and an area of 2.97 mm2. It meets
+96 MHz with 0.29 ns of slack by the layout estimate, on a path from the
+back-off setting to the early lean. The block history, the tracking angles,
+the word of Section 4 and the step queue add 6,711 cells and 412 registers
+to the design without them. The reference selection by symbol size adds
+about 2,100 cells and no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
 were 138,154 cells, 13,048 registers and 1.81 mm2.
 
@@ -1381,6 +1435,18 @@ instances that no valid stage is left when the gate closes.
    * - Weak first path with a tail (``make test-sync_weak_first``)
      - The first-path channels of ``make test-sync_dispersive``, 30 packets
        with each depth at every distance from 3 to 12 samples
+   * - Long burst right before a packet (``make test-sync_burst_long``)
+     - The settings of the pattern cases at 30 dB, with the burst at the
+       packet's power, 5 to 40 samples of noise and a flat packet with a CFO
+       of 0.3 to 1 MHz. Six cases at ``N`` = 64 and 128 with bursts of 684
+       to 1,994 samples, some with ``b`` of 1 to 9, ``L`` of 5 to 9 and two
+       full-pilot symbols, and 64 draws of ten packets behind bursts of 100
+       to 140, 260 to 340 (four), 480 to 520, 680 to 720, 980 to 1,020,
+       1,480 to 1,520 and 1,980 to 2,020 samples, at ``N`` = 64, 128 and 256
+       with either prefix. The burst has the opposite CFO of the packet or a
+       random one within 2 MHz. Six further streams with bursts of 130 to
+       1,994 samples are fed after a reset once unbroken and once with
+       pauses, and must give the same results
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 312 samples, and the coarse
@@ -1429,6 +1495,8 @@ as built.
    * - ``make test-sync_pause``
      - None
    * - ``make test-sync_burst``
+     - None
+   * - ``make test-sync_burst_long``
      - None
 
 The committed seeds draw other quantized levels since the derotation phase

@@ -932,7 +932,7 @@ SINR. A packet without a record is judged at the nearest record, and fails
 when there is none. Each packet's start error, loss and SINR cost are
 printed.
 
-Six unit tests check the same rules at the ports of the synchronizer and
+Seven unit tests check the same rules at the ports of the synchronizer and
 of the register block. They are listed below.
 
 .. list-table:: Unit tests of the synchronizer and the register block
@@ -998,6 +998,18 @@ of the register block. They are listed below.
        once with its timing, coarse CFO and final CFO within the bounds of
        ``sync.rst`` Section 11 for a packet alone, and a false alarm for
        each burst 40 samples ahead.
+   * - ``test-sync_burst_long``
+     - no-buffer
+     - ``tb_sync`` with ``+long_burst``. The settings of ``test-sync_burst``
+       at 30 dB. Six directed packets behind bursts of 684 to 1,994 samples
+       at ``N`` = 64 and 128, and 64 draws of ten packets behind bursts of
+       100 to 2,020 samples with 5 to 40 samples of noise, at ``N`` = 64,
+       128 and 256 with ``C`` = ``N``/4 or ``N``/8, a packet CFO of 0.3 to
+       1 MHz and a burst CFO opposite to it or random within 2 MHz. Every
+       packet found once with its timing, coarse CFO and final CFO within
+       the bounds of a packet alone. Six more streams, with bursts of 130 to
+       1,994 samples, fed after a reset once unbroken and once with pauses,
+       with the same results in both.
    * - ``test-regs``
      - both
      - ``tb_regs``. Reset values, access types, unmapped and locked

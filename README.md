@@ -82,7 +82,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 |---|---|---|---|---|
 | `regs` | 26,415 | 5,838 | 0.47 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
-| `sync` | 228,944 | 17,879 | 2.87 | 0 |
+| `sync` | 235,655 | 18,291 | 2.97 | 0 |
 | `derot_framer` | 38,206 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
@@ -100,4 +100,4 @@ The test suite (`make test`) runs 154 tests: 128 pass and 26 fail only on the me
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer does not drop a path from the channel estimate, and the synchronizer takes its timing from a correlation over min(N, 192) samples of the full-pilot body and leans its start before the peak by the slack that the channel length leaves within the prefix. Where `L` equals `C - b` there is no slack to lean, so a first path 10 dB under a later one at N=512 is still sometimes started 3 to 11 samples late, and at N=64, where the timing correlation is the 64-sample one, the first taps of dispersive profiles 1 to 9 samples late (timing losses of 3e-4 to 3e-2 in the tests, 2 to 14 dB of SINR, no wrong hard decision seen). A far-path limit of 15 dB with a lower floor at N=512 received those first paths in the unit benches but started an echo packet of `make test-top-backoff` 15 samples early, and was rejected (`doc/sync.rst` Section 6.2). The synchronizer's derotation phase is now taken from each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1), and Verilator's draw of `make test-sync_pause` shows one fine CFO word about 6e-6 cycles per sample apart. A packet behind a short false burst takes its coarse CFO from the end of its own training, and `make test-top-burst-cfo` receives every packet, but its body is still derotated with the step of the restarted sum, which in Verilator's draw of `make test-sync_burst` put one final CFO 205 kHz off. The phase by time stamp drew other levels for two packets that passed before and are now started late (`make test-top-first-path`, `make test-top-random-q`, listed). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`), or a spread profile confirmed far after its strongest tap (52 samples in one packet of `make test-top-random-wide`), is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels within the prefix that are still never confirmed (equal taps that add on one subcarrier, 9 of 840 in `make test-sync_equal_taps`, and long exponential profiles at N=512 in `make test-top-confirm-exp-prefix`), a three-tap channel with two zeros near the unit circle started 35 samples early (`make test-top-confirm-two-zeros`), the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer does not drop a path from the channel estimate, and the synchronizer takes its timing from a correlation over min(N, 192) samples of the full-pilot body and leans its start before the peak by the slack that the channel length leaves within the prefix. Where `L` equals `C - b` there is no slack to lean, so a first path 10 dB under a later one at N=512 is still sometimes started 3 to 11 samples late, and at N=64, where the timing correlation is the 64-sample one, the first taps of dispersive profiles 1 to 9 samples late (timing losses of 3e-4 to 3e-2 in the tests, 2 to 14 dB of SINR, no wrong hard decision seen). A far-path limit of 15 dB with a lower floor at N=512 received those first paths in the unit benches but started an echo packet of `make test-top-backoff` 15 samples early, and was rejected (`doc/sync.rst` Section 6.2). The synchronizer's derotation phase is now taken from each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1), and Verilator's draw of `make test-sync_pause` shows one fine CFO word about 6e-6 cycles per sample apart. A packet whose training joins the plateau of a false burst ahead of it is derotated with tracking angles of its own training and takes its coarse CFO from the end of that training (`doc/sync.rst` Section 4), and `make test-sync_burst_long` receives 646 such packets behind bursts of 100 to 2,020 samples within the CFO bound of a packet alone. The phase by time stamp drew other levels for two packets that passed before and are now started late (`make test-top-first-path`, `make test-top-random-q`, listed). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`), or a spread profile confirmed far after its strongest tap (52 samples in one packet of `make test-top-random-wide`), is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels within the prefix that are still never confirmed (equal taps that add on one subcarrier, 9 of 840 in `make test-sync_equal_taps`, and long exponential profiles at N=512 in `make test-top-confirm-exp-prefix`), a three-tap channel with two zeros near the unit circle started 35 samples early (`make test-top-confirm-two-zeros`), the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
