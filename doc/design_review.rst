@@ -1082,3 +1082,87 @@ part in it. Its six findings are given below.
      - The halves and the 64-sample metric of a timing lag are taken from
        the timing tree.
      - ``make synth-sync``.
+
+14. Tracking angles of a restarted search
+=========================================
+
+A packet whose training joins the plateau of a false burst ahead of it is
+now derotated with tracking angles of the last eight blocks, and a restarted
+search takes its own word for ``det.cfo`` (*Kinsale-OFDM receiver:
+synchronizer*, Sections 4, 5 and 8). Before the RTL, the plan was reviewed by
+a reviewer who had no part in it. Its seven findings are given below.
+
+.. list-table:: Tracking angle findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R39
+     - A burst of 1,497 samples and a gap of 11. About 21 blocks are tracked
+       back to back, one every 16 cycles, while the coarse angle took one
+       angle at a time in 18 cycles, so each step would apply by cycle and
+       the last one about 40 cycles late.
+     - Major
+     - The scaling stage takes one angle a cycle into the pipelined CORDIC,
+       so every tracking angle is ready 18 cycles after its block. At most
+       two angles are in flight, which an assertion checks.
+     - ``make test-sync_burst_long``, ``test-top-burst-long``.
+   * - R40
+     - A burst that ends 1,152 samples after its trigger, then a gap of 24
+       samples. The gap drops the metric under the threshold without a dip,
+       and a fall right after a restart would stop the tracking on burst
+       blocks for good, so the packet keeps the burst's step.
+     - Major
+     - Tracking closes at a fall and opens again after a rise of eight
+       beats, the rise that moves the fall.
+     - ``make test-sync_burst_long`` (a burst of 1,190 samples and a gap of
+       24 at ``N`` = 256, with and without pauses).
+   * - R41
+     - A burst of 180 samples and a gap of 5. The restart falls 7 samples
+       before the window of the late angle ends, so no tracking angle would
+       exist for that window and ``det.cfo`` would keep the first sum,
+       0.34 MHz off.
+     - Major
+     - Tracking angles are taken from the trigger on and kept. At a restart
+       the kept angle of the block that ends within 64 samples before the
+       restart beat becomes the step.
+     - ``make test-sync_burst_long`` (a burst of 180 samples and a gap of 5
+       at ``N`` = 64, with and without pauses).
+   * - R42
+     - Blocks whose newest beat lies within 16 samples after a restart or a
+       fall are formed before the event with an unbroken input and after it
+       with pauses, so tracking would take different blocks.
+     - Minor
+     - Both limits are stamps. A tracking angle carries the open flag of the
+       metric of its own block's beat.
+     - ``make test-sync_burst_long`` (six streams compared with and without
+       pauses), ``test-sync_pause``, ``test-top-pause-exact``.
+   * - R43
+     - A burst 10 dB under the packet and two clip steps of the AGC with
+       the longest settle time. No eight settled blocks end by the plateau
+       end less 76 samples, so the restarted search gets no word.
+     - Minor
+     - The word falls back to the newest settled angle whose block ends at
+       or before the fall, and else keeps the word of the last step. A
+       second CORDIC run at the plateau end was not added. The remaining
+       case is listed (``sync-restart-unsettled``).
+     - Not covered: the tests that restart run with the front-end loops off.
+   * - R44
+     - The plan moved the phase offset also for the angle of a plateau end,
+       which occurs in searches that never restart, so their derotation
+       would change.
+     - Minor
+     - Only tracking steps move the offset, and a trigger clears it. The
+       tests outside the burst cases gave the same output lines as before.
+     - ``make test`` (every test that passed before).
+   * - R45
+     - The SNR class of a restarted search was that of the last summed
+       block, and a restarted search sums none.
+     - Minor
+     - The class is the clean flag of the newest block of the word's
+       window.
+     - ``make test-sync_burst_long`` (CFO bound at 30 dB).
