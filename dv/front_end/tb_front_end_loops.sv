@@ -1108,7 +1108,7 @@ module tb_front_end_loops;
         summed_stamps.delete();
         start_seen <= 1'b1;
       end
-      if (use_sync && start_seen && u_sync.u_coarse.angle_valid && !u_sync.u_coarse.angle_late && !done_seen) begin
+      if (use_sync && start_seen && u_sync.u_coarse.angle_valid && !u_sync.u_coarse.angle_track && !done_seen) begin
         done_seen      <= 1'b1;
         blocks_at_done <= summed_stamps.size();
         foreach (summed_stamps[b]) begin
