@@ -107,6 +107,13 @@ override export DONT_USE_CELLS = sg13g2_lgcp_1 sg13g2_sighold sg13g2_dfrbp_2
 # Repair and finish
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN = 0.2
+
+# The synchronizer routed 0.035 ns under its hold target at the fast corner
+# with the margin of 0.2 ns, because detailed routing adds delay after the
+# repair, so it is repaired with more margin
+ifeq ($(UNIT),sync)
+  export HOLD_SLACK_MARGIN = 0.3
+endif
 export TNS_END_PERCENT   = 100
 
 # Decap cells break a Metal1 rule of the kit's sign-off deck
