@@ -1381,6 +1381,11 @@ instances that no valid stage is left when the gate closes.
    * - Weak first path with a tail (``make test-sync_weak_first``)
      - The first-path channels of ``make test-sync_dispersive``, 30 packets
        with each depth at every distance from 3 to 12 samples
+   * - Exponential profiles within the prefix (``make test-sync_exp_prefix``)
+     - 48 packets at ``N`` = 64 to 512 with ``C`` = ``N``/4 or ``N``/8,
+       ``b`` of 0 to 8 and ``L`` = ``C - b``, on ``L``/2 to ``L`` Rayleigh
+       taps of an exponential profile whose decay is 0.1 to 0.3 times ``L``,
+       32 to 40 dB, with the settings of the pattern cases
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 312 samples, and the coarse

@@ -998,6 +998,15 @@ of the register block. They are listed below.
        once with its timing, coarse CFO and final CFO within the bounds of
        ``sync.rst`` Section 11 for a packet alone, and a false alarm for
        each burst 40 samples ahead.
+   * - ``test-sync_exp_prefix``
+     - no-buffer
+     - ``tb_sync`` with ``+exp_prefix``. 48 packets, 12 at each ``N`` from
+       64 to 512, with ``C`` = ``N``/4 or ``N``/8, ``b`` of 0 to 8 (at most
+       ``C``/2), ``L`` = ``C - b`` and ``L``/2 to ``L`` Rayleigh taps on an
+       exponential profile of decay 0.1 to 0.3 times ``L``, 32 to 40 dB, a
+       CFO within 100 kHz, and the settings of the pattern cases of
+       ``sync.rst`` Section 11. Every packet found once with its timing and
+       CFO within the bounds of ``sync.rst`` Section 11.
    * - ``test-regs``
      - both
      - ``tb_regs``. Reset values, access types, unmapped and locked

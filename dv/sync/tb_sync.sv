@@ -802,6 +802,50 @@ module tb_sync;
                 snr_db);
   endtask
 
+  // Exponential Rayleigh profiles over L = C - b at N = 64 to 512, b of 0 to
+  // 8, 32 to 40 dB, with the thresholds of the packet settings. The profile
+  // holds L / 2 to L taps with a decay of 0.1 to 0.3 times L.
+  task automatic exp_prefix_cases();
+    sync_set_t saved;
+    saved                  = sync_set;
+    sync_set.auto_thresh   = 16'h8000;
+    sync_set.xcorr_thresh  = 16'h4000;
+    sync_set.step_thresh   = 16'h0a00;
+    sync_set.energy_thresh = 16'(int'(4.0 * NOISE_RMS * NOISE_RMS));
+    for (int k = 0; k < 48; k++) begin
+      int    n;
+      int    prefix;
+      int    backoff;
+      int    length;
+      int    taps;
+      real   decay;
+      real   snr_db;
+      int    delays[];
+      real   tap_re[];
+      real   tap_im[];
+      string name;
+      n       = 64 << (k % 4);
+      prefix  = $urandom_range(1) == 1 ? n / 4 : n / 8;
+      backoff = $urandom_range(prefix / 2 < 8 ? prefix / 2 : 8);
+      length  = prefix - backoff;
+      taps    = $urandom_range(length, (length + 1) / 2);
+      decay   = uniform_range(0.1, 0.3) * real'(length);
+      snr_db  = uniform_range(32.0, 40.0);
+      delays  = new[taps];
+      tap_re  = new[taps];
+      tap_im  = new[taps];
+      for (int t = 0; t < taps; t++) begin
+        delays[t] = t;
+        tap_re[t] = gaussian() * $exp(-real'(t) / (2.0 * decay));
+        tap_im[t] = gaussian() * $exp(-real'(t) / (2.0 * decay));
+      end
+      name = $sformatf("exponential profile of %0d Rayleigh taps over %.1f dB, N %0d, C %0d, b %0d",
+                       taps, 10.0 * $log10($exp(real'(taps - 1) / decay)), n, prefix, backoff);
+      tap_channel(name, n, prefix, backoff, length, delays, tap_re, tap_im, snr_db);
+    end
+    sync_set = saved;
+  endtask
+
   // Three taps with zeros on subcarriers k1 and k2 of N = 64
   task automatic two_notches(int first, int second, int prefix);
     int  delays[];
@@ -1171,6 +1215,12 @@ module tb_sync;
     end
     if ($test$plusargs("weak_first")) begin
       weak_first_cases();
+      report();
+    end
+
+    // Exponential profiles over the prefix at the thresholds of the packets
+    if ($test$plusargs("exp_prefix")) begin
+      exp_prefix_cases();
       report();
     end
 

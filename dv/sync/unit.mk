@@ -4,7 +4,7 @@
 # =============================================================================
 
 TESTS += sync sync_random_state sync_first_path sync_spread sync_dispersive sync_cancel \
-         sync_equal_taps sync_weak_first sync_pause sync_burst
+         sync_equal_taps sync_weak_first sync_pause sync_burst sync_exp_prefix
 
 test-sync:              ; @$(call run_sim,sync,dv/sync/sync.f,tb_sync,21)
 test-sync_random_state: ; @$(call run_sim,sync_random_state,dv/sync/sync.f,tb_sync,22,$(call random_state,22,ks_sync))
@@ -16,3 +16,4 @@ test-sync_equal_taps:   ; @$(call run_sim,sync_equal_taps,dv/sync/sync.f,tb_sync
 test-sync_weak_first:   ; @$(call run_sim,sync_weak_first,dv/sync/sync.f,tb_sync,27,+weak_first)
 test-sync_pause:        ; @$(call run_sim,sync_pause,dv/sync/sync.f,tb_sync,26,+pause)
 test-sync_burst:        ; @$(call run_sim,sync_burst,dv/sync/sync.f,tb_sync,27,+burst)
+test-sync_exp_prefix:   ; @$(call run_sim,sync_exp_prefix,dv/sync/sync.f,tb_sync,28,+exp_prefix)
