@@ -29,9 +29,9 @@ The unit holds five parts, each in its own module.
    * - ``ks_sync_coarse``
      - Coarse CFO from eight autocorrelation blocks, vectoring CORDIC
    * - ``ks_sync_xcorr``
-     - Coarse derotation, three-bit levels, four-lane detection correlation
-       with its spread sum, four-lane timing correlation over ``min(N, 192)``
-       samples with the reference placed by ``N``
+     - Coarse derotation, three-bit levels, four-lane detection correlation,
+       four-lane timing correlation over ``min(N, 192)`` samples with the
+       reference placed by ``N`` and its spread sum
    * - ``ks_sync_peak``
      - Crossing delay of 0 to 32 beats by ``N``, peak window, window
        energies and timing, fine CFO,
@@ -294,20 +294,27 @@ more before its end is never confirmed.
 
 A channel with no dominant path spreads the correlation over many lags, and
 when its strongest path holds less than about a quarter of the channel
-energy, no single lag passes the threshold. The beat is then a spread
-crossing when the sum ``S`` of ``|X|^2`` over the last 16 lags, counting only
-lags with ``|X|^2 >= 4 P_q``, satisfies::
+energy, no single lag passes the threshold. The spread sum is therefore
+taken on the timing correlation of Section 5.1. The beat is a spread
+crossing when the sum ``S`` of ``|X_T|^2`` over the last 16 timing lags,
+counting only lags with ``|X_T|^2 >= 4 P_T``, satisfies::
 
-    S * 2^11 > 7 * xcorr_thresh * P_q
+    S * 2^11 > 7 * xcorr_thresh * P_T
 
-which is a spread metric ``S / (128 P_q)`` above 1.75 times
-``xcorr_thresh``. The floor of ``4 P_q`` keeps most sidelobes out of the sum.
-The sum is cleared outside a span of 128 samples of time stamps that opens
-``C + 8`` samples after the fall, 24 samples after the single-lag gate.
-Opened earlier, it adds up the correlation of the prefix with the reference,
-which reaches the threshold ahead of the body on long channels. The sum is
-kept through a short rise of the autocorrelation inside the span, and the
-crossing waits for the autocorrelation to fall again.
+which is a spread metric ``S / (128 P_T)`` above 1.75 times
+``xcorr_thresh``. The floor of ``4 P_T`` keeps most sidelobes out of the sum.
+At ``N`` = 64 the timing correlation is the 64-sample correlation. From
+``N`` = 128 on its longer body raises every path by ``M / 64`` against
+``P_T`` while the sidelobes stay near ``P_T``, so the taps of a long
+exponential profile pass the floor, where on the 64-sample correlation
+most of them read under ``4 P_q``. The sum is cleared outside a span of 128
+samples of timing stamps that opens ``C + 8`` samples after the fall, 24
+samples after the single-lag gate. Opened earlier, it adds up the
+correlation of the prefix with the reference, which reaches the threshold
+ahead of the body on long channels. The sum is kept through a short rise of
+the autocorrelation inside the span, and the crossing waits for the
+autocorrelation to fall again. A spread crossing is taken on the timing
+stream in its own beat (Section 6).
 
 The spread crossing does not confirm every channel within the prefix.
 Equal taps whose phases add on one subcarrier pass only part of the band, so
@@ -320,7 +327,7 @@ packet also confirms ahead of the correlation peak of ordinary packets and
 starts them early. The threshold of 1.75 times ``xcorr_thresh`` is the
 compromise measured in the table below, over 13 seeds of ``make
 test-sync_spread`` (260 packets) and 11 seeds of ``make test-sync``, with the
-timing then taken on the 64-sample correlation.
+timing and the spread sum then taken on the 64-sample correlation.
 
 .. list-table:: Spread threshold against missed packets and early starts
    :header-rows: 1
@@ -347,7 +354,7 @@ timing then taken on the 64-sample correlation.
      - 13
      - 10
 
-The six packets not confirmed at 1.75 times are three with eight equal taps
+The six packets not confirmed at 1.75 times were three with eight equal taps
 at ``N`` = 256 and three on the 86-tap Rayleigh profile at ``N`` = 512. Such
 a packet ends as a false alarm. Without the scale gates, 55 of the 660
 bursts and fading DC offsets with noise only behind them (Section 11) were
@@ -367,7 +374,68 @@ threshold of 35.8 ``P_q``. A sum of ``|X|^2 - 2 P_q`` over the lags, the same wi
 were computed over the spans of 160 such packets. None separated the missed
 packets from the confirmed ones better than ``S``, and the halves gave the
 lowest metric because these channels do not turn the phase across the
-body. Opening the span earlier was measured in Section 6.2.
+body. Opening the span earlier was measured in Section 6.2. In a missed
+packet on seven taps that add on subcarrier 17, the fall came 24 samples
+after the clean flag dropped, as it does behind a wideband body, and the
+spread metric peaked at 23 ``P_q`` inside the span, so at ``N`` = 64 the
+missed packets are held back by their spread metric rather than by the
+fall.
+
+The spread sum was measured on both correlations over the committed seeds
+and seeds 1 to 20, with the results in the table below. A third rule also
+took the fall from the lag-16 correlation projected on the training angle
+(the angle of the derotation step), so that a narrow body whose lag-16
+angle differs from that of the training counts as below the threshold.
+The projection used a 16-entry quarter-wave table on the top six bits of
+the angle.
+
+.. list-table:: Packets never confirmed and timing failures over 21 seeds
+   :header-rows: 1
+   :widths: 28 14 14 14 14 16
+
+   * - Rule
+     - ``sync``
+     - ``sync_random_state``
+     - ``sync_spread``
+     - ``sync_equal_taps``
+     - ``sync_exp_prefix``
+   * - Spread sum on the 64-sample correlation
+     - 3, 14
+     - 3, 13
+     - 7, 33
+     - 7, 5
+     - 110, 32
+   * - Spread sum on the timing correlation (built)
+     - 1, 11
+     - 1, 11
+     - 1, 28
+     - 7, 5
+     - 1, 36
+   * - The same, with the fall on the projected correlation
+     - 1, 10
+     - 1, 10
+     - 0, 29
+     - 6, 4
+     - 1, 36
+
+With the sum on the timing correlation, every packet that the 64-sample sum
+confirmed within its bounds is still confirmed within them, and no burst,
+DC offset or noise of the false-trigger cases is confirmed. The packets
+still missed are the echo 6 dB under at 80 samples at ``N`` = 512 in one
+seed of ``make test-sync`` and ``make test-sync_random_state``, which lies
+past the prefix, eight equal taps at ``N`` = 256, a 14-tap profile at ``N``
+= 64 in ``make test-sync_exp_prefix`` and the equal taps of ``make
+test-sync_equal_taps``, where the sum is unchanged. Of the 109 packets of ``make test-sync_exp_prefix`` that only
+the timing sum confirms, 13 start 1 to 26 samples late, with timing losses
+up to 0.1 on profiles of 40 to 121 taps at ``N`` = 256 and 512 (the
+weakness of Section 6.1 at ``L = C - b``), and 4 miss the CFO bound, while 9
+packets that the 64-sample sum started late are started right. The CFO bound
+is missed by 11 packets of that test with the 64-sample sum and by 15 with
+the timing sum. The projected fall confirmed one more packet on equal taps
+at ``N`` = 64 and one at ``N`` = 256, but started the profile of decay 3
+over 12 taps at ``N`` = 64 25 samples early in one seed of ``make
+test-sync_spread`` (timing loss 0.71), and it cannot separate a body whose
+subcarrier ``k0`` is a multiple of ``N`` / 16. It was not taken.
 
 5.1 Timing correlation
 ----------------------
@@ -428,11 +496,11 @@ below.
      - Used for
    * - Detection
      - 64 from each lag of the newest beat
-     - Threshold, spread sum, level gate (Section 5)
+     - Threshold, level gate (Section 5)
    * - Timing
      - ``M`` from each lag of the beat ``D`` beats older
-     - Peak, first path, energy start, lean (Section 6), fine CFO and
-       metric from its first 64 samples
+     - Spread sum (Section 5), peak, first path, energy start, lean
+       (Section 6), fine CFO and metric from its first 64 samples
 
 Each timing lag carries two path flags and an excess. A lag is a path when
 ``|X_T|^2 >= 8 P_T``, and a far path under the same condition. Its excess is
@@ -484,14 +552,15 @@ keeps it out. A wider limit and a lower floor were measured and rejected
 6. Timing
 =========
 
-The timing is taken on the timing correlation of Section 5.1. The first
-counted crossing, a single-lag or spread crossing of the detection
-correlation, is held by a counter until the timing stream brings the beat
-with the same lags, ``D`` beats later. At ``N`` = 64 ``D`` is zero and the
-crossing is taken in its own beat. The search enters the peak refinement at
-the crossing, so at most one crossing is held. A crossing still held when
-the search ends, by a false alarm in the same cycle or by ``rx_enable``
-falling, is dropped with the peak window.
+The timing is taken on the timing correlation of Section 5.1. A single-lag
+crossing of the detection correlation is held by a counter until the timing
+stream brings the beat with the same lags, ``D`` beats later. A spread
+crossing is decided on the timing stream and is taken in its own beat, as
+every crossing is at ``N`` = 64, where ``D`` is zero. The first counted
+crossing is taken. The search enters the peak refinement at the crossing, so
+at most one crossing is held. A crossing still held when the search ends, by
+a false alarm in the same cycle or by ``rx_enable`` falling, is dropped with
+the peak window.
 
 The crossing beat of the timing stream opens a window of 32 lags, four
 beats before it and three after it, so the 15 lags before a peak in the
@@ -1195,10 +1264,14 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 228,944
-cells, of which 17,879 are registers, and an area of 2.87 mm2. It meets
-96 MHz with 0.29 ns of slack by the layout estimate, on a path of the early
-lean's energy checks. The block history of the late angle (Section 4) adds
+Synthesis alone at the slow corner (``make synth-sync``) gives 245,240
+cells, of which 17,932 are registers, and an area of 3.03 mm2. It meets
+96 MHz with 0.04 ns of slack by the layout estimate, on a path from the
+derotation products to the level power of the cross-correlation. The spread
+sum on the timing correlation adds about 16,300 cells, 53 registers and
+0.16 mm2 to the design that took it on the 64-sample correlation, which met
+96 MHz with 0.29 ns on a path of the early lean's energy checks. The block
+history of the late angle (Section 4) adds
 about 700 registers. The reference selection by symbol size adds about 2,100 cells and
 no register. The timing correlation
 adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
@@ -1411,8 +1484,7 @@ as built.
    * - Test
      - Failures
    * - ``make test-sync``
-     - The 10 dB sweep packet at ``N`` = 256 with ``C`` = 64 on two paths 3
-       samples apart starts 18 samples early
+     - None
    * - ``make test-sync_random_state``
      - None
    * - ``make test-sync_first_path``
@@ -1435,6 +1507,10 @@ as built.
      - None
    * - ``make test-sync_burst``
      - None
+   * - ``make test-sync_exp_prefix``
+     - A profile of 91 taps at ``N`` = 512 starts 4 samples late, and the
+       coarse CFO of an 8-tap profile at ``N`` = 128 misses its bound by
+       41 Hz
 
 The committed seeds draw other quantized levels since the derotation phase
 is taken from the time stamp (Section 5), while the timing rules are
@@ -1453,7 +1529,8 @@ confirmed, 7 on the 86-tap profile and 7 on eight equal taps at ``N`` = 256,
 taps, and 7 miss the CFO bound. In ``make test-sync_equal_taps`` 9 of the
 840 packets are never confirmed, 8 of them on eight taps, and one on four
 taps is started 20 samples early. ``make test-sample_side`` passes with its
-committed seed.
+committed seed. The counts over the same seeds on the present RTL, with the
+spread sum on the timing correlation, are given in Section 5.
 
 The weak first paths of ``make test-sync_first_path`` give the results in
 the following table.

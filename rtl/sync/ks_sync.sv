@@ -518,8 +518,8 @@ module ks_sync
   end
 
   // The spread sum opens 24 samples after the single-lag gate and stays open
-  // for 128 samples. Opened earlier, it adds up the correlation of the prefix
-  // with the reference and can confirm ahead of the body.
+  // for 128 samples, so that it never adds up the prefix. Its crossings come
+  // from the timing stream, and the peak takes them in their own beat.
   assign spread_from = fall_stamp_q + TIME_W'(prefix_len) + TIME_W'(SPREAD_DELAY);
 
   ks_sync_peak u_peak (
@@ -546,7 +546,7 @@ module ks_sync
     .chan_len    (chan_len),
     .prefix      (CHAN_LEN_W'(prefix_len)),
     .reach       (reach),
-    .delay       (timing_delay),
+    .delay       (|xcorr_above ? timing_delay : '0),
     .busy        (peak_busy),
     .pending     (peak_pending),
     .found       (peak_found),

@@ -75,7 +75,8 @@ module ks_sync_xcorr
   localparam int SPREAD_BEATS = 4;
   localparam int SPREAD_SPAN = 128;
   localparam int LEVEL_FLOOR = 2 * DETECT_LEN;
-  localparam int SPREAD_W = POWER_W + $clog2(LANES * SPREAD_BEATS);
+  localparam int TIMING_LIMIT_W = TIMING_WINDOW_W + 16;
+  localparam int SPREAD_W = TIMING_POWER_W + $clog2(LANES * SPREAD_BEATS);
   localparam int SPREAD_LIMIT_W = SPREAD_W + SPREAD_SHIFT;
 
   typedef logic [DEROTATION_W-1:0] phase_t;
@@ -93,6 +94,7 @@ module ks_sync_xcorr
   typedef logic [WINDOW_POWER_W-1:0] window_power_t;
   typedef logic [TIMING_WINDOW_W-1:0] timing_window_t;
   typedef logic [LIMIT_W-1:0] limit_t;
+  typedef logic [TIMING_LIMIT_W-1:0] timing_limit_t;
   typedef logic [SPREAD_W-1:0] spread_t;
   typedef logic [SPREAD_LIMIT_W-1:0] spread_limit_t;
 
@@ -468,6 +470,7 @@ module ks_sync_xcorr
   timing_corr_t   [LANES-1:0]           timing_re_q;
   timing_corr_t   [LANES-1:0]           timing_im_q;
   limit_t                               limit_q;
+  timing_limit_t                        timing_limit_q;
   window_power_t                        window_half_q;
   timing_window_t                       timing_window_half_q;
   logic           [   TIME_W-1:0]       stamp_half_q;
@@ -509,6 +512,7 @@ module ks_sync_xcorr
       timing_re_q          <= '0;
       timing_im_q          <= '0;
       limit_q              <= '0;
+      timing_limit_q       <= '0;
       window_half_q        <= '0;
       timing_window_half_q <= '0;
       stamp_half_q         <= '0;
@@ -525,6 +529,7 @@ module ks_sync_xcorr
         timing_re_q          <= timing_re;
         timing_im_q          <= timing_im;
         limit_q              <= xcorr_thresh * window_group_q;
+        timing_limit_q       <= xcorr_thresh * timing_window_group_q;
         window_half_q        <= window_group_q;
         timing_window_half_q <= timing_window_group_q;
         stamp_half_q         <= stamp_group_q;
@@ -557,6 +562,7 @@ module ks_sync_xcorr
   power_t         [LANES-1:0]      square_q;
   timing_power_t  [LANES-1:0]      timing_square_q;
   limit_t                          limit_square_q;
+  timing_limit_t                   timing_limit_square_q;
   window_power_t                   window_square_q;
   timing_window_t                  timing_window_square_q;
   half_t          [LANES-1:0][1:0] half_re_square_q;
@@ -569,6 +575,7 @@ module ks_sync_xcorr
       square_q               <= '0;
       timing_square_q        <= '0;
       limit_square_q         <= '0;
+      timing_limit_square_q  <= '0;
       window_square_q        <= '0;
       timing_window_square_q <= '0;
       half_re_square_q       <= '0;
@@ -583,6 +590,7 @@ module ks_sync_xcorr
           timing_square_q[l] <= timing_power_of(timing_re_q[l], timing_im_q[l]);
         end
         limit_square_q         <= limit_q;
+        timing_limit_square_q  <= timing_limit_q;
         window_square_q        <= window_half_q;
         timing_window_square_q <= timing_window_half_q;
         half_re_square_q       <= half_re_q;
@@ -595,8 +603,8 @@ module ks_sync_xcorr
   // ---------------------------------------------------------------------------
   // Flags
   // ---------------------------------------------------------------------------
-  // Only detection lags of at least 4 P enter the spread sum, which keeps
-  // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
+  // Only timing lags of at least 4 P_T enter the spread sum, which keeps
+  // most sidelobes (mean 0.8 to 1.6 P_T) out of it. A timing lag is a path when
   // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
   // timing. The far path, which may lie 12 dB under the peak, has a floor of
   // its own. It equals the path floor at every N, because against the
@@ -605,7 +613,7 @@ module ks_sync_xcorr
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
-  limit_t                          limit_power_q;
+  timing_limit_t                   limit_power_q;
   logic                            spread_open_q;
   timing_power_t [ LANES-1:0]      power_q;
   timing_power_t [ LANES-1:0]      excess_q;
@@ -618,16 +626,18 @@ module ks_sync_xcorr
   spread_t                         beat_spread;
   timing_power_t [ LANES-1:0]      excess;
   timing_power_t                   path_floor;
+  logic          [TIME_W-1:0]      timing_square_stamp;
   logic signed   [TIME_W-1:0]      since_open;
 
-  assign since_open = $signed(stamp_square_q - spread_from);
+  assign timing_square_stamp = stamp_square_q - TIME_W'({timing_delay, 2'b00});
+  assign since_open          = $signed(timing_square_stamp - spread_from);
   assign path_floor = timing_power_t'(timing_window_square_q) << EXCESS_SHIFT;
 
   always_comb begin
     beat_spread = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (limit_t'(square_q[l]) >= limit_t'(window_square_q) << FLOOR_SHIFT) begin
-        beat_spread += spread_t'(square_q[l]);
+      if (timing_square_q[l] >= timing_power_t'(timing_window_square_q) << FLOOR_SHIFT) begin
+        beat_spread += spread_t'(timing_square_q[l]);
       end
       excess[l] = timing_square_q[l] >= path_floor ? timing_square_q[l] - path_floor : '0;
     end
@@ -663,7 +673,7 @@ module ks_sync_xcorr
         // over it.
         level_q       <= window_square_q >= window_power_t'(2 * LEVEL_FLOOR);
         beat_spread_q <= beat_spread;
-        limit_power_q <= limit_square_q;
+        limit_power_q <= timing_limit_square_q;
         spread_open_q <= spread_allow && since_open >= 0 && since_open < SPREAD_SPAN;
         power_q       <= timing_square_q;
         excess_q      <= excess;
@@ -678,10 +688,12 @@ module ks_sync_xcorr
   // Spread over 16 lags
   // ---------------------------------------------------------------------------
   // A channel with no dominant path spreads the correlation over many lags,
-  // each below the threshold. Their sum over the last 16 lags confirms when
-  // sum * 2^11 > 7 * thr * P, a metric of 1.75 times the threshold. The sum
-  // is cleared outside the span that the synchronizer opens after a full
-  // plateau.
+  // each below the threshold. Their sum over the last 16 timing lags confirms
+  // when sum * 2^11 > 7 * thr * P_T, a metric of 1.75 times the threshold.
+  // The timing correlation is used because from N = 128 on its longer body
+  // lifts the lags of a long channel over the floor. The sum is cleared
+  // outside the span that the synchronizer opens after a full plateau, taken
+  // on the timing stamps.
   spread_t       [SPREAD_BEATS-1:0]      spread_history_q;
   spread_t                               spread_sum_q;
   spread_t                               spread_sum;
