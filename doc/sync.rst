@@ -418,9 +418,15 @@ the angle.
      - 6, 4
      - 1, 36
 
-With the sum on the timing correlation, every packet that the 64-sample sum
-confirmed within its bounds is still confirmed within them, and no burst,
-DC offset or noise of the false-trigger cases is confirmed. The packets
+With the sum on the timing correlation, every packet of these tests that
+the 64-sample sum confirmed within its bounds is still confirmed within
+them, and no burst, DC offset or noise of the false-trigger cases is
+confirmed. Over the same seeds ``make test-sync_dispersive`` gives 102
+timing failures against 100, because two 19-tap profiles that the
+64-sample sum started right are started 1 and 2 samples late at ``N`` = 512
+and 256, while ``make test-sync_weak_first`` and ``make
+test-sync_first_path`` keep their 37 and 3 failures on the same packets. The
+packets
 still missed are the echo 6 dB under at 80 samples at ``N`` = 512 in one
 seed of ``make test-sync`` and ``make test-sync_random_state``, which lies
 past the prefix, eight equal taps at ``N`` = 256, a 14-tap profile at ``N``
