@@ -1086,6 +1086,71 @@ module tb_sync;
     end
   endtask
 
+  // Exponential Rayleigh profile of 55 taps over 14.5 dB at N = 512, C = 64,
+  // b = 7, L = 57 and 38.6 dB, drawn again until its first tap is the
+  // strongest
+  task automatic strong_first_profile();
+    int  delays[];
+    real tap_re[];
+    real tap_im[];
+    real strongest;
+    int  draws;
+    delays = new[55];
+    tap_re = new[55];
+    tap_im = new[55];
+    draws  = 0;
+    do begin
+      strongest = 0.0;
+      for (int t = 0; t < 55; t++) begin
+        real scale;
+        scale     = $pow(10.0, -14.5 * real'(t) / (54.0 * 20.0)) / $sqrt(2.0);
+        delays[t] = t;
+        tap_re[t] = gaussian() * scale;
+        tap_im[t] = gaussian() * scale;
+        if (t > 0 && tap_re[t] ** 2 + tap_im[t] ** 2 > strongest) begin
+          strongest = tap_re[t] ** 2 + tap_im[t] ** 2;
+        end
+      end
+      draws++;
+    end while (tap_re[0] ** 2 + tap_im[0] ** 2 <= strongest && draws < 200);
+    tap_channel("55 Rayleigh taps over 14.5 dB, the first the strongest, N 512, b 7, L 57", 512,
+                64, 7, 57, delays, tap_re, tap_im, 38.6);
+  endtask
+
+  // Five Rayleigh taps over 12.2 dB at N = 64, C = L = 8, b = 0 and 37.8 dB,
+  // the first scaled to 14 dB under the strongest
+  task automatic weak_first_short_prefix();
+    int  delays[];
+    real tap_re[];
+    real tap_im[];
+    real strongest;
+    real scale;
+    delays    = new[5];
+    tap_re    = new[5];
+    tap_im    = new[5];
+    strongest = 0.0;
+    for (int t = 0; t < 5; t++) begin
+      scale     = $pow(10.0, -12.2 * real'(t) / (4.0 * 20.0)) / $sqrt(2.0);
+      delays[t] = t;
+      tap_re[t] = gaussian() * scale;
+      tap_im[t] = gaussian() * scale;
+      if (t > 0 && tap_re[t] ** 2 + tap_im[t] ** 2 > strongest) begin
+        strongest = tap_re[t] ** 2 + tap_im[t] ** 2;
+      end
+    end
+    scale     = $sqrt(strongest * $pow(10.0, -1.4) / (tap_re[0] ** 2 + tap_im[0] ** 2));
+    tap_re[0] = tap_re[0] * scale;
+    tap_im[0] = tap_im[0] * scale;
+    tap_channel("five Rayleigh taps, the first 14 dB under the strongest, N 64, C 8, L 8", 64, 8,
+                0, 8, delays, tap_re, tap_im, 37.8);
+  endtask
+
+  // Profiles within the prefix whose first tap the timing must keep
+  task automatic prefix_profile_cases();
+    for (int k = 0; k < 8; k++) strong_first_profile();
+    for (int k = 0; k < 16; k++) weak_first_short_prefix();
+  endtask
+
   task automatic report();
     $display("sync: worst detection latency %0d samples after det.start", worst_latency);
     foreach (worst_coarse[snr]) begin
@@ -1171,6 +1236,10 @@ module tb_sync;
     end
     if ($test$plusargs("weak_first")) begin
       weak_first_cases();
+      report();
+    end
+    if ($test$plusargs("prefix_profiles")) begin
+      prefix_profile_cases();
       report();
     end
 
