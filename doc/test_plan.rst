@@ -974,6 +974,15 @@ of the register block. They are listed below.
        a later path 3 to 12 samples after it and seven Rayleigh taps falling
        3 dB each behind the later path, and a CFO within 0.005 cycles per
        sample. Every packet found once with a start within the loss bound.
+   * - ``test-sync_prefix_profiles``
+     - no-buffer
+     - ``tb_sync`` with ``+prefix_profiles``. 8 packets at ``N`` = 512,
+       ``C`` = 64, ``b`` = 7, ``L`` = 57, 38.6 dB, on 55 Rayleigh taps whose
+       mean power falls 14.5 dB over the taps, drawn until the first tap is
+       the strongest, then 16 packets at ``N`` = 64, ``C`` = ``L`` = 8,
+       ``b`` = 0, 37.8 dB, on five Rayleigh taps falling 12.2 dB with the
+       first scaled to 14 dB under the strongest, each with a CFO within
+       100 kHz. Every packet found once with a start within the loss bound.
    * - ``test-sync_pause``
      - no-buffer
      - ``tb_sync`` with ``+pause``. 12 streams of four packets 3,072 to
