@@ -435,11 +435,10 @@ below.
        metric from its first 64 samples
 
 Each timing lag carries two path flags and an excess. A lag is a path when
-``|X_T|^2 >= 8 P_T``, and a far path under the same condition. Its excess is
-``E = max(|X_T|^2 - 8 P_T, 0)``. The far path differs from a path only in
-the limits of Section 6. The 64-sample correlation needed ``16 P_q`` for a
-far path from ``N`` = 128 on, which the higher peak of the timing
-correlation makes unnecessary.
+``|X_T|^2 >= 8 P_T``. At ``N`` = 512 it is also a far path when
+``|X_T|^2 >= 4 P_T``, and smaller sizes have no far path. Its excess is
+``E = max(|X_T|^2 - 8 P_T, 0)``. Section 6 gives the limits under which
+either flag marks a first path.
 
 A clean body peaks near ``85 P_T`` at ``N`` = 64, ``166 P_T`` at ``N`` = 128
 and ``255 P_T`` at ``N`` = 256 and 512, while the sidelobes keep a mean of
@@ -477,9 +476,9 @@ packets per size at 30 dB.
      - 9 packets
 
 No sidelobe reached ``12 P_T``. A sidelobe of ``8 P_T`` therefore lies more
-than 12 dB under a clean peak from ``N`` = 128 on, where the far-path limit
-keeps it out. A wider limit and a lower floor were measured and rejected
-(Section 6.2).
+than 12 dB under a clean peak from ``N`` = 128 on, where the 12 dB limit of
+Section 6 keeps it out. The far path of ``N`` = 512 reaches 15 dB only under
+a peak of at least ``96 P_T`` and within 12 lags (Section 6).
 
 6. Timing
 =========
@@ -520,8 +519,20 @@ check window keeps the channel, or the peak when none does.
      - Path
      - Up to ``min(L, 15)``
    * - At least a sixteenth (within 12 dB)
-     - Far path
+     - Path
      - Up to ``min(L, 15, C - 1)``
+   * - At least a thirty-second (within 15 dB), under a peak of at least
+       ``96 P_T``
+     - Far path (``N`` = 512 only)
+     - Up to ``min(L, 12, C - 1)``
+
+The far path finds a first path 10 dB under a later path 3 to 12 samples
+ahead of it, which the sidelobes of the later path pull down to 4 to
+``10 P_T``. Its limit of 12 lags keeps out a sidelobe 15 lags ahead of an
+echo 6 dB under at 47 samples (``make test-top-backoff``). Under a peak below
+``96 P_T``, as on an exponential profile over the whole prefix, the sidelobes
+ahead of the first tap reach ``4 P_T`` within 15 dB often enough that the
+far path is not used (Section 6.2).
 
 A channel within the prefix has no path more than ``C - 1`` lags ahead of
 its peak. At ``C`` = 8 the lags further back reach into the short training,
@@ -621,11 +632,17 @@ depths below against a clean later path, in the mean.
      - 6 dB
      - 6 dB
      - 6 dB
-   * - Far path within 12 dB
+   * - Path within 12 dB
      - ``|X_T|^2 >= 8 P_T``, a sixteenth of the peak
      - 10 dB
      - 12 dB
      - 12 dB
+   * - Far path within 15 dB
+     - ``|X_T|^2 >= 4 P_T``, a thirty-second of a peak of at least
+       ``96 P_T``
+     - \-
+     - \-
+     - 15 dB at ``N`` = 512
    * - Energy start
      - Excess over 1/16 of the window
      - 8 dB
@@ -634,12 +651,15 @@ depths below against a clean later path, in the mean.
 
 The spread about these means is wide. In ``make test-sync_dispersive`` over
 21 seeds (168 packets per depth) first paths 3, 6 and 10 dB under a later
-path with a Rayleigh tail at ``N`` = 512 were started late in 0, 1 and 22
+path with a Rayleigh tail at ``N`` = 512 are started late in 0, 0 and 17
 packets. ``make test-sync_weak_first`` holds the same channels at every
 distance from 3 to 12 samples, and over 21 seeds (210 packets per depth)
-starts 0, 2 and 29 of them late. The first paths missed read ``2 P_T`` to
+starts 0, 0 and 9 of them late. Without the far path these counts were 0, 1
+and 49, and 0, 1 and 36. The first paths missed then read ``2 P_T`` to
 ``10 P_T`` against peaks of ``85 P_T`` to ``198 P_T``, 11 to 19 dB under the
 peak, because the sidelobes of the later path and its tail took them down.
+The far path can find those that read ``4 P_T`` or more under a peak of at
+least ``96 P_T``.
 
 At ``N`` = 64 the timing correlation is the 64-sample correlation, so a first
 path 5 to 7 dB under a later one 9 to 14 samples after it can still be
@@ -671,7 +691,8 @@ following table gives the packets that fail the timing check, for the
 64-sample correlation as it was built before (on the testbench of that
 time, and on the present testbench, whose full-pilot tables draw different
 random numbers), for the timing correlation with the far-path floor of the
-64-sample correlation, and as built.
+64-sample correlation, and with the far path of ``8 P_T`` within 12 dB
+that followed.
 
 .. list-table:: Timing failures over 21 seeds (packets, and seeds with a failure)
    :header-rows: 1
@@ -681,7 +702,7 @@ random numbers), for the timing correlation with the far-path floor of the
      - 64-sample, former testbench
      - 64-sample
      - Timing correlation, far path ``16 P_T`` from ``N`` = 128
-     - Timing correlation, as built
+     - Timing correlation, far path ``8 P_T``
    * - ``make test-sync``
      - 9 (8)
      - 12 (10)
@@ -742,7 +763,7 @@ at ``N`` = 64 a tap 10 dB under the peak stays under ``8 P_T``.
      - 2
      - 55
      - 16
-   * - Far path ``8 P_T`` (built)
+   * - Far path ``8 P_T``
      - 11
      - 10
      - 2
@@ -901,10 +922,200 @@ sidelobe 15 lags ahead of an echo 6 dB under at 47 samples for a first path
 in ``make test-top-backoff`` (``N`` = 512, ``C`` = 64, ``b`` = 16, 45 dB) and
 started it 15 samples early with a timing loss of 0.011. The limit of 15 dB
 alone did the same, and the floor alone gave back none of the first paths,
-so the far path keeps its limit of 12 dB and the floor of ``8 P_T``. An earlier spread span confirmed
+so neither was taken over the whole look-back. An earlier spread span confirmed
 one more equal-tap packet and started 9 of them and 8 more packets of
 ``make test-sync`` early from ``C - 8``, and more from ``C - 16``, because
 the span then holds the correlation of the prefix.
+
+The far path and the lean were then measured against ``make
+test-sync_prefix_profiles`` as well, over the committed seeds and seeds 1 to
+20. The table below gives the packets that fail the timing check, and the
+seeds with a failure. For ``sync_prefix_profiles`` the packets on 55 taps
+and on five taps follow in brackets. Each row changes the timing as it stood
+before these rules (first row), and the far path of a row is the flag of
+``4 P_T`` at ``N`` = 512 within 15 dB and 12 lags of the peak. A dash marks
+a run that was not made, because the rule leaves those packets unchanged or
+was already rejected.
+
+.. list-table:: Rules measured on channels within the prefix, timing failures over 21 seeds
+   :header-rows: 1
+   :widths: 24 9 9 9 10 9 10 10 10
+
+   * - Setting
+     - ``sync``
+     - ``sync_random_state``
+     - ``sync_first_path``
+     - ``sync_dispersive``
+     - ``sync_weak_first``
+     - ``sync_spread``
+     - ``sync_equal_taps``
+     - ``sync_prefix_profiles``
+   * - Before (12 dB and ``8 P_T``, ``s`` = 0)
+     - 14 (10)
+     - 13 (9)
+     - 3 (3)
+     - 100 (21)
+     - 37 (17)
+     - 33 (17)
+     - 5 (5)
+     - 176 (21) [5 + 171]
+   * - Far path
+     - 14 (10)
+     - 13 (9)
+     - 3 (3)
+     - 46 (20)
+     - 7 (5)
+     - 22 (12)
+     - \-
+     - 228 (21) [57 + 171]
+   * - Far path under a peak of ``32 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 7 (5)
+     - \-
+     - \-
+     - 223 (21) [52 + 171]
+   * - Far path under a peak of ``64 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 7 (5)
+     - \-
+     - \-
+     - 184 (21) [13 + 171]
+   * - Far path under a peak of ``96 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 9 (7)
+     - \-
+     - \-
+     - 176 (21) [5 + 171]
+   * - Far path under a peak of ``128 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 24 (12)
+     - \-
+     - \-
+     - 176 (21) [5 + 171]
+   * - Far path when no lag with excess lies more than 12 lags after the
+       peak
+     - \-
+     - \-
+     - \-
+     - \-
+     - 13 (9)
+     - \-
+     - \-
+     - 177 (21) [6 + 171]
+   * - The same, and under a peak of ``64 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 13 (9)
+     - \-
+     - \-
+     - 177 (21) [6 + 171]
+   * - Far path with a floor of ``6 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 12 (7)
+     - \-
+     - \-
+     - 189 (21) [18 + 171]
+   * - The same, under a peak of ``64 P_T``
+     - \-
+     - \-
+     - \-
+     - \-
+     - 12 (7)
+     - \-
+     - \-
+     - 177 (21) [6 + 171]
+   * - No ``S`` at ``N`` = 64 (Section 6)
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - 82 (21)
+     - 15 (13)
+     - 55 (20) [5 + 50]
+   * - ``S`` longer by 1 lag at ``N`` = 64
+     - \-
+     - \-
+     - \-
+     - 100 (21)
+     - \-
+     - 33 (17)
+     - 5 (5)
+     - 93 (21) [5 + 88]
+   * - ``S`` longer by 2 lags at ``N`` = 64, and the far path under a peak
+       of ``96 P_T``
+     - 26 (16)
+     - \-
+     - 3 (3)
+     - \-
+     - 9 (7)
+     - 32 (17)
+     - 5 (5)
+     - 63 (20) [5 + 58]
+   * - ``S`` longer by 3 lags at ``N`` = 64
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - 53 (21)
+     - 10 (10)
+     - 55 (20) [5 + 50]
+   * - As built: far path under a peak of ``96 P_T``
+     - 14 (10)
+     - 13 (9)
+     - 3 (3)
+     - 67 (21)
+     - 9 (7)
+     - 33 (17)
+     - 5 (5)
+     - 176 (21) [5 + 171]
+
+The far path alone started 52 more of the 55-tap profiles 5 to 14 samples
+early, on sidelobes ahead of the first tap that pass ``4 P_T`` within 15 dB
+of a peak lowered by the spread of the channel. Under a peak of at least
+``64 P_T`` 8 of those starts remained, and under ``96 P_T`` none. A limit on
+the visible tail or a floor of ``6 P_T`` still let one or more through and
+gave back fewer first paths.
+
+A longer ``S`` at ``N`` = 64 starts more of the five-tap profiles right, but
+not without starting other packets early. Longer by 2 lags, it started 12
+more packets of ``make test-sync`` at ``N`` = 64 early, among them the sweep
+packet at ``C`` = 16 and 10 dB on four paths over 10 samples (``L`` = 10),
+9 samples early in six seeds with its last path past the prefix (loss
+2.5e-3). Longer by 1 lag, it started the same packet 8 samples early in two
+of the first seven seeds (loss 1.2e-3), where those seeds gave 10 failures
+against 7 before, and the run was stopped. ``S`` holds exactly such a
+channel, whose last path reads under ``8 P_T``. Longer by 3 lags or without
+``S``, eight equal taps at ``C`` = 16, ``b`` = 6 and the 12-tap profile of
+decay 3 at ``C`` = 16, ``b`` = 2 were started 4 to 6 samples early as well.
+The lean therefore keeps ``S`` at ``N`` = 64.
+
+The 55-tap profiles that are still started 8 to 10 samples late have a
+first tap that the detection correlation of 64 samples did not cross on. In
+the three packets looked at, the crossing beat began 14 to 21 lags after the
+first tap, which lay in the oldest beat of the window or before it, where no
+crossing seeks the peak. The peak taken lay 23 or 24 lags after the first
+tap, out of reach of every rule of Section 6. The two started 9 and 14
+samples early took a path 8 to 9 dB under the peak, which the 12 dB limit
+allows. No rule for either was measured.
 
 Ten further rules were measured on the 64-sample correlation before the
 timing correlation was built: excess floors of ``4 P_q``, flags counted only
@@ -1195,14 +1406,15 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 228,944
-cells, of which 17,879 are registers, and an area of 2.87 mm2. It meets
-96 MHz with 0.29 ns of slack by the layout estimate, on a path of the early
-lean's energy checks. The block history of the late angle (Section 4) adds
-about 700 registers. The reference selection by symbol size adds about 2,100 cells and
-no register. The timing correlation
-adds about 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures
-were 138,154 cells, 13,048 registers and 1.81 mm2.
+Synthesis alone at the slow corner (``make synth-sync``) gives 234,175
+cells, of which 18,041 are registers, and an area of 2.94 mm2. It meets
+96 MHz with 0.30 ns of slack by the layout estimate, on a path from the
+autocorrelation's stamp to the coarse sum. The far path of Section 6 adds
+about 5,200 cells and 160 registers. The block history of the late angle
+(Section 4) adds about 700 registers. The reference selection by symbol size
+adds about 2,100 cells and no register. The timing correlation adds about
+80,000 cells and 0.95 mm2 to the 64-sample design, whose figures were
+138,154 cells, 13,048 registers and 1.81 mm2.
 
 10. Settings
 ============
@@ -1381,6 +1593,12 @@ instances that no valid stage is left when the gate closes.
    * - Weak first path with a tail (``make test-sync_weak_first``)
      - The first-path channels of ``make test-sync_dispersive``, 30 packets
        with each depth at every distance from 3 to 12 samples
+   * - Profiles within the prefix (``make test-sync_prefix_profiles``)
+     - Eight exponential profiles of 55 Rayleigh taps over 14.5 dB at
+       ``N`` = 512, ``C`` = 64, ``b`` = 7, ``L`` = 57 and 38.6 dB, each
+       drawn until its first tap is the strongest, and 16 profiles of five
+       Rayleigh taps over 12.2 dB at ``N`` = 64, ``C`` = ``L`` = 8, ``b`` =
+       0 and 37.8 dB with the first tap 14 dB under the strongest
 
 The test prints the worst detection latency and the worst CFO errors per
 SNR. With the committed seed the latency is 312 samples, and the coarse
@@ -1413,9 +1631,9 @@ as built.
    * - ``make test-sync_first_path``
      - None
    * - ``make test-sync_dispersive``
-     - First paths 10 dB under a later one 3 to 5 samples after it, started
-       2 to 5 samples late, and three 19-tap profiles at ``N`` = 128, 256
-       and 512 started 1 sample late
+     - A first path 10 dB under a later one 4 samples after it, started 4
+       samples late, and three 19-tap profiles at ``N`` = 128, 256 and 512
+       started 1 sample late
    * - ``make test-sync_spread``
      - Eight equal taps at ``N`` = 64 and two packets on the 86-tap profile
        start 3 or 4 samples late
@@ -1424,8 +1642,11 @@ as built.
    * - ``make test-sync_equal_taps``
      - A packet on eight taps is found 24 samples early
    * - ``make test-sync_weak_first``
-     - First paths 10 dB under one 3 and 12 samples later are started 3 and
-       11 samples late
+     - A first path 10 dB under one 3 samples later is started 3 samples
+       late
+   * - ``make test-sync_prefix_profiles``
+     - 12 of the 16 five-tap profiles at ``N`` = 64 are started 1 sample
+       late
    * - ``make test-sync_pause``
      - None
    * - ``make test-sync_burst``

@@ -56,6 +56,8 @@ module ks_sync_peak
   localparam int WEIGHT_SHIFT = 6;
   localparam int CLOSE_SHIFT = 2;
   localparam int FAR_SHIFT = 4;
+  localparam int DEEP_SHIFT = 5;
+  localparam int DEEP_REACH = 12;
   localparam int LOOK_BACK = 15;
   localparam int CANDIDATES = LOOK_BACK + 1;
   localparam int EXTRA_BEATS = 7;
@@ -90,6 +92,7 @@ module ks_sync_peak
 
   typedef struct packed {
     power_t     power;
+    power_t     excess;
     logic [1:0] lane;
     half_t      first_re;
     half_t      first_im;
@@ -170,6 +173,7 @@ module ks_sync_peak
 
   assign current = '{
       power: beat_power,
+      excess: in_excess[beat_lane],
       lane: beat_lane,
       first_re: in_first_re[beat_lane],
       first_im: in_first_im[beat_lane],
@@ -218,6 +222,7 @@ module ks_sync_peak
   logic        [EXTRA_W-1:0] extra_q;
   slot_t                     slot_q;
   power_t                    peak_power_q;
+  power_t                    peak_excess_q;
   index_t                    peak_index_q;
   half_t                     first_re_q;
   half_t                     first_im_q;
@@ -264,21 +269,22 @@ module ks_sync_peak
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q    <= '0;
-      path_q       <= '0;
-      far_path_q   <= '0;
-      running_q    <= '0;
-      cumulative_q <= '0;
-      quiet_q      <= QUIET_W'(SEEN);
-      extra_q      <= '0;
-      slot_q       <= '0;
-      peak_power_q <= '0;
-      peak_index_q <= '0;
-      first_re_q   <= '0;
-      first_im_q   <= '0;
-      second_re_q  <= '0;
-      second_im_q  <= '0;
-      base_lag_q   <= '0;
+      history_q     <= '0;
+      path_q        <= '0;
+      far_path_q    <= '0;
+      running_q     <= '0;
+      cumulative_q  <= '0;
+      quiet_q       <= QUIET_W'(SEEN);
+      extra_q       <= '0;
+      slot_q        <= '0;
+      peak_power_q  <= '0;
+      peak_excess_q <= '0;
+      peak_index_q  <= '0;
+      first_re_q    <= '0;
+      first_im_q    <= '0;
+      second_re_q   <= '0;
+      second_im_q   <= '0;
+      base_lag_q    <= '0;
     end else begin
       if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
         history_q  <= {in_power, history_q[LAGS-1:LANES]};
@@ -299,12 +305,13 @@ module ks_sync_peak
         slot_q <= slot_q + 1'b1;
       end
       if (take_peak) begin
-        peak_power_q <= taken.power;
-        peak_index_q <= index_t'({taken_slot, taken.lane});
-        first_re_q   <= taken.first_re;
-        first_im_q   <= taken.first_im;
-        second_re_q  <= taken.second_re;
-        second_im_q  <= taken.second_im;
+        peak_power_q  <= taken.power;
+        peak_excess_q <= taken.excess;
+        peak_index_q  <= index_t'({taken_slot, taken.lane});
+        first_re_q    <= taken.first_re;
+        first_im_q    <= taken.first_im;
+        second_re_q   <= taken.second_re;
+        second_im_q   <= taken.second_im;
       end
     end
   end
@@ -313,15 +320,26 @@ module ks_sync_peak
   // Paths near the peak
   // ---------------------------------------------------------------------------
   // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
-  // it is a path and one within 12 dB when it is a far path no more than
-  // reach lags before the peak, so that a sidelobe of the correlation does
-  // not pass for a first path. A start more than L lags before the peak
-  // would leave the peak outside the projection window, so neither a path
-  // nor an energy candidate is taken from there.
-  logic [     4:0] window_reach;
-  logic [LAGS-1:0] close;
-  logic [LAGS-1:0] far;
-  logic [LAGS-1:0] near;
+  // it is a path and one within 12 dB when it is a path no more than reach
+  // lags before the peak, so that a sidelobe of the correlation does not pass
+  // for a first path. Under a peak of at least 96 P_T a far path within
+  // 15 dB and 12 lags counts as well, which a lower peak or a longer reach
+  // would open to the sidelobes ahead of the channel. The peak's 8 P_T is its
+  // power less its excess. A start more than L lags before the peak would
+  // leave the peak outside the projection window, so neither a path nor an
+  // energy candidate is taken from there.
+  logic [        4:0] window_reach;
+  logic [   LAGS-1:0] close;
+  logic [   LAGS-1:0] far;
+  logic [   LAGS-1:0] deep;
+  logic [   LAGS-1:0] near;
+  power_t             path_floor;
+  logic [POWER_W+3:0] floor_scaled;
+  logic               strong_peak;
+
+  assign path_floor   = peak_power_q - peak_excess_q;
+  assign floor_scaled = {1'b0, path_floor, 3'b000} + {2'b00, path_floor, 2'b00};
+  assign strong_peak  = floor_scaled <= {4'b0000, peak_power_q};
 
   assign window_reach = chan_len > CHAN_LEN_W'(LOOK_BACK) ? 5'(LOOK_BACK)
                       : chan_len == '0 ? 5'd1 : 5'(chan_len);
@@ -330,8 +348,12 @@ module ks_sync_peak
     for (int i = 0; i < LAGS; i++) begin
       close[i] = {history_q[i], CLOSE_SHIFT'(0)} >= {CLOSE_SHIFT'(0), peak_power_q};
       far[i] = {history_q[i], FAR_SHIFT'(0)} >= {FAR_SHIFT'(0), peak_power_q};
+      deep[i] = {history_q[i], DEEP_SHIFT'(0)} >= {DEEP_SHIFT'(0), peak_power_q};
       near[i]  = ((close[i] && path_q[i])
-                  || (far[i] && far_path_q[i] && i + int'(reach) >= int'(peak_index_q)))
+                  || (far[i] && path_q[i] && i + int'(reach) >= int'(peak_index_q))
+                  || (deep[i] && far_path_q[i] && strong_peak
+                      && i + DEEP_REACH >= int'(peak_index_q)
+                      && i + int'(reach) >= int'(peak_index_q)))
                && index_t'(i) <= peak_index_q && i + int'(window_reach) >= int'(peak_index_q);
     end
   end

@@ -67,7 +67,7 @@ module ks_sync_xcorr
   localparam int LIMIT_W = WINDOW_POWER_W + 16;
   localparam int THRESH_SHIFT = 9;
   localparam int PATH_SHIFT = 3;
-  localparam int FAR_SHIFT = 3;
+  localparam int FAR_SHIFT = 2;
   localparam int FLOOR_SHIFT = 2;
   localparam int EXCESS_SHIFT = 3;
   localparam int SPREAD_SHIFT = 11;
@@ -598,10 +598,10 @@ module ks_sync_xcorr
   // Only detection lags of at least 4 P enter the spread sum, which keeps
   // most sidelobes (mean near 2 P) out of it. A timing lag is a path when
   // its power reaches 8 P_T, and its excess over 8 P_T is summed by the
-  // timing. The far path, which may lie 12 dB under the peak, has a floor of
-  // its own. It equals the path floor at every N, because against the
-  // timing correlation's higher peak the 12 dB limit keeps the sidelobes out,
-  // where the 64-sample correlation needed 16 P from N = 128 on.
+  // timing. A far path is a lag of at least 4 P_T at N = 512 only, where a
+  // clean peak reads near 255 P_T. The timing takes it only under a peak of
+  // at least 96 P_T, so that the sidelobes ahead of a dispersive channel stay
+  // out. Smaller sizes have no far path.
   logic          [ LANES-1:0]      above_q;
   logic                            level_q;
   spread_t                         beat_spread_q;
@@ -655,8 +655,9 @@ module ks_sync_xcorr
           above_q[l] <= (limit_t'(square_q[l]) << THRESH_SHIFT) > limit_square_q;
           path_q[l] <= timing_square_q[l]
                        >= timing_power_t'(timing_window_square_q) << PATH_SHIFT;
-          far_path_q[l] <= timing_square_q[l]
-                           >= timing_power_t'(timing_window_square_q) << FAR_SHIFT;
+          far_path_q[l] <= log2n == 4'd9
+                           && timing_square_q[l]
+                              >= timing_power_t'(timing_window_square_q) << FAR_SHIFT;
         end
         // Noise far under the step gives levels of +-1 only, the floor of
         // the window power. A body at the step's scale lies several times
