@@ -494,11 +494,11 @@ falling, is dropped with the peak window.
 
 The crossing beat of the timing stream opens a window of 32 lags, four
 beats before it and three after it, so the 15 lags before a peak in the
-crossing beat are in the window. The peak is the largest ``|X_T|^2`` from
-the crossing beat on, the earliest one on a tie. A spread crossing can come after
-the strongest path has passed, so for a spread crossing without a single-lag
-crossing in the same beat the peak is sought from three beats before the
-crossing beat on.
+crossing beat are in the window. The peak is the largest ``|X_T|^2`` of the
+whole window, the earliest one on a tie. A spread crossing can come after
+the strongest path has passed, and on a channel spread over the prefix the
+detection correlation can cross on a lag well after the strongest tap, so
+the four beats before the crossing beat are searched for every crossing.
 
 ``det.start`` is the earliest of three candidates: the first path, the
 energy start and the early lean. The first two are taken from the last
@@ -987,13 +987,13 @@ was already rejected.
      - \-
      - 184 (21) [13 + 171]
    * - Far path under a peak of ``96 P_T``
-     - \-
-     - \-
-     - \-
-     - \-
+     - 14 (10)
+     - 13 (9)
+     - 3 (3)
+     - 67 (21)
      - 9 (7)
-     - \-
-     - \-
+     - 33 (17)
+     - 5 (5)
      - 176 (21) [5 + 171]
    * - Far path under a peak of ``128 P_T``
      - \-
@@ -1078,15 +1078,25 @@ was already rejected.
      - 53 (21)
      - 10 (10)
      - 55 (20) [5 + 50]
-   * - As built: far path under a peak of ``96 P_T``
+   * - Peak sought in the four beats before every crossing
+     - 14 (10)
+     - 13 (9)
+     - \-
+     - \-
+     - 37 (17)
+     - \-
+     - \-
+     - 174 (21) [3 + 171]
+   * - As built: far path under a peak of ``96 P_T``, peak sought in the
+       four beats before every crossing
      - 14 (10)
      - 13 (9)
      - 3 (3)
      - 67 (21)
      - 9 (7)
-     - 33 (17)
+     - 31 (17)
      - 5 (5)
-     - 176 (21) [5 + 171]
+     - 174 (21) [3 + 171]
 
 The far path alone started 52 more of the 55-tap profiles 5 to 14 samples
 early, on sidelobes ahead of the first tap that pass ``4 P_T`` within 15 dB
@@ -1108,14 +1118,16 @@ channel, whose last path reads under ``8 P_T``. Longer by 3 lags or without
 decay 3 at ``C`` = 16, ``b`` = 2 were started 4 to 6 samples early as well.
 The lean therefore keeps ``S`` at ``N`` = 64.
 
-The 55-tap profiles that are still started 8 to 10 samples late have a
-first tap that the detection correlation of 64 samples did not cross on. In
-the three packets looked at, the crossing beat began 14 to 21 lags after the
-first tap, which lay in the oldest beat of the window or before it, where no
-crossing seeks the peak. The peak taken lay 23 or 24 lags after the first
-tap, out of reach of every rule of Section 6. The two started 9 and 14
-samples early took a path 8 to 9 dB under the peak, which the 12 dB limit
-allows. No rule for either was measured.
+The 55-tap profiles that were started 8 to 10 samples late have a first tap
+that the detection correlation of 64 samples did not cross on. In those
+three packets the crossing beat began 14 to 21 lags after the first tap,
+which lay in the oldest beat of the window or before it, where a crossing
+then did not seek the peak. The peak taken lay 23 or 24 lags after the first
+tap, out of reach of every rule of Section 6. With the peak sought in the
+four beats before every crossing, two of them are started right, and the
+third, whose first tap lies before the window, is still 10 samples late.
+The two started 9 and 14 samples early took a path 8 to 9 dB under the
+peak, which the 12 dB limit allows, and no rule for them was measured.
 
 Ten further rules were measured on the 64-sample correlation before the
 timing correlation was built: excess floors of ``4 P_q``, flags counted only
@@ -1366,10 +1378,8 @@ unit is idle and outputs nothing.
 With an unbroken input stream, ``det_valid`` comes ``26 + D`` cycles after
 the crossing beat enters the input register, with ``D = (M - 64) / 4`` the
 delay of the timing stream. The front-end time stamp in that cycle is at
-most ``det.start + 186 + (M - 64)``, when the start is 15 lags before a peak
-in the first lane of the crossing beat, and at most
-``det.start + 187 + (M - 64)`` after a spread crossing, whose start can be
-the oldest lag of the window. The bounds are listed below, and every one is
+most ``det.start + 187 + (M - 64)``, when the start is the oldest lag of
+the window. The bounds are listed below, and every one is
 inside the 320 samples that the framer allows. Of the cycles, the
 cross-correlation takes 8, the delay to the timing stream ``D``, the rest of
 the peak window 3, the refinement 2, the fine CORDIC 12 and the output
@@ -1406,11 +1416,12 @@ the delay and the energy history wait for their beats, which costs no
 samples against the deadline. The early lean never takes the start before
 the oldest lag of the window, so these bounds hold with it.
 
-Synthesis alone at the slow corner (``make synth-sync``) gives 234,175
-cells, of which 18,041 are registers, and an area of 2.94 mm2. It meets
-96 MHz with 0.30 ns of slack by the layout estimate, on a path from the
-autocorrelation's stamp to the coarse sum. The far path of Section 6 adds
-about 5,200 cells and 160 registers. The block history of the late angle
+Synthesis alone at the slow corner (``make synth-sync``) gives 234,922
+cells, of which 18,125 are registers, and an area of 2.96 mm2. It meets
+96 MHz with 0.47 ns of slack by the layout estimate, on a path from the
+block stamp to the window power of the cross-correlation. The far path and
+the look-back of every crossing (Section 6) add about 6,000 cells and 250
+registers. The block history of the late angle
 (Section 4) adds about 700 registers. The reference selection by symbol size
 adds about 2,100 cells and no register. The timing correlation adds about
 80,000 cells and 0.95 mm2 to the 64-sample design, whose figures were

@@ -116,27 +116,22 @@ module ks_sync_peak
   // crossing, so at most one is in flight, and the clear drops it.
   state_e               state_q;
   logic   [DELAY_W-1:0] pending_q;
-  logic                 pending_single_q;
   logic                 detect_single;
   logic                 detected;
   logic                 crossing;
-  logic                 crossing_single;
 
   assign detect_single = enable && (|in_above);
   assign detected = state_q == IDLE && pending_q == '0 && in_valid
                   && (detect_single || (enable && in_spread));
   assign crossing = (in_valid && pending_q == DELAY_W'(1)) || (detected && delay == '0);
-  assign crossing_single = pending_q == '0 ? detect_single : pending_single_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q        <= '0;
-      pending_single_q <= 1'b0;
+      pending_q <= '0;
     end else if (clear) begin
       pending_q <= '0;
     end else if (detected) begin
-      pending_q        <= DELAY_W'(delay);
-      pending_single_q <= detect_single;
+      pending_q <= DELAY_W'(delay);
     end else if (in_valid && pending_q != '0) begin
       pending_q <= pending_q - 1'b1;
     end
@@ -158,18 +153,22 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Strongest lags of the last three beats
+  // Strongest lags of the last four beats
   // ---------------------------------------------------------------------------
-  // A spread crossing can come after the strongest path has passed, so its
-  // peak is also sought in the three beats before the crossing beat. The
-  // older pair is reduced a beat ahead, and ties keep the earlier beat.
+  // A spread crossing can come after the strongest path has passed, and on a
+  // channel spread over the prefix the detection correlation can cross on a
+  // lag well after the strongest tap, so the peak of every crossing is also
+  // sought in the four beats before the crossing beat. The older beats are
+  // reduced ahead, and ties keep the earlier beat.
   candidate_t       current;
   candidate_t       last_q;
   candidate_t       before_q;
   candidate_t       pair_q;
   logic             pair_older_q;
+  candidate_t       older_q;
+  logic       [2:0] older_back_q;
   candidate_t       previous;
-  logic       [1:0] previous_back;
+  logic       [2:0] previous_back;
 
   assign current = '{
       power: beat_power,
@@ -182,12 +181,12 @@ module ks_sync_peak
     };
 
   always_comb begin
-    if (pair_q.power >= last_q.power) begin
-      previous      = pair_q;
-      previous_back = pair_older_q ? 2'd3 : 2'd2;
+    if (older_q.power >= last_q.power) begin
+      previous      = older_q;
+      previous_back = older_back_q;
     end else begin
       previous      = last_q;
-      previous_back = 2'd1;
+      previous_back = 3'd1;
     end
   end
 
@@ -197,11 +196,15 @@ module ks_sync_peak
       before_q     <= '0;
       pair_q       <= '0;
       pair_older_q <= 1'b0;
+      older_q      <= '0;
+      older_back_q <= '0;
     end else if (in_valid) begin
       last_q       <= current;
       before_q     <= last_q;
       pair_q       <= before_q.power >= last_q.power ? before_q : last_q;
       pair_older_q <= before_q.power >= last_q.power;
+      older_q      <= pair_q.power >= last_q.power ? pair_q : last_q;
+      older_back_q <= pair_q.power < last_q.power ? 3'd2 : pair_older_q ? 3'd4 : 3'd3;
     end
   end
 
@@ -240,7 +243,7 @@ module ks_sync_peak
   logic        [QUIET_W-1:0] quiet_q;
   logic        [QUIET_W-1:0] beat_quiet;
 
-  assign look_back = crossing && !crossing_single && previous.power >= beat_power;
+  assign look_back = crossing && previous.power >= beat_power;
   assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
   assign taken = look_back ? previous : current;
   assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
@@ -741,12 +744,6 @@ module ks_sync_peak
   // bounds can fail.
   a_slot_range : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS));
-
-  a_peak_in_window : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |-> peak_index_q >= index_t'(LANES));
-
-  a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
-    crossing && crossing_single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
     select_valid_q |-> int'(tail_offset_q) <= SEEN + 1 && front_offset_q < tail_offset_q);

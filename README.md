@@ -70,7 +70,7 @@ The figures below were measured by the make targets named in each row.
 | Line and branch coverage | 90 % | 96.7 % lines, 92.5 % branches, every cover point hit; 121 of 151 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, checked again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.30 ns (`sync`) and 0.05 ns (`sequencer`), the others with 0.03 ns (`derot_framer`), 0.04 and 0.03 ns (`regs`, per build) and 0.19 ns (`joint_est`) on their last run; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.47 ns (`sync`) and 0.05 ns (`sequencer`), the others with 0.03 ns (`derot_framer`), 0.04 and 0.03 ns (`regs`, per build) and 0.19 ns (`joint_est`) on their last run; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 12 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, and `derot_framer`, `header_dec`, `sequencer` and `sync` on their current RTL, `sync` with 0.02 ns of setup slack at the slow corner and 0.12 ns of hold slack at the fast corner, `sequencer` with 1.67 ns and 0.16 ns) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on their current RTL by up to 0.94 ns output hold); `pn_eq` was not laid out on its current RTL, and `front_end` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
 | Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `regs` (per build), `derot_framer`, `header_dec`, `sequencer` and `sync` are proven on their current RTL as synthesized and as routed, `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `cpe_interp` once per build as synthesized; the estimator, front end and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on earlier RTL, the smoke test also with the energy gate set, and were not run again on the current RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
@@ -82,7 +82,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 |---|---|---|---|---|
 | `regs` | 26,415 | 5,838 | 0.47 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
-| `sync` | 234,175 | 18,041 | 2.94 | 0 |
+| `sync` | 234,922 | 18,125 | 2.96 | 0 |
 | `derot_framer` | 38,206 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
