@@ -57,6 +57,8 @@ module ks_sync_peak
   localparam int WEIGHT_SHIFT = 6;
   localparam int CLOSE_SHIFT = 2;
   localparam int FAR_SHIFT = 4;
+  localparam int DEEP_SHIFT = 5;
+  localparam int DEEP_REACH = 12;
   localparam int LOOK_BACK = 15;
   localparam int CANDIDATES = LOOK_BACK + 1;
   localparam int EXTRA_BEATS = 7;
@@ -91,6 +93,7 @@ module ks_sync_peak
 
   typedef struct packed {
     power_t     power;
+    power_t     excess;
     logic [1:0] lane;
     half_t      first_re;
     half_t      first_im;
@@ -114,27 +117,22 @@ module ks_sync_peak
   // crossing, so at most one is in flight, and the clear drops it.
   state_e               state_q;
   logic   [DELAY_W-1:0] pending_q;
-  logic                 pending_single_q;
   logic                 detect_single;
   logic                 detected;
   logic                 crossing;
-  logic                 crossing_single;
 
   assign detect_single = enable && (|in_above);
   assign detected = state_q == IDLE && pending_q == '0 && in_valid
                   && (detect_single || (enable && in_spread));
   assign crossing = (in_valid && pending_q == DELAY_W'(1)) || (detected && delay == '0);
-  assign crossing_single = pending_q == '0 ? detect_single : pending_single_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q        <= '0;
-      pending_single_q <= 1'b0;
+      pending_q <= '0;
     end else if (clear) begin
       pending_q <= '0;
     end else if (detected) begin
-      pending_q        <= DELAY_W'(delay);
-      pending_single_q <= detect_single;
+      pending_q <= DELAY_W'(delay);
     end else if (in_valid && pending_q != '0) begin
       pending_q <= pending_q - 1'b1;
     end
@@ -156,21 +154,26 @@ module ks_sync_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Strongest lags of the last three beats
+  // Strongest lags of the last four beats
   // ---------------------------------------------------------------------------
-  // A spread crossing can come after the strongest path has passed, so its
-  // peak is also sought in the three beats before the crossing beat. The
-  // older pair is reduced a beat ahead, and ties keep the earlier beat.
+  // A spread crossing can come after the strongest path has passed, and on a
+  // channel spread over the prefix the detection correlation can cross on a
+  // lag well after the strongest tap, so the peak of every crossing is also
+  // sought in the four beats before the crossing beat. The older beats are
+  // reduced ahead, and ties keep the earlier beat.
   candidate_t       current;
   candidate_t       last_q;
   candidate_t       before_q;
   candidate_t       pair_q;
   logic             pair_older_q;
+  candidate_t       older_q;
+  logic       [2:0] older_back_q;
   candidate_t       previous;
-  logic       [1:0] previous_back;
+  logic       [2:0] previous_back;
 
   assign current = '{
       power: beat_power,
+      excess: in_excess[beat_lane],
       lane: beat_lane,
       first_re: in_first_re[beat_lane],
       first_im: in_first_im[beat_lane],
@@ -179,12 +182,12 @@ module ks_sync_peak
     };
 
   always_comb begin
-    if (pair_q.power >= last_q.power) begin
-      previous      = pair_q;
-      previous_back = pair_older_q ? 2'd3 : 2'd2;
+    if (older_q.power >= last_q.power) begin
+      previous      = older_q;
+      previous_back = older_back_q;
     end else begin
       previous      = last_q;
-      previous_back = 2'd1;
+      previous_back = 3'd1;
     end
   end
 
@@ -194,11 +197,15 @@ module ks_sync_peak
       before_q     <= '0;
       pair_q       <= '0;
       pair_older_q <= 1'b0;
+      older_q      <= '0;
+      older_back_q <= '0;
     end else if (in_valid) begin
       last_q       <= current;
       before_q     <= last_q;
       pair_q       <= before_q.power >= last_q.power ? before_q : last_q;
       pair_older_q <= before_q.power >= last_q.power;
+      older_q      <= pair_q.power >= last_q.power ? pair_q : last_q;
+      older_back_q <= pair_q.power < last_q.power ? 3'd2 : pair_older_q ? 3'd4 : 3'd3;
     end
   end
 
@@ -219,6 +226,7 @@ module ks_sync_peak
   logic        [EXTRA_W-1:0] extra_q;
   slot_t                     slot_q;
   power_t                    peak_power_q;
+  power_t                    peak_excess_q;
   index_t                    peak_index_q;
   half_t                     first_re_q;
   half_t                     first_im_q;
@@ -236,7 +244,7 @@ module ks_sync_peak
   logic        [QUIET_W-1:0] quiet_q;
   logic        [QUIET_W-1:0] beat_quiet;
 
-  assign look_back = crossing && !crossing_single && previous.power >= beat_power;
+  assign look_back = crossing && previous.power >= beat_power;
   assign take_peak = crossing || (state_q == TRACK && in_valid && beat_power > peak_power_q);
   assign taken = look_back ? previous : current;
   assign taken_slot = look_back ? slot_t'(PRE_BEATS) - slot_t'(previous_back)
@@ -265,21 +273,22 @@ module ks_sync_peak
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q    <= '0;
-      path_q       <= '0;
-      far_path_q   <= '0;
-      running_q    <= '0;
-      cumulative_q <= '0;
-      quiet_q      <= QUIET_W'(SEEN);
-      extra_q      <= '0;
-      slot_q       <= '0;
-      peak_power_q <= '0;
-      peak_index_q <= '0;
-      first_re_q   <= '0;
-      first_im_q   <= '0;
-      second_re_q  <= '0;
-      second_im_q  <= '0;
-      base_lag_q   <= '0;
+      history_q     <= '0;
+      path_q        <= '0;
+      far_path_q    <= '0;
+      running_q     <= '0;
+      cumulative_q  <= '0;
+      quiet_q       <= QUIET_W'(SEEN);
+      extra_q       <= '0;
+      slot_q        <= '0;
+      peak_power_q  <= '0;
+      peak_excess_q <= '0;
+      peak_index_q  <= '0;
+      first_re_q    <= '0;
+      first_im_q    <= '0;
+      second_re_q   <= '0;
+      second_im_q   <= '0;
+      base_lag_q    <= '0;
     end else begin
       if (in_valid && (state_q == IDLE || state_q == TRACK)) begin
         history_q  <= {in_power, history_q[LAGS-1:LANES]};
@@ -300,12 +309,13 @@ module ks_sync_peak
         slot_q <= slot_q + 1'b1;
       end
       if (take_peak) begin
-        peak_power_q <= taken.power;
-        peak_index_q <= index_t'({taken_slot, taken.lane});
-        first_re_q   <= taken.first_re;
-        first_im_q   <= taken.first_im;
-        second_re_q  <= taken.second_re;
-        second_im_q  <= taken.second_im;
+        peak_power_q  <= taken.power;
+        peak_excess_q <= taken.excess;
+        peak_index_q  <= index_t'({taken_slot, taken.lane});
+        first_re_q    <= taken.first_re;
+        first_im_q    <= taken.first_im;
+        second_re_q   <= taken.second_re;
+        second_im_q   <= taken.second_im;
       end
     end
   end
@@ -314,15 +324,26 @@ module ks_sync_peak
   // Paths near the peak
   // ---------------------------------------------------------------------------
   // Of the 15 lags before the peak, a lag within 6 dB of the peak counts when
-  // it is a path and one within 12 dB when it is a far path no more than
-  // reach lags before the peak, so that a sidelobe of the correlation does
-  // not pass for a first path. A start more than L lags before the peak
-  // would leave the peak outside the projection window, so neither a path
-  // nor an energy candidate is taken from there.
-  logic [     4:0] window_reach;
-  logic [LAGS-1:0] close;
-  logic [LAGS-1:0] far;
-  logic [LAGS-1:0] near;
+  // it is a path and one within 12 dB when it is a path no more than reach
+  // lags before the peak, so that a sidelobe of the correlation does not pass
+  // for a first path. Under a peak of at least 96 P_T a far path within
+  // 15 dB and 12 lags counts as well, which a lower peak or a longer reach
+  // would open to the sidelobes ahead of the channel. The peak's 8 P_T is its
+  // power less its excess. A start more than L lags before the peak would
+  // leave the peak outside the projection window, so neither a path nor an
+  // energy candidate is taken from there.
+  logic [        4:0] window_reach;
+  logic [   LAGS-1:0] close;
+  logic [   LAGS-1:0] far;
+  logic [   LAGS-1:0] deep;
+  logic [   LAGS-1:0] near;
+  power_t             path_floor;
+  logic [POWER_W+3:0] floor_scaled;
+  logic               strong_peak;
+
+  assign path_floor   = peak_power_q - peak_excess_q;
+  assign floor_scaled = {1'b0, path_floor, 3'b000} + {2'b00, path_floor, 2'b00};
+  assign strong_peak  = floor_scaled <= {4'b0000, peak_power_q};
 
   assign window_reach = chan_len > CHAN_LEN_W'(LOOK_BACK) ? 5'(LOOK_BACK)
                       : chan_len == '0 ? 5'd1 : 5'(chan_len);
@@ -331,8 +352,12 @@ module ks_sync_peak
     for (int i = 0; i < LAGS; i++) begin
       close[i] = {history_q[i], CLOSE_SHIFT'(0)} >= {CLOSE_SHIFT'(0), peak_power_q};
       far[i] = {history_q[i], FAR_SHIFT'(0)} >= {FAR_SHIFT'(0), peak_power_q};
+      deep[i] = {history_q[i], DEEP_SHIFT'(0)} >= {DEEP_SHIFT'(0), peak_power_q};
       near[i]  = ((close[i] && path_q[i])
-                  || (far[i] && far_path_q[i] && i + int'(reach) >= int'(peak_index_q)))
+                  || (far[i] && path_q[i] && i + int'(reach) >= int'(peak_index_q))
+                  || (deep[i] && far_path_q[i] && strong_peak
+                      && i + DEEP_REACH >= int'(peak_index_q)
+                      && i + int'(reach) >= int'(peak_index_q)))
                && index_t'(i) <= peak_index_q && i + int'(window_reach) >= int'(peak_index_q);
     end
   end
@@ -735,12 +760,6 @@ module ks_sync_peak
   // bounds can fail.
   a_slot_range : assert property (@(posedge clk) disable iff (!rst_n)
     state_q == TRACK |-> slot_q > slot_t'(PRE_BEATS));
-
-  a_peak_in_window : assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == REFINE |-> peak_index_q >= index_t'(LANES));
-
-  a_single_peak_from_crossing : assert property (@(posedge clk) disable iff (!rst_n)
-    crossing && crossing_single |=> peak_index_q >= index_t'(PRE_BEATS * LANES));
 
   a_offsets_in_range : assert property (@(posedge clk) disable iff (!rst_n)
     select_valid_q |-> int'(tail_offset_q) <= SEEN + 1 && front_offset_q < tail_offset_q);
