@@ -70,8 +70,8 @@ The figures below were measured by the make targets named in each row.
 | Line and branch coverage | 90 % | 96.7 % lines, 92.5 % branches, every cover point hit; 121 of 151 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, checked again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
-| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the units changed here meet it with 0.04 ns (`sync`) and 0.05 ns (`sequencer`), the others with 0.03 ns (`derot_framer`), 0.04 and 0.03 ns (`regs`, per build) and 0.19 ns (`joint_est`) on their last run; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
-| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 12 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, and `derot_framer`, `header_dec` and `sequencer` on their current RTL, and `sync` on earlier RTL, `sync` with 0.02 ns of setup slack at the slow corner and 0.12 ns of hold slack at the fast corner, `sequencer` with 1.67 ns and 0.16 ns) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on their current RTL by up to 0.94 ns output hold); `pn_eq` was not laid out on its current RTL, and `front_end` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-<unit>-<build>`, `make pnr` |
+| Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the unit changed here meets it with 0.01 ns (`sync`), the others with 0.05 ns (`sequencer`), 0.03 ns (`derot_framer`), 0.04 and 0.03 ns (`regs`, per build) and 0.19 ns (`joint_est`) on their last run; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
+| Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 12 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, and `derot_framer`, `header_dec`, `sequencer` and `sync` on their current RTL, `sync` with 0.15 ns of setup slack at the slow corner and 0.18 ns of hold slack at the fast corner, laid out with a hold margin of 0.3 ns and `PNR_MAX_CELLS=270000` because it synthesizes to 250,394 cells, `sequencer` with 1.67 ns and 0.16 ns) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on their current RTL by up to 0.94 ns output hold); `pn_eq` was not laid out on its current RTL, and `front_end` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-sync PNR_MAX_CELLS=270000`, `make pnr-<unit>-<build>`, `make pnr` |
 | Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `regs` (per build), `derot_framer`, `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `sync` only on earlier RTL (the proof of its current synthesized netlist was stopped undecided after 40 minutes), `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `cpe_interp` once per build as synthesized; the estimator, front end and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on earlier RTL, the smoke test also with the energy gate set, and were not run again on the current RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist of earlier RTL at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
@@ -82,7 +82,7 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 |---|---|---|---|---|
 | `regs` | 26,415 | 5,838 | 0.47 | 0 |
 | `front_end` | 40,524 | 3,744 | 0.54 | 0 |
-| `sync` | 235,655 | 18,291 | 2.97 | 0 |
+| `sync` | 250,394 | 18,585 | 3.11 | 0 |
 | `derot_framer` | 38,206 | 5,502 | 0.98 | 4 |
 | `fft` | 146,882 | 14,314 | 2.45 | 9 |
 | `joint_est` | 753,294 | 61,758 | 12.08 | 64 |
@@ -96,8 +96,8 @@ The area of each unit and of both builds is given below, from `make synth-<unit>
 
 The estimator's cells by module are in `syn/README.rst`.
 
-The test suite (`make test`) runs 155 tests: 133 pass and 22 fail only on the messages keyed in their known-issue rows.
+The test suite (`make test`) runs 165 tests: 139 pass and 26 fail only on the messages keyed in their known-issue rows.
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on dispersive channels still leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. The estimator places its projection window within 16 taps of the FFT window, so a start error of the synchronizer does not drop a path from the channel estimate, and the synchronizer takes its timing from a correlation over min(N, 192) samples of the full-pilot body and leans its start before the peak by the slack that the channel length leaves within the prefix. Where `L` equals `C - b` there is no slack to lean, so a first path 10 dB under a later one at N=512 is still sometimes started 3 to 11 samples late, and at N=64, where the timing correlation is the 64-sample one, the first taps of dispersive profiles 1 to 9 samples late (timing losses of 3e-4 to 3e-2 in the tests, 2 to 14 dB of SINR, no wrong hard decision seen). A far-path limit of 15 dB with a lower floor at N=512 received those first paths in the unit benches but started an echo packet of `make test-top-backoff` 15 samples early, and was rejected (`doc/sync.rst` Section 6.2). The synchronizer's derotation phase is now taken from each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1), and Verilator's draw of `make test-sync_pause` shows one fine CFO word about 6e-6 cycles per sample apart. A packet whose training joins the plateau of a false burst ahead of it is derotated with tracking angles of its own training and takes its coarse CFO from the end of that training (`doc/sync.rst` Section 4), and `make test-sync_burst_long` receives 646 such packets behind bursts of 100 to 2,020 samples within the CFO bound of a packet alone. The phase by time stamp drew other levels for two packets that passed before and are now started late (`make test-top-first-path`, `make test-top-random-q`, listed). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`), or a spread profile confirmed far after its strongest tap (52 samples in one packet of `make test-top-random-wide`), is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are packets on channels within the prefix that are still never confirmed (equal taps that add on one subcarrier, 9 of 840 in `make test-sync_equal_taps`, and long exponential profiles at N=512 in `make test-top-confirm-exp-prefix`), a three-tap channel with two zeros near the unit circle started 35 samples early (`make test-top-confirm-two-zeros`), the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on channels within the prefix are still lost, and some leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. A packet whose training joins the plateau of a false burst ahead of it is now derotated with tracking angles of its own training, with a phase that runs on without a jump where the step changes, and takes its coarse CFO from the end of that training (`doc/sync.rst` Sections 4, 5 and 8): `make test-sync_burst_long` receives 646 packets behind bursts of 100 to 2,020 samples within the CFO bound of a packet alone, with the same results with and without input pauses, and `make test-top-burst-long` and `make test-top-burst-long-buf` receive every packet; a restarted search whose fall comes before eight settled training blocks, as after a late gain change of the AGC, keeps the word of its last step (listed, not tested, because the tests that restart run with the front-end loops off). The spread confirmation now sums the timing correlation, which confirms the exponential profiles over the prefix that were lost (`make test-sync_exp_prefix`: 1 of 1,008 packets over 21 seeds never confirmed, against 110), but one such packet at N=512 with `L` = 126 is now received 25 samples late with LLRs outside the reference's range where it was lost before (`make test-top-confirm-exp-prefix`), and equal taps that add on one subcarrier at N=64 are still missed (7 of 840 in `make test-sync_equal_taps`, one packet each in `make test-top-confirm-equal-taps` and `make test-top-confirm-equal-taps-thresh`). The timing takes a first path within 15 dB and 12 lags of a peak of at least 96 P_T at N=512 and seeks every peak from four beats before its crossing, which receives most first paths 10 dB under a later path (`make test-sync_weak_first`: 9 of 630 packets over 21 seeds started late, against 37; `make test-top-first-path` and `make test-top-timing-first-path` now pass). Where `L` equals `C - b` there is no slack to lean, so first taps 14 dB under at N=64 (`make test-sync_prefix_profiles`, `make test-top-timing-weak-first-64`), equal taps (`make test-top-timing-equal-taps`, `make test-top-timing-equal-taps-7`) and 19-tap profiles are still started 1 to 5 samples late, and profiles of 55 taps at N=512 5 to 10 samples early (`make test-top-timing-exp-long`), with timing losses of 4e-5 to 3e-2 (2 to 14 dB of SINR, no wrong hard decision seen). The synchronizer's derotation phase is a function of each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`) is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
