@@ -60,7 +60,7 @@ The figures below were measured by the make targets named in each row.
 | Latency, no-buffer build, N=512, C=64, last LLR after last input sample, swept over Q, L up to C - b, P of 4 and 32, BPSK and 256-QAM, one and two full-pilot symbols, packets of 1 and 20 data symbols | 640 cycles | worst 629 over 21 settings, on a first data symbol | `make test-top-latency-sweep-nobuf` |
 | Latency, buffered build, same sweep | 784 cycles | worst 719 over 21 settings | `make test-top-latency-sweep-buf` |
 | Accuracy, 64-QAM, N=512, C=64, 16 pilots, Q=2, 20 kHz phase noise, 30 dB SNR, 200 packets | within 0.5 dB of the double-precision model | -0.01 dB in both builds (14.11 and 14.76 dB), all 200 packets received, measured again on this change's RTL | `make top-accuracy`, `make top-accuracy ACCURACY_BUILD=buf` |
-| Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received, measured before the synchronizer's derotation phase was taken from the time stamp and not run again | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
+| Accuracy as above with the front-end loops on, DC offset and IQ imbalance | within 0.5 dB | 0.00 dB in both builds, all 200 packets received, measured again on this change's RTL | `make top-accuracy ACCURACY_LOOPS=1` (and `ACCURACY_BUILD=buf`) |
 | Back-to-back packets at the minimum gap (3,072 samples) | no drop, no sample lost | 12 one-symbol packets at N=512, C=128, Q=4, and at N=64, all received, and the N=64, C=8 seed that lost a packet to an early start now receives all 11 | `make test-top-back-to-back-512`, `make test-top-back-to-back-64`, `make test-top-back-to-back-64-seed116` |
 | Model against expression (18), no-buffer build | within 1 dB | +0.12 dB | `make test-model` |
 | Model against expression (22), buffered build | within 1 dB | -3.34 dB (known issue: an exact calculation puts the model within 0.22 dB and shows (22) optimistic, `doc/algorithm.rst`) | `make test-model-buffered-asymptotic` |
