@@ -67,12 +67,12 @@ The figures below were measured by the make targets named in each row.
 | FFT against NumPy, 3,975 symbols | within 4 LSB | worst 1.83 LSB | `make test-fft` |
 | Estimator, last full-pilot bin to last pilot coefficient, N=512 Q=4 L'=64 P=32 / N=512 Q=4 L'=128 / N=64 Q=4 L'=16 | 352 / 750 / 200 cycles | 303 / 548 / 189 cycles, with the window placement | `make test-joint_est` |
 | Estimator area, synthesized alone | at most 400,000 cells | 753,294 cells (known issue) | `make synth-joint_est` |
-| Line and branch coverage | 90 % | 96.7 % lines, 92.5 % branches, every cover point hit; 121 of 151 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures) | `make coverage` |
+| Line and branch coverage | 90 % | 96.7 % lines, 92.6 % branches, every cover point hit; 130 of 162 Verilator runs pass, and each of the others fails only on the messages keyed in its known-issue row (listed failures of the simulator or Verilator-only failures, among them `coverage-top-backoff`, an echo packet that the new far-path rule starts early) | `make coverage` |
 | Mutants | 30 drawn, survivors handled | 50 rows (four draws and replacements): 42 killed, 7 proved equivalent, 1 waived, checked again on this change's RTL | `make mutants`, `make mutant-proofs` |
 | Proofs | records, ordering, store ownership, record within a bound | 11 jobs pass, two bounded (18 and 24 cycles); the record span is proved by k-induction from the record prompt and a packet bound of 96 cycles, which is undecided and checked in simulation only, and the framer, back-end and estimator bounds are assumed, not proved (known issues); the header decoder's bound of 28 cycles is proved | `make formal` |
 | Clock | 96 MHz at the slow corner | met by synthesis's layout estimate in every unit; the unit changed here meets it with 0.01 ns (`sync`), the others with 0.05 ns (`sequencer`), 0.03 ns (`derot_framer`), 0.04 and 0.03 ns (`regs`, per build) and 0.19 ns (`joint_est`) on their last run; both builds met it (0.20 ns of slack no-buffer, 0.05 ns buffered, about 1.53 million cells) before the estimator's area passes and were not synthesized again | `make synth`, `make synth-<unit>`, `make synth-<build>` |
 | Layout of each unit and of the whole receiver (setup and hold at the slow and fast corners, DRC, routing) | every unit and the whole receiver clean | under the rule that checks all four slacks and the common clock insertion budget, 7 of the 12 layouts run pass (`fft`, `cpe_interp-nobuf`, `front_end`, and `derot_framer`, `header_dec`, `sequencer` and `sync` on their current RTL, `sync` with 0.15 ns of setup slack at the slow corner and 0.18 ns of hold slack at the fast corner, laid out with a hold margin of 0.3 ns and `PNR_MAX_CELLS=270000` because it synthesizes to 250,394 cells, `sequencer` with 1.67 ns and 0.16 ns) and 5 fail (`demapper` on its current RTL by 0.13 ns hold at the fast corner, `pn_eq-nobuf` by 0.13 ns setup and 0.11 ns hold, `cpe_interp-buf` by 0.06 ns setup, both builds of `regs` on their current RTL by up to 0.94 ns output hold); `pn_eq` was not laid out on its current RTL, and `front_end` ran on earlier RTL; the estimator laid out whole on its RTL from before the area passes finishes every stage in 74 minutes and 7.3 GB and misses setup by 0.85 ns and hold by 0.10 ns, and at 753,294 cells it is now over the layout size limit; the top assembled from the routed units has no flow yet (known issues) | `make pnr-<unit>`, `make pnr-sync PNR_MAX_CELLS=270000`, `make pnr-<unit>-<build>`, `make pnr` |
-| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `regs` (per build), `derot_framer`, `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `sync` only on earlier RTL (the proof of its current synthesized netlist was stopped undecided after 40 minutes), `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `cpe_interp` once per build as synthesized; the estimator, front end and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
+| Equivalence of the netlists with the RTL | every netlist proven | the synthesized netlist of every unit and the routed netlist of every unit laid out earlier were proven on their RTL of then; `regs` (per build), `derot_framer`, `header_dec` and `sequencer` are proven on their current RTL as synthesized and as routed, `sync` on its current RTL as synthesized (482 s), while its routed proof ended undecided at 3,600 s with 3,105 compare points open, `demapper` as synthesized (its routed proof ended undecided at 3,600 s), and `cpe_interp` once per build as synthesized; the estimator, front end and equalizer have no proof on their current RTL, and the builds are checked only in parts, with the top-level part undecided (known issues) | `make equiv-<unit>`, `make equiv-<unit>-<build>-synth`, `make equiv-nobuf-top` |
 | Netlist simulation of each build | one top-level test passes, control outputs known after reset from X | both builds passed both checks on earlier RTL, the smoke test also with the energy gate set, and were not run again on the current RTL; the enables of all 41 clock gates meet setup and hold at both corners with an ideal clock | `make gate-sim-<build>`, `make gate-reset-<build>`, `make gating-<build>` |
 | Idle-listen power | at most 15 % of active 64-QAM power | 22.16 mW against 163.18 mW, 13.6 %, on the synthesized no-buffer netlist of earlier RTL at the typical corner without clock tree or wires, because the whole receiver is not routed (known issue) | `make power` |
 
