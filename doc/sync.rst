@@ -647,7 +647,7 @@ check window keeps the channel, or the peak when none does.
 The far path finds a first path 10 dB under a later path 3 to 12 samples
 ahead of it, which the sidelobes of the later path pull down to 4 to
 ``10 P_T``. Its limit of 12 lags keeps out a sidelobe 15 lags ahead of an
-echo 6 dB under at 47 samples (``make test-top-backoff``). Under a peak below
+echo 6 dB under at 47 samples (``make test-top-backoff``). It does not keep out every such sidelobe: an echo 6 dB under at 63 samples at ``N`` = 512, ``C`` = 128, ``b`` = 64 and 45 dB was started 3 and 4 samples early in one draw of that test, which starts it right without the far path. Under a peak below
 ``96 P_T``, as on an exponential profile over the whole prefix, the sidelobes
 ahead of the first tap reach ``4 P_T`` within 15 dB often enough that the
 far path is not used (Section 6.2).

@@ -100,4 +100,4 @@ The test suite (`make test`) runs 165 tests: 139 pass and 26 fail only on the me
 
 ## Known issues
 
-The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on channels within the prefix are still lost, and some leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. A packet whose training joins the plateau of a false burst ahead of it is now derotated with tracking angles of its own training, with a phase that runs on without a jump where the step changes, and takes its coarse CFO from the end of that training (`doc/sync.rst` Sections 4, 5 and 8): `make test-sync_burst_long` receives 646 packets behind bursts of 100 to 2,020 samples within the CFO bound of a packet alone, with the same results with and without input pauses, and `make test-top-burst-long` and `make test-top-burst-long-buf` receive every packet; a restarted search whose fall comes before eight settled training blocks, as after a late gain change of the AGC, keeps the word of its last step (listed, not tested, because the tests that restart run with the front-end loops off). The spread confirmation now sums the timing correlation, which confirms the exponential profiles over the prefix that were lost (`make test-sync_exp_prefix`: 1 of 1,008 packets over 21 seeds never confirmed, against 110), but one such packet at N=512 with `L` = 126 is now received 25 samples late with LLRs outside the reference's range where it was lost before (`make test-top-confirm-exp-prefix`), and equal taps that add on one subcarrier at N=64 are still missed (7 of 840 in `make test-sync_equal_taps`, one packet each in `make test-top-confirm-equal-taps` and `make test-top-confirm-equal-taps-thresh`). The timing takes a first path within 15 dB and 12 lags of a peak of at least 96 P_T at N=512 and seeks every peak from four beats before its crossing, which receives most first paths 10 dB under a later path (`make test-sync_weak_first`: 9 of 630 packets over 21 seeds started late, against 37; `make test-top-first-path` and `make test-top-timing-first-path` now pass). Where `L` equals `C - b` there is no slack to lean, so first taps 14 dB under at N=64 (`make test-sync_prefix_profiles`, `make test-top-timing-weak-first-64`), equal taps (`make test-top-timing-equal-taps`, `make test-top-timing-equal-taps-7`) and 19-tap profiles are still started 1 to 5 samples late, and profiles of 55 taps at N=512 5 to 10 samples early (`make test-top-timing-exp-long`), with timing losses of 4e-5 to 3e-2 (2 to 14 dB of SINR, no wrong hard decision seen). The synchronizer's derotation phase is a function of each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`) is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
+The known-issues list is `dv/known_issues.txt`, one line and a reason each. A test named there still runs in `make test`, and its failure is excused only when every error line of its run matches the messages listed under its row; any other failure of that test fails the target, as does a crash or a run without its closing line. The coverage run treats its Verilator runs the same way. The block is not ready for release, because some packets on channels within the prefix are still lost, and some leave with an ok record over LLRs outside the reference's range. The record checks accept a start only when its timing loss costs at most 0.5 dB of SINR (at most 0.12 times the noise-to-signal power ratio, and never more than 1e-3), and 26 tests fail only on their keyed messages, most of them on starts that this bound refuses. A packet whose training joins the plateau of a false burst ahead of it is now derotated with tracking angles of its own training, with a phase that runs on without a jump where the step changes, and takes its coarse CFO from the end of that training (`doc/sync.rst` Sections 4, 5 and 8): `make test-sync_burst_long` receives 646 packets behind bursts of 100 to 2,020 samples within the CFO bound of a packet alone, with the same results with and without input pauses, and `make test-top-burst-long` and `make test-top-burst-long-buf` receive every packet; a restarted search whose fall comes before eight settled training blocks, as after a late gain change of the AGC, keeps the word of its last step (listed, not tested, because the tests that restart run with the front-end loops off). The spread confirmation now sums the timing correlation, which confirms the exponential profiles over the prefix that were lost (`make test-sync_exp_prefix`: 1 of 1,008 packets over 21 seeds never confirmed, against 110), but one such packet at N=512 with `L` = 126 is now received 25 samples late with LLRs outside the reference's range where it was lost before (`make test-top-confirm-exp-prefix`), and equal taps that add on one subcarrier at N=64 are still missed (7 of 840 in `make test-sync_equal_taps`, one packet each in `make test-top-confirm-equal-taps` and `make test-top-confirm-equal-taps-thresh`). The timing takes a first path within 15 dB and 12 lags of a peak of at least 96 P_T at N=512 and seeks every peak from four beats before its crossing, which receives most first paths 10 dB under a later path (`make test-sync_weak_first`: 9 of 630 packets over 21 seeds started late, against 37; `make test-top-first-path` and `make test-top-timing-first-path` now pass). That rule does not yet receive every echo: Verilator's draw of `make test-top-backoff`, reproduced in the simulator with its stimulus seed, starts two packets with an echo 6 dB under at 63 samples (N=512, C=128, b=64) 3 and 4 samples early on a sidelobe, and the same run passes without the rule (listed as `coverage-top-backoff`). Where `L` equals `C - b` there is no slack to lean, so first taps 14 dB under at N=64 (`make test-sync_prefix_profiles`, `make test-top-timing-weak-first-64`), equal taps (`make test-top-timing-equal-taps`, `make test-top-timing-equal-taps-7`) and 19-tap profiles are still started 1 to 5 samples late, and profiles of 55 taps at N=512 5 to 10 samples early (`make test-top-timing-exp-long`), with timing losses of 4e-5 to 3e-2 (2 to 14 dB of SINR, no wrong hard decision seen). The synchronizer's derotation phase is a function of each sample's time stamp, so the packets of `make test-top-pause-exact` give the same records and LLRs with and without input pauses; two dependences on cycles remain (`doc/interface.rst` Section 3.1). A first path more than 15 lags before the strongest path (40 samples in `make test-top-window-far-path`) is outside every window and leaves with an ok record over wrong LLRs, and the window loss and its flag, which would mark such packets, are not built. The other open points are the estimator's area (753,294 cells against 400,000) and its whole layout (finished on an earlier RTL, with 0.85 ns of setup and 0.10 ns of hold missed, and now over the layout size limit), the top assembled from the routed units and the power, clock-gate and equivalence figures that depend on it, the packet bound and three neighbour bounds of the record-span proof, the LLRs of a fallback packet whose full-pilot symbol was received one subcarrier off, a sequencer context that stays allocated until the symbols framed past `nsym` drain, and an RF settle time of at most 44 samples within the 1,024-sample training.
